@@ -1,0 +1,547 @@
+Iolite-FTL interface specification
+==================================
+
+Iolite-FTL presents NAND flash as byte-addressable persistent memory. The host
+sees a flat memory behind an AXI4 slave port. Behind it, the bridge keeps a
+write-back cache of 4 KiB frames in DRAM, tracks validity and dirtiness per
+64-byte line, maps logical frames to physical NAND frames page by page, and
+writes dirty frames to NAND in two-plane page pairs. This document specifies
+everything that is visible at the ports and registers. You can write a
+reference model and tests from it without reading the RTL.
+
+Terms
+-----
+
+========== ====================================================================
+Term       Meaning
+========== ====================================================================
+beat       32 bytes, one transfer on a 256-bit port
+line       64 bytes, two beats, aligned; the unit of host ordering
+frame      4 KiB, 64 lines; the unit of caching and mapping
+page pair  the same page in both planes of a die, 8 frames, programmed together
+block      the same block number in both planes of a die, erased together
+LFN        logical frame number, host address bits 40:12
+PFA        physical frame address: die, block, page, plane and slot
+========== ====================================================================
+
+Clock, reset and parameters
+---------------------------
+
+The bridge has one clock (``clk``, 400 MHz target) and one reset (``rst_n``).
+The reset is asserted asynchronously and released through a two-flop
+synchronizer, so the bridge leaves reset two clock edges after ``rst_n`` rises.
+``power_fail`` and ``flush_req`` are synchronized inside with two flops, which
+adds two cycles of latency to each.
+
+Sizes are top-level parameters. The defaults are the product size.
+
+================== =========== ==================================================
+Parameter          Default     Meaning
+================== =========== ==================================================
+``NUM_DIES``       16          NAND dies, spread over the channels
+``NUM_CH``         4           NAND channels; die ``d`` is on channel ``d % NUM_CH``
+``BLOCKS``         2048        blocks per plane
+``PAGES``          2048        pages per block
+``NUM_SETS``       2048        cache sets (power of two), 16 ways each
+``MISS_ENTRIES``   32          miss handler frame entries
+``MAP_LINES``      1024        mapping cache lines of 64 bytes
+``LOGICAL_FRAMES`` 472446402   host capacity in frames (88 % of physical frames)
+``HOST_ID_W``      8           host AXI ID width
+``DRAM_ID_W``      8           DRAM AXI ID width
+================== =========== ==================================================
+
+The tests run a reduced geometry: 16 dies on 4 channels, 32 blocks of 32 pages,
+64 sets and ``LOGICAL_FRAMES`` of 115,343 (88 % of 131,072 physical frames).
+
+Ports
+-----
+
+All ports are synchronous to ``clk`` except ``rst_n`` and ``power_fail``.
+
+Host AXI4 slave
+~~~~~~~~~~~~~~~
+
+=============================== ===== ========= =====================================
+Signal                          Dir   Width     Notes
+=============================== ===== ========= =====================================
+``s_axi_awid``                  in    HOST_ID_W
+``s_axi_awaddr``                in    48        byte address
+``s_axi_awlen``                 in    8
+``s_axi_awsize``                in    3         must be 5 (32 bytes)
+``s_axi_awburst``               in    2         INCR or WRAP
+``s_axi_awvalid/awready``       in/out
+``s_axi_wdata``                 in    256
+``s_axi_wstrb``                 in    32
+``s_axi_wlast``                 in    1
+``s_axi_wvalid/wready``         in/out
+``s_axi_bid``                   out   HOST_ID_W
+``s_axi_bresp``                 out   2
+``s_axi_bvalid/bready``         out/in
+``s_axi_arid``                  in    HOST_ID_W
+``s_axi_araddr``                in    48
+``s_axi_arlen``                 in    8
+``s_axi_arsize``                in    3
+``s_axi_arburst``               in    2
+``s_axi_arvalid/arready``       in/out
+``s_axi_rid``                   out   HOST_ID_W
+``s_axi_rdata``                 out   256
+``s_axi_rresp``                 out   2
+``s_axi_rlast``                 out   1
+``s_axi_rvalid/rready``         out/in
+=============================== ===== ========= =====================================
+
+AxLOCK, AxCACHE, AxPROT, AxQOS, AxREGION and the user signals are not
+implemented. Exclusive accesses are not supported.
+
+DRAM AXI4 master
+~~~~~~~~~~~~~~~~
+
+The ``m_axi_*`` signals mirror the host port with a 34-bit address and
+``DRAM_ID_W`` IDs. The bridge issues only INCR bursts of 32-byte beats, 1 to 16
+beats long, that never cross a 4 KiB boundary. Every write uses ID 0, so writes
+complete in issue order. Reads use several IDs, and the DRAM can return reads
+with different IDs in any order. A burst that gets a non-OKAY response is
+treated as a fatal DRAM error and logged; its data is used as is.
+
+NAND channels
+~~~~~~~~~~~~~
+
+Each channel ``c`` has four interfaces. The buses are packed, channel ``c`` in
+slice ``c``.
+
+====================== ====== ====================== ==========================================
+Signal                 Dir    Width per channel      Notes
+====================== ====== ====================== ==========================================
+``nand_cmd_valid``     out    1                      command queue
+``nand_cmd_ready``     in     1
+``nand_cmd_data``      out    64                     command word
+``nand_cpl_valid``     in     1                      completion queue
+``nand_cpl_ready``     out    1
+``nand_cpl_data``      in     32                     completion word
+``nand_wr_tvalid``     out    1                      program data, AXI4-Stream
+``nand_wr_tready``     in     1
+``nand_wr_tdata``      out    256
+``nand_wr_tlast``      out    1                      last beat of each frame
+``nand_wr_tuser``      out    8                      command tag
+``nand_rd_tvalid``     in     1                      read data, AXI4-Stream
+``nand_rd_tready``     out    1
+``nand_rd_tdata``      in     256
+``nand_rd_tlast``      in     1                      last beat of each frame packet
+``nand_rd_tuser``      in     12                     tag, frame index, uncorrectable
+====================== ====== ====================== ==========================================
+
+APB4, interrupt, power and flush
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+================ ====== ====== =====================================================
+Signal           Dir    Width  Notes
+================ ====== ====== =====================================================
+``psel``         in     1
+``penable``      in     1
+``paddr``        in     12     byte address; bits 1:0 are ignored
+``pwrite``       in     1
+``pwdata``       in     32
+``pstrb``        in     4      byte strobes of a write
+``pprot``        in     3      ignored
+``pready``       out    1
+``prdata``       out    32
+``pslverr``      out    1      undefined address
+``irq``          out    1      level, active high
+``power_fail``   in     1      asynchronous, active high
+``drain_done``   out    1      drain finished, held until reset
+``flush_req``    in     1      persistence flush request, four-phase
+``flush_ack``    out    1      persistence flush acknowledge
+================ ====== ====== =====================================================
+
+Host port
+---------
+
+Addressing
+~~~~~~~~~~
+
+A host byte address ``A`` selects logical frame ``A[40:12]``, line ``A[11:6]``
+and beat ``A[5]``. Bits 47:41 must be zero. A beat whose address has a nonzero
+bit in 47:41 or whose LFN is at or past ``LOGICAL_FRAMES`` is out of range.
+
+Bursts
+~~~~~~
+
+A burst must have AxSIZE 5 (32 bytes) and AxBURST INCR or WRAP. INCR bursts
+may be 1 to 256 beats and WRAP bursts 2, 4, 8 or 16 beats, aligned as AXI4
+requires. The bridge splits every burst into line operations, one per line
+touched. Beats of an INCR burst simply increment their address, and a burst may
+cross frame boundaries.
+
+The bridge may hold WREADY low until the burst's AW has been accepted. Write
+data of bursts follows AW order as AXI4 requires.
+
+Responses
+~~~~~~~~~
+
+Response codes are decided per burst or per beat as follows, highest
+precedence first.
+
+=========================================== ===================================================
+Condition                                   Response
+=========================================== ===================================================
+any beat of the burst is out of range       DECERR on every R beat, or on B; nothing written
+AxSIZE other than 5, or AxBURST FIXED       SLVERR on every R beat, or on B; nothing written
+read of a poisoned beat                     SLVERR on that beat only; its data is undefined
+partial write to a poisoned beat            that beat is not written; B is SLVERR; other beats
+                                            of the burst are written
+otherwise                                   OKAY
+=========================================== ===================================================
+
+A write beat with all 32 strobes set is a full-beat write and clears the
+beat's poison. A write beat with no strobe set writes nothing and is never an
+error. Read data of a beat with an error response is undefined.
+
+A write is acknowledged when its B handshake completes with OKAY or SLVERR.
+The bytes it wrote are then part of the persistent state as described under
+Persistence.
+
+Outstanding requests and ordering
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bridge accepts up to 64 read bursts and 64 write bursts. It also limits
+lines in flight: up to 128 read lines and 64 write lines. AWREADY or ARREADY
+stays low while either limit would be exceeded.
+
+The ordering point of a request is the cycle in which its AR or AW handshake
+completes. At most one AR and one AW complete in a cycle.
+
+1. A read returns, for every byte, the value of the latest write to that byte
+   whose ordering point is earlier than the read's.
+2. A write accepted in the same cycle as a read and touching the same line is
+   unordered with it: each byte of the read returns either the value before or
+   after the write, as a whole line.
+3. Reads never wait for reads. Two reads of the same line, from the same or
+   different IDs, see the same data when no write comes between them.
+4. Writes to the same bytes take effect in ordering-point order, whatever
+   their IDs.
+5. Responses of one ID return in the order of the ID's requests, separately
+   for reads and writes. Responses of different IDs can interleave in any order,
+   and R beats of different IDs can interleave at beat granularity.
+6. A write's B is sent after every line of the burst is written to the cache
+   and the directory updated. A read that starts after that B sees the data.
+
+Latency and bandwidth
+~~~~~~~~~~~~~~~~~~~~~
+
+A read that hits the cache returns its first beat at most 8 cycles later than
+the DRAM's own latency, measured from the AR handshake on the host port to the
+first R beat valid, less the time from the DRAM AR handshake to its first R beat
+valid. Random 64-byte read hits sustain at least 90 % of the port's 32 bytes per
+cycle. A read miss on a die with ``q`` host reads queued ahead of it completes
+within ``tR x (1 + q) + tSUS + MIN_RUN + 1500`` cycles with the default
+registers and the NAND timings of the channel section.
+
+Persistence
+-----------
+
+The persistent state of the bridge is the value of every byte of logical
+capacity. Every byte reads as zero until it is first written.
+
+Persistence flush
+~~~~~~~~~~~~~~~~~
+
+``flush_req`` and ``flush_ack`` form a four-phase handshake. You raise
+``flush_req`` and hold it. The bridge writes every line dirtied by writes that
+were acknowledged before ``flush_req`` rose to NAND, writes the mapping journal
+tail, and then raises ``flush_ack``. You then lower ``flush_req`` and the bridge
+lowers ``flush_ack``. Host traffic continues during a flush. A write
+acknowledged after ``flush_req`` rose may or may not be part of the flush.
+
+Power failure
+~~~~~~~~~~~~~
+
+When ``power_fail`` is seen high, the bridge stops accepting AR, AW and W
+transfers and promises no further response. It then drains every dirty frame
+and the journal to reserved NAND blocks and raises ``drain_done``, which stays
+high until reset. ``power_fail`` must stay high until reset. The drain finishes
+within ``(ceil(D / 128) + 2) x tPROG + 5000`` cycles after ``power_fail`` rises,
+where ``D`` is the frame budget register, provided the line budget register is
+at or below the largest line budget given under Registers.
+
+After the following reset and recovery, every byte returns the value of the
+latest acknowledged write. A write that was accepted but not acknowledged
+leaves each of its lines either entirely old or entirely new.
+
+Reset
+~~~~~
+
+Reset is the only reset of the block and can be asserted at any time, also in
+mid-traffic. All cache, directory, queue and buffer state is lost. NAND keeps
+its contents, and the bridge keeps nothing of DRAM except what recovery reads
+back from NAND. While ``rst_n`` is low and until recovery has finished, AWREADY,
+ARREADY, WREADY, ``pready`` and every valid output are low, and every ready
+output toward the NAND channels and DRAM is low. Transfers on the NAND and DRAM
+ports that were in flight at reset are abandoned, so the harness must drop
+them too.
+
+After a reset that follows a completed drain, every byte returns the value of
+the latest acknowledged write, as after a power failure. After a reset without
+a completed drain, writes that were held only in the cache are lost. Each line
+then returns the value it had at some moment between the last completed
+persistence flush or drain and the reset. The first AR or AW accepted after
+recovery sees this state.
+
+NAND channel contract
+---------------------
+
+Each channel controller serves its dies (die ``d`` on channel ``d % NUM_CH``)
+and runs commands for different dies concurrently and commands for one die in
+order. It accepts a command whenever its queue has room.
+
+Command word
+~~~~~~~~~~~~
+
+========= ============ ===========================================================
+Bits      Field        Notes
+========= ============ ===========================================================
+3:0       opcode       1 read, 2 program, 3 erase, 4 suspend, 5 resume, 6 status
+7:4       die          global die number
+18:8      block
+29:19     page
+31:30     planes       read: planes holding requested frames; program, erase: 11b
+39:32     frame mask   read: bit ``4 x plane + slot`` requests that frame
+42:40     retry level  read: read-retry level, 0 first
+43        host class   1 for reads on behalf of a host request
+55:48     tag          returned with completion and data
+63:56     reserved     zero
+========= ============ ===========================================================
+
+Completion word
+~~~~~~~~~~~~~~~
+
+======= =========== ================================================================
+Bits    Field       Notes
+======= =========== ================================================================
+7:0     tag
+11:8    opcode
+15:12   die
+16      pass        program or erase passed, read finished
+17      fail        program or erase failed
+18      uncorr      any requested frame of a read was uncorrectable at this level
+19      suspended   answer to suspend: the die is suspended
+23:20   state       status: 0 idle, 1 read, 2 program, 3 erase, 4 program suspended,
+                    5 erase suspended
+31:24   reserved
+======= =========== ================================================================
+
+Every command gets exactly one completion. A read completes after the last of
+its frame packets. A program or erase completes when its array time ends.
+
+Operations
+~~~~~~~~~~
+
+Read
+  The die's array is busy for ``tR`` and then each requested frame is sent as
+  one packet of 130 beats: two spare beats and then 128 data beats, frame
+  packets in frame-index order. ``nand_rd_tuser`` carries the tag in bits 7:0,
+  the frame index (``4 x plane + slot``) in bits 10:8 and the uncorrectable
+  flag in bit 11, the same on every beat of a packet. The flag is known on the
+  first beat because the controller decodes the frame before sending it. An
+  uncorrectable packet's data is undefined. A die accepts its next read while
+  the previous read's data is still moving out (cache read), and its array time
+  starts as soon as the previous array time ends.
+
+Program
+  Writes the eight frames of a page pair, ``tPROG``. Its data is 8 frame
+  packets of 130 beats (spare beats first) on ``nand_wr``, frame index order,
+  ``tlast`` on the last beat of each frame, ``tuser`` equal to the command tag.
+  Program data on a channel must follow the order of that channel's program
+  commands. A die accepts the data of its next program while the current one
+  runs (cache program) and starts it when the current one ends. Pages of a
+  block must be programmed in increasing order, and a page is programmed at
+  most once between erases. A program breaking either rule fails.
+
+Erase
+  Erases both planes of a block, ``tBERS``. Every page then reads as all ones,
+  spare beats included.
+
+Suspend and resume
+  Suspend stops the die's program or erase within ``tSUS`` and completes with
+  the suspended flag. While a program is suspended the die accepts reads only.
+  While an erase is suspended it accepts reads, and programs of other blocks.
+  Resume continues the suspended operation with its remaining time, and its
+  completion is the suspended operation's own. A suspend of an idle or reading
+  die completes at once without the suspended flag.
+
+Status
+  Completes at once with the die state and the pass, fail and uncorr flags of
+  the last finished operation.
+
+Host-class packets are sent ahead of background packets at packet boundaries.
+
+Timings are harness parameters. The CI values are ``tR`` 2,000,
+``tPROG`` 12,000, ``tBERS`` 40,000 and ``tSUS`` 400 cycles.
+
+Faults
+~~~~~~
+
+A read of a page can be uncorrectable below some retry level and correct at or
+above it, or uncorrectable at every level. A program or an erase can fail. A
+factory bad block fails every erase and program. The bridge erases every block
+before its first program, so it finds factory bad blocks by their failed
+erase. A block whose erase failed is never used again. A block whose program
+failed takes no further programs and is retired once its valid data has moved.
+
+Spare beats
+~~~~~~~~~~~
+
+Each frame carries two spare beats ahead of its 128 data beats.
+
+====== ========= ===============================================================
+Beat   Bits      Field
+====== ========= ===============================================================
+0      31:0      LFN, or the segment number of a system page; all ones if empty
+0      95:32     sequence number, 64 bits
+0      103:96    page type: 00h empty slot, 01h data, 02h drain image, 03h journal,
+                 04h checkpoint segment, 05h block table, 06h commit record,
+                 07h byte masks, FFh erased
+0      167:104   line mask: lines carried by a drain image frame
+0      255:168   zero
+1      127:0     poison mask, one bit per data beat
+1      223:128   zero
+1      255:224   CRC-32C
+====== ========= ===============================================================
+
+The CRC is CRC-32C (Castagnoli, reflected, initial value FFFFFFFFh, final
+inversion) over the 4,160 bytes of the packet in transfer order, beat 0 first
+and bytes of a beat from bits 7:0 upward, with the CRC field taken as zero. An
+erased frame has page type FFh and fails the CRC. A data frame's sequence
+number orders copies of one LFN: a copy written by cleaning takes a new number,
+and a copy relocated by garbage collection keeps the number of its source.
+
+DRAM layout
+-----------
+
+The bridge owns the whole DRAM behind its master port. Region bases are
+registers in 4 KiB units.
+
+================ =============== =============================================================
+Region           Default base    Contents
+================ =============== =============================================================
+L2P table        0_0000_0000h    4 bytes per LFN: bit 31 mapped, bits 28:0 PFA
+P2L table        0_8000_0000h    4 bytes per physical frame (LFN), one beat per page pair
+Cache frames     1_0000_0000h    frame ``set x 16 + way`` at base + 4 KiB x index
+Staging          1_0800_0000h    64 page pairs of 32 KiB
+Journal ring     1_0820_0000h    64 KiB of entries (LFN, PFA, sequence), 16 bytes each
+Poison map       1_0840_0000h    16 bytes per cache frame, one bit per beat
+================ =============== =============================================================
+
+A PFA packs die (bits 28:25), block (24:14), page (13:3), plane (2) and slot
+(1:0). DRAM contents at reset are never trusted: the bridge initializes what
+it uses.
+
+Registers
+---------
+
+Registers are 32 bits on APB4. Accesses complete with ``pready`` high in the
+access phase, with no wait states. An access to an address not listed gets
+``pslverr`` and has no effect. Writes to read-only registers are ignored
+without error. Reserved bits read as zero.
+
+================== ======= ====== ============ =====================================================
+Name               Offset  Access Reset        Description
+================== ======= ====== ============ =====================================================
+ID                 000h    RO     494F4C31h    block identifier
+VERSION            004h    RO     00010000h    major 31:16, minor 15:0
+CTRL               008h    RW     00000001h    bit 0 GC enable, bit 1 GC cost-benefit policy,
+                                               bit 2 static wear leveling enable
+STATUS             00Ch    RO     0            bit 0 host port open, bit 1 mapping ready,
+                                               bit 2 power fail seen, bit 3 flush acknowledged
+IRQ_STATUS         010h    RW1C   0            bit 0 error log not empty, bit 1 error log
+                                               overflow, bit 2 drain done, bit 3 block retired
+IRQ_ENABLE         014h    RW     0            same bits; ``irq`` is the OR of enabled status
+FRAME_BUDGET       020h    RW     4096         dirty frame budget ``D``
+FRAME_HIGH         024h    RW     3584         dirty frames that start background cleaning
+LINE_BUDGET        028h    RW     262144       dirty line budget
+LINE_HIGH          02Ch    RW     229376       dirty lines that start background cleaning
+GC_LOW             040h    RW     8            free blocks per die that start GC
+GC_HIGH            044h    RW     16           free blocks per die that stop GC
+GC_RESERVE         048h    RW     4            free blocks per die kept for GC and system writes
+WEAR_DELTA         04Ch    RW     256          erase count spread that starts static wear leveling
+MIN_RUN            050h    RW     3000         minimum resumed run of a program or erase, cycles
+RETRY_LIMIT        054h    RW     7            highest read-retry level, 0 to 7
+CKPT_RATE          058h    RW     1024         cycles between checkpoint segment copies
+BASE_L2P           060h    RW     00000000h    L2P base, 4 KiB units (bits 21:0)
+BASE_P2L           064h    RW     00080000h    P2L base
+BASE_CACHE         068h    RW     00100000h    cache frames base
+BASE_STAGING       06Ch    RW     00108000h    staging base
+BASE_JOURNAL       070h    RW     00108200h    journal base
+BASE_POISON        074h    RW     00108400h    poison map base
+DIRTY_FRAMES       080h    RO     0            frames with a dirty or pending line
+DIRTY_LINES        084h    RO     0            dirty lines, pending byte-mask lines included
+FREE_BLOCKS        088h    RO     0            free blocks over all dies
+LOGICAL_FRAMES     08Ch    RO     parameter    host capacity in frames
+GEOMETRY           090h    RO     parameter    dies 7:0, channels 11:8, log2 blocks 19:16,
+                                               log2 pages 27:24
+CACHE_GEOMETRY     094h    RO     parameter    log2 sets 7:0, ways 15:8, miss entries 23:16
+ERRLOG_STATUS      100h    RO     0            entries 4:0, overflow bit 8
+ERRLOG_ENTRY       104h    RO     0            oldest entry: code 3:0, source 7:4
+ERRLOG_INFO        108h    RO     0            oldest entry's information word
+ERRLOG_POP         10Ch    WO     n/a          any write removes the oldest entry
+HIST_CTRL          200h    RW     0            latency histograms, reserved
+HIST_BASE          400h    RO     0            histogram bins, reserved
+================== ======= ====== ============ =====================================================
+
+Change the region bases and the geometry-dependent budgets only while the host
+port is idle. The histogram block at 200h to 7FCh is reserved, reads as zero
+and gets no ``pslverr``.
+
+Dirty budgets
+~~~~~~~~~~~~~
+
+The bridge keeps dirty frames at or below FRAME_BUDGET and dirty lines at or
+below LINE_BUDGET. A frame counts as dirty from the moment one of its lines is
+dirty or holds bytes of a partial write still waiting for its fill. A write
+that would exceed a budget waits until cleaning makes room. Background
+cleaning starts above FRAME_HIGH or LINE_HIGH.
+
+For the drain to meet its bound, LINE_BUDGET must be at or below
+
+``Lmax(D) = ((ceil(D / 128) + 1) x tPROG) / 2``
+
+lines, because the drain reads two beats per dirty line at one beat per cycle
+and the last program adds one ``tPROG``. At ``tPROG`` 12,000 and ``D`` 4,096
+this is 198,000 lines (about 12 MiB). The reset value of LINE_BUDGET,
+``64 x D``, sets no cap.
+
+Error log and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The error log is a 16-entry FIFO. Each entry has a source (1 host interface,
+2 miss handler, 3 die scheduler, 4 page writer, 5 block manager, 6 mapping), a
+code (1 uncorrectable after all retries, 2 read corrected by retry, 3 program
+failure, 4 erase failure, 5 CRC mismatch, 6 stale mapping, 7 host SLVERR,
+8 host DECERR) and an information word (the LFN or PFA concerned). An entry that
+arrives when the log is full is dropped and sets the overflow bit.
+
+Where requests meet
+-------------------
+
+================================================= ===============================================
+Case                                              Outcome
+================================================= ===============================================
+AR and AW accepted in the same cycle, same line   unordered; the read sees the line entirely
+                                                  before or entirely after the write
+read, then write to the same line                 the read never sees the later write
+write, then read to the same line                 the read sees the write
+two writes to the same byte                       the later ordering point wins
+reads of the same line from two IDs               both see the same data; neither waits
+partial write to a poisoned beat                  beat kept poisoned, B SLVERR
+full-beat write to a poisoned beat                poison cleared, data written
+write to a line whose frame is being filled       the write waits and then wins over the fill
+write to a frame being cleaned or relocated       the write wins; the frame stays dirty
+read of a frame being relocated                   returns the latest acknowledged data
+flush_req while writes are in flight              writes acknowledged before flush_req rose are
+                                                  flushed; later ones may be
+power_fail while writes are in flight             acknowledged writes survive; unacknowledged
+                                                  lines are old or new, whole
+reset while writes are in flight                  as a reset without a completed drain
+uncorrectable fill of a partly written frame      only beats that no valid line and no written
+                                                  byte covers are poisoned
+two host reads queued on one die                  served in arrival order, host class first
+================================================= ===============================================
