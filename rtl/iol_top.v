@@ -978,6 +978,8 @@ module iol_top (
       .dir_dwr_poison(dir_dwr_poison),
       .dir_evc_demand_valid(dir_evc_demand_valid),
       .dir_evc_demand_set(dir_evc_demand_set),
+      .reg_frame_budget(reg_frame_budget),
+      .reg_line_budget(reg_line_budget),
       .dir_dirty_frames(dir_dirty_frames),
       .dir_dirty_lines(dir_dirty_lines)
   );

@@ -120,7 +120,9 @@ module iol_dir (
     // demand cleaning
     dir_evc_demand_valid,
     dir_evc_demand_set,
-    // counters
+    // budgets and counters
+    reg_frame_budget,
+    reg_line_budget,
     dir_dirty_frames,
     dir_dirty_lines
 );
@@ -252,6 +254,8 @@ module iol_dir (
   output dir_evc_demand_valid;
   output [SET_W-1:0] dir_evc_demand_set;
 
+  input [FRAME_ID_W:0] reg_frame_budget;
+  input [FRAME_ID_W+LINE_W:0] reg_line_budget;
   output [FRAME_ID_W:0] dir_dirty_frames;
   output [FRAME_ID_W+LINE_W:0] dir_dirty_lines;
 
