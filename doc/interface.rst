@@ -427,9 +427,20 @@ L2P table        0_0000_0000h    4 bytes per LFN: bit 31 mapped, bits 28:0 PFA
 P2L table        0_8000_0000h    4 bytes per physical frame (LFN), one beat per page pair
 Cache frames     1_0000_0000h    frame ``set x 16 + way`` at base + 4 KiB x index
 Staging          1_0800_0000h    64 page pairs of 32 KiB
-Journal ring     1_0820_0000h    64 KiB of entries (LFN, PFA, sequence), 16 bytes each
+Journal ring     1_0820_0000h    64 KiB ring of 16-byte entries
 Poison map       1_0840_0000h    16 bytes per cache frame, one bit per beat
 ================ =============== =============================================================
+
+Every mapping update appends a journal entry: the LFN in bytes 3:0, the new
+L2P word in bytes 7:4 and the sequence number of the new copy in bytes 15:8.
+Entries are written in update order and the ring wraps. The P2L entry of a
+physical frame is the LFN written there, and it is a hint only: a frame is valid
+only when the L2P entry of that LFN points back at it.
+
+BLOCK_INFO shows a block's valid count within 16 cycles of a BLOCK_SELECT
+write. While the bridge is idle (no host request in flight and no cleaning,
+collection or erase running) the valid count of every block equals the number
+of L2P entries that point into it.
 
 A PFA packs die (bits 28:25), block (24:14), page (13:3), plane (2) and slot
 (1:0). DRAM contents at reset are never trusted: the bridge initializes what
@@ -479,6 +490,10 @@ LOGICAL_FRAMES     08Ch    RO     parameter    host capacity in frames
 GEOMETRY           090h    RO     parameter    dies 7:0, channels 11:8, log2 blocks 19:16,
                                                log2 pages 27:24
 CACHE_GEOMETRY     094h    RO     parameter    log2 sets 7:0, ways 15:8, miss entries 23:16
+BLOCK_SELECT       098h    RW     0            block ``{die, block}`` shown by BLOCK_INFO
+BLOCK_INFO         09Ch    RO     0            selected block: valid count 15:0, state 19:16
+                                               (0 free, 1 open, 2 closed, 3 erasing, 4 retiring,
+                                               5 bad, 6 not yet erased)
 ERRLOG_STATUS      100h    RO     0            entries 4:0, overflow bit 8
 ERRLOG_ENTRY       104h    RO     0            oldest entry: code 3:0, source 7:4
 ERRLOG_INFO        108h    RO     0            oldest entry's information word

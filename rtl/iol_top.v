@@ -580,6 +580,9 @@ module iol_top (
   wire gc_vic_done_valid;
   wire [PFA_W-1:0] gc_vic_done_pfa;
   wire blk_ready;
+  wire [BLOCK_ID_W-1:0] reg_query_block;
+  wire [VCOUNT_W-1:0] map_query_vcount;
+  wire [3:0] blk_query_state;
   wire gc_nrd_valid;
   wire [PFA_W-1:0] gc_nrd_pfa;
   wire [FRAMES_PER_PAIR-1:0] gc_nrd_fmask;
@@ -789,7 +792,10 @@ module iol_top (
       .map_err_valid(map_err_valid),
       .map_err_code(map_err_code),
       .map_err_info(map_err_info),
-      .irq(irq)
+      .irq(irq),
+      .reg_query_block(reg_query_block),
+      .map_query_vcount(map_query_vcount),
+      .blk_query_state(blk_query_state)
   );
 
   iol_host #(
@@ -1481,7 +1487,9 @@ module iol_top (
       .map_ready(map_ready),
       .map_err_valid(map_err_valid),
       .map_err_code(map_err_code),
-      .map_err_info(map_err_info)
+      .map_err_info(map_err_info),
+      .reg_query_block(reg_query_block),
+      .map_query_vcount(map_query_vcount)
   );
 
   iol_block #(
@@ -1541,7 +1549,9 @@ module iol_top (
       .blk_ready(blk_ready),
       .blk_err_valid(blk_err_valid),
       .blk_err_code(blk_err_code),
-      .blk_err_info(blk_err_info)
+      .blk_err_info(blk_err_info),
+      .reg_query_block(reg_query_block),
+      .blk_query_state(blk_query_state)
   );
 
   iol_sched #(

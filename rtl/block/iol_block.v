@@ -58,6 +58,8 @@ module iol_block (
     blk_gc_need,
     blk_free_blocks,
     blk_ready,
+    reg_query_block,
+    blk_query_state,
     // error log
     blk_err_valid,
     blk_err_code,
@@ -128,6 +130,8 @@ module iol_block (
   output [NUM_DIES-1:0] blk_gc_need;
   output [BLOCK_ID_W:0] blk_free_blocks;
   output blk_ready;
+  input [BLOCK_ID_W-1:0] reg_query_block;
+  output [3:0] blk_query_state;
 
   output blk_err_valid;
   output [ERR_CODE_W-1:0] blk_err_code;

@@ -92,6 +92,8 @@ module iol_map (
     map_blk_vc_idle,
     // status
     map_ready,
+    reg_query_block,
+    map_query_vcount,
     // error log
     map_err_valid,
     map_err_code,
@@ -199,6 +201,8 @@ module iol_map (
   output map_blk_vc_idle;
 
   output map_ready;
+  input [BLOCK_ID_W-1:0] reg_query_block;
+  output [VCOUNT_W-1:0] map_query_vcount;
 
   output map_err_valid;
   output [ERR_CODE_W-1:0] map_err_code;

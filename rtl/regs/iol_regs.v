@@ -43,6 +43,9 @@ module iol_regs (
     hst_open,
     pwr_stop,
     evc_flush_ack,
+    reg_query_block,
+    map_query_vcount,
+    blk_query_state,
     // error log sources
     hst_err_valid,
     hst_err_code,
@@ -122,6 +125,9 @@ module iol_regs (
   input hst_open;
   input pwr_stop;
   input evc_flush_ack;
+  output [BLOCK_ID_W-1:0] reg_query_block;
+  input [VCOUNT_W-1:0] map_query_vcount;
+  input [3:0] blk_query_state;
 
   input hst_err_valid;
   input [ERR_CODE_W-1:0] hst_err_code;
