@@ -1,5 +1,7 @@
 // Iolite-FTL shared definitions
 
+// Each unit uses a subset of these constants
+/* verilator lint_off UNUSEDPARAM */
 // Host port
 localparam HOST_ADDR_W = 48;
 localparam DATA_W = 256;
@@ -134,3 +136,4 @@ localparam [ERR_CODE_W-1:0] ERR_CRC = 4'd5;
 localparam [ERR_CODE_W-1:0] ERR_STALE = 4'd6;
 localparam [ERR_CODE_W-1:0] ERR_HOST_SLVERR = 4'd7;
 localparam [ERR_CODE_W-1:0] ERR_HOST_DECERR = 4'd8;
+/* verilator lint_on UNUSEDPARAM */

@@ -1,5 +1,7 @@
 // NAND channel contract
 
+// Each unit uses a subset of these constants
+/* verilator lint_off UNUSEDPARAM */
 // Command word
 localparam NCMD_W = 64;
 localparam NCMD_OP_LSB = 0;
@@ -86,3 +88,4 @@ localparam [NCLIENT_W-1:0] NCLIENT_POWER = 3'd4;
 localparam [NCLIENT_W-1:0] NCLIENT_PROGRAM = 3'd5;
 localparam [NCLIENT_W-1:0] NCLIENT_ERASE = 3'd6;
 localparam [NCLIENT_W-1:0] NCLIENT_SCHED = 3'd7;
+/* verilator lint_on UNUSEDPARAM */

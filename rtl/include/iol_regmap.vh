@@ -1,5 +1,7 @@
 // Register map, byte offsets on the APB port
 
+// Each unit uses a subset of these constants
+/* verilator lint_off UNUSEDPARAM */
 localparam REG_ADDR_W = 12;
 
 localparam [REG_ADDR_W-1:0] REG_ID = 12'h000;
@@ -70,3 +72,4 @@ localparam [31:0] RST_BASE_CACHE = 32'h0010_0000;
 localparam [31:0] RST_BASE_STAGING = 32'h0010_8000;
 localparam [31:0] RST_BASE_JOURNAL = 32'h0010_8200;
 localparam [31:0] RST_BASE_POISON = 32'h0010_8400;
+/* verilator lint_on UNUSEDPARAM */
