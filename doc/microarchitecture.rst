@@ -67,7 +67,8 @@ replaced. Host reads and writes update the PLRU state.
 Operations
 ~~~~~~~~~~
 
-Each requester has its own operation port. The directory arbitrates one
+Each requester has its own operation port. A background operation that succeeds
+is answered ``DRSP_DONE``. The directory arbitrates one
 operation per cycle: host first whenever its valid is high, then the others
 round robin, with an age limit so that none waits more than 16 host
 operations. An operation that cannot proceed is answered ``DRSP_REFUSED`` and
