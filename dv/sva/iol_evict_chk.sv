@@ -6,7 +6,6 @@ module iol_evict_chk (
     input logic evc_dop_valid,
     input logic evc_dop_ready,
     input logic [3:0] evc_dop_code,
-    input logic dir_evc_rsp_valid,
     input logic evc_job_valid,
     input logic pgw_evc_job_ready,
     input logic job_in_valid,
