@@ -270,4 +270,695 @@ module iol_page_writer (
   output [ERR_CODE_W-1:0] pgw_err_code;
   output [ERR_INFO_W-1:0] pgw_err_info;
 
+  localparam SET_IDX_W = $clog2(NUM_SETS);
+  localparam NUM_DESC = 16;
+  localparam DESC_W = 4;
+  localparam HOST_DESC_MAX = 12;
+  localparam PSLOT_W = 3;
+  localparam SLOT_COUNT_W = 4;
+  localparam REC_ADDR_W = DESC_W + PSLOT_W;
+  localparam NUM_RECS = 1 << REC_ADDR_W;
+  localparam REC_W = 1 + SP0_LFN_W + SEQ_W + LINE_MASK_W + FRAME_ID_W;
+  localparam POIS_REC_W = 1 + POISON_W;
+  localparam CPL_REC_W = LFN_W + WAY_W + 1 + 1 + PFA_W + SEQ_W;
+  localparam IDLE_LIMIT = 512;
+  localparam IDLE_W = 10;
+  localparam CQ_W = 5;
+
+  // Descriptor states
+  localparam [2:0] D_FREE = 3'd0;
+  localparam [2:0] D_OPEN = 3'd1;
+  localparam [2:0] D_CLOSING = 3'd2;
+  localparam [2:0] D_WAIT = 3'd3;
+  localparam [2:0] D_PROG_Q = 3'd4;
+  localparam [2:0] D_PROG = 3'd5;
+  localparam [2:0] D_CPL = 3'd6;
+  localparam [2:0] D_REALLOC = 3'd7;
+
+  // Allocation states
+  localparam [1:0] AL_IDLE = 2'd0;
+  localparam [1:0] AL_REQ = 2'd1;
+  localparam [1:0] AL_WAIT = 2'd2;
+
+  // Completion states
+  localparam [2:0] CP_IDLE = 3'd0;
+  localparam [2:0] CP_READ = 3'd1;
+  localparam [2:0] CP_MAP = 3'd2;
+  localparam [2:0] CP_MAP_WAIT = 3'd3;
+  localparam [2:0] CP_DIR = 3'd4;
+  localparam [2:0] CP_DIR_WAIT = 3'd5;
+  localparam [2:0] CP_NEXT = 3'd6;
+
+  integer d;
+
+  // Descriptors
+  reg [2:0] dstate_q[0:NUM_DESC-1];
+  reg [STREAM_W-1:0] dstream_q[0:NUM_DESC-1];
+  reg [PFA_W-1:0] dpfa_q[0:NUM_DESC-1];
+  reg [SEQ_W-1:0] dseq_q[0:NUM_DESC-1];
+  reg [SLOT_COUNT_W-1:0] dused_q[0:NUM_DESC-1];
+  reg [SLOT_COUNT_W-1:0] ddone_q[0:NUM_DESC-1];
+  reg [SLOT_COUNT_W-1:0] dfill_q[0:NUM_DESC-1];
+
+  // Open descriptor of each stream
+  reg host_open_q;
+  reg [DESC_W-1:0] host_desc_q;
+  reg gc_open_q;
+  reg [DESC_W-1:0] gc_desc_q;
+  reg [DIE_W-1:0] gc_die_q;
+  reg [IDLE_W-1:0] host_idle_q;
+  reg [IDLE_W-1:0] gc_idle_q;
+  reg [SEQ_W-1:0] seq_q;
+
+  // Free descriptor and host share of staging
+  reg [DESC_W-1:0] free_desc;
+  reg free_any;
+  reg [DESC_W:0] host_busy;
+
+  always @(*) begin
+    free_any  = 1'b0;
+    free_desc = {DESC_W{1'b0}};
+    host_busy = {(DESC_W + 1) {1'b0}};
+    for (d = NUM_DESC - 1; d >= 0; d = d - 1) begin
+      if (dstate_q[d] == D_FREE) begin
+        free_any  = 1'b1;
+        free_desc = d[DESC_W-1:0];
+      end else if (dstream_q[d] == STREAM_HOST) begin
+        host_busy = host_busy + 1'b1;
+      end
+    end
+  end
+
+  // Job intake: GC first, then the evictor
+  wire frame_job_ready;
+  wire gc_fits = gc_open_q && (gc_die_q == gc_job_die) && (dstate_q[gc_desc_q] == D_OPEN) &&
+      (dused_q[gc_desc_q] != FRAMES_PER_PAIR[SLOT_COUNT_W-1:0]);
+  wire host_fits = host_open_q && (dstate_q[host_desc_q] == D_OPEN) &&
+      (dused_q[host_desc_q] != FRAMES_PER_PAIR[SLOT_COUNT_W-1:0]);
+  wire take_gc = !pwr_stop && gc_job_valid && gc_fits && frame_job_ready;
+  wire take_evc = !pwr_stop && !take_gc && evc_job_valid && host_fits && frame_job_ready;
+  wire take_job = take_gc || take_evc;
+  wire [DESC_W-1:0] job_desc = take_gc ? gc_desc_q : host_desc_q;
+  wire [SLOT_COUNT_W-1:0] job_used = dused_q[job_desc];
+  wire [PSLOT_W-1:0] job_slot = job_used[PSLOT_W-1:0];
+  wire [LFN_W-1:0] job_lfn = take_gc ? gc_job_lfn : evc_job_lfn;
+  wire [WAY_W-1:0] job_way = take_gc ? gc_job_way : evc_job_way;
+  wire [LINE_MASK_W-1:0] job_vmask = take_gc ? gc_job_vmask : evc_job_vmask;
+  wire job_src_valid = take_gc && gc_job_src_valid;
+  wire [PFA_W-1:0] job_src_pfa = gc_job_src_pfa;
+  wire [SEQ_W-1:0] job_seq = (take_gc && gc_job_seq_valid) ? gc_job_seq : dseq_q[job_desc];
+  wire [SET_W-1:0] job_set = {{(SET_W - SET_IDX_W) {1'b0}}, job_lfn[SET_IDX_W-1:0]};
+
+  assign pgw_gc_job_ready  = take_gc;
+  assign pgw_evc_job_ready = take_evc;
+
+  // Close an open descriptor when full, idle, or needed on another die
+  wire host_close = host_open_q && (dstate_q[host_desc_q] == D_OPEN) && !take_evc &&
+      ((dused_q[host_desc_q] == FRAMES_PER_PAIR[SLOT_COUNT_W-1:0]) ||
+       (host_idle_q == IDLE_LIMIT[IDLE_W-1:0] && dused_q[host_desc_q] != 0));
+  wire gc_close = gc_open_q && (dstate_q[gc_desc_q] == D_OPEN) && !take_gc &&
+      ((dused_q[gc_desc_q] == FRAMES_PER_PAIR[SLOT_COUNT_W-1:0]) ||
+       (gc_idle_q == IDLE_LIMIT[IDLE_W-1:0] && dused_q[gc_desc_q] != 0) ||
+       (gc_job_valid && gc_job_die != gc_die_q && dused_q[gc_desc_q] != 0));
+
+  // Allocation of destination pages
+  reg [1:0] al_state_q;
+  reg al_realloc_q;
+  reg [DESC_W-1:0] al_desc_q;
+  reg [STREAM_W-1:0] al_stream_q;
+  reg [DIE_W-1:0] al_die_q;
+  reg [DIE_W-1:0] host_die_q;
+
+  reg realloc_any;
+  reg [DESC_W-1:0] realloc_desc;
+  always @(*) begin
+    realloc_any  = 1'b0;
+    realloc_desc = {DESC_W{1'b0}};
+    for (d = NUM_DESC - 1; d >= 0; d = d - 1) begin
+      if (dstate_q[d] == D_REALLOC) begin
+        realloc_any  = 1'b1;
+        realloc_desc = d[DESC_W-1:0];
+      end
+    end
+  end
+
+  wire want_host = evc_job_valid && !host_open_q && free_any &&
+      (host_busy < HOST_DESC_MAX[DESC_W:0]) && !pwr_stop;
+  wire want_gc = gc_job_valid && !gc_open_q && free_any && !pwr_stop;
+  wire al_start = (al_state_q == AL_IDLE) && (realloc_any || want_gc || want_host);
+  wire al_ok = (al_state_q == AL_WAIT) && blk_pgw_alloc_rsp_valid && blk_pgw_alloc_rsp_ok;
+  wire al_fail = (al_state_q == AL_WAIT) && blk_pgw_alloc_rsp_valid && !blk_pgw_alloc_rsp_ok;
+  wire al_open = al_ok && !al_realloc_q;
+
+  assign pgw_alloc_valid = al_state_q == AL_REQ;
+  assign pgw_alloc_stream = al_stream_q;
+  assign pgw_alloc_die = al_die_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      al_state_q <= AL_IDLE;
+      al_realloc_q <= 1'b0;
+      al_desc_q <= {DESC_W{1'b0}};
+      al_stream_q <= STREAM_HOST;
+      al_die_q <= {DIE_W{1'b0}};
+      host_die_q <= {DIE_W{1'b0}};
+    end else begin
+      case (al_state_q)
+        AL_IDLE: begin
+          if (al_start) begin
+            al_state_q   <= AL_REQ;
+            al_realloc_q <= realloc_any;
+            if (realloc_any) begin
+              al_desc_q <= realloc_desc;
+              al_stream_q <= dstream_q[realloc_desc];
+              al_die_q <= (dstream_q[realloc_desc] == STREAM_HOST) ? host_die_q :
+                  dpfa_q[realloc_desc][PFA_DIE_LSB+:DIE_W];
+            end else if (want_gc) begin
+              al_desc_q <= free_desc;
+              al_stream_q <= STREAM_GC;
+              al_die_q <= gc_job_die;
+            end else begin
+              al_desc_q <= free_desc;
+              al_stream_q <= STREAM_HOST;
+              al_die_q <= host_die_q;
+            end
+          end
+        end
+        AL_REQ: begin
+          if (blk_pgw_alloc_ready) begin
+            al_state_q <= AL_WAIT;
+          end
+        end
+        AL_WAIT: begin
+          if (blk_pgw_alloc_rsp_valid) begin
+            al_state_q <= AL_IDLE;
+            // Spread host page pairs over the dies
+            if (al_stream_q == STREAM_HOST) begin
+              host_die_q <= (host_die_q == NUM_DIES[DIE_W-1:0] - 1'b1) ? {DIE_W{1'b0}} :
+                  host_die_q + 1'b1;
+            end
+          end
+        end
+        default: al_state_q <= AL_IDLE;
+      endcase
+    end
+  end
+
+  // Frame engine
+  wire fdone_valid;
+  wire [DESC_W-1:0] fdone_desc;
+  wire [PSLOT_W-1:0] fdone_slot;
+  wire [POISON_W-1:0] fdone_poison;
+  wire fdone_zero;
+  wire fm_map_valid;
+  wire fm_map_ready;
+  wire [MOP_W-1:0] fm_map_code;
+  wire [LFN_W-1:0] fm_map_lfn;
+  wire [PFA_W-1:0] fm_map_pfa;
+  wire [TAG_W-1:0] fm_map_tag;
+  wire fm_rsp_valid = map_pgw_rsp_valid && !map_pgw_rsp_tag[TAG_W-1];
+  wire fr_dmq_valid;
+  wire fr_dmq_ready;
+  wire fr_dmq_write;
+  wire [DRAM_ADDR_W-1:0] fr_dmq_addr;
+  wire [DLEN_W-1:0] fr_dmq_len;
+  wire [TAG_W-1:0] fr_dmq_tag;
+  wire fr_err_valid;
+  wire [ERR_CODE_W-1:0] fr_err_code;
+  wire [ERR_INFO_W-1:0] fr_err_info;
+
+  iol_pgw_frame #(
+      .DESC_W(DESC_W)
+  ) u_frame (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_base_staging(reg_base_staging),
+      .job_valid(take_job),
+      .job_ready(frame_job_ready),
+      .job_lfn(job_lfn),
+      .job_vmask(job_vmask),
+      .job_desc(job_desc),
+      .job_slot(job_slot),
+      .job_src_valid(job_src_valid),
+      .job_src_pfa(job_src_pfa),
+      .fdone_valid(fdone_valid),
+      .fdone_desc(fdone_desc),
+      .fdone_slot(fdone_slot),
+      .fdone_poison(fdone_poison),
+      .fdone_zero(fdone_zero),
+      .fm_map_valid(fm_map_valid),
+      .fm_map_ready(fm_map_ready),
+      .fm_map_code(fm_map_code),
+      .fm_map_lfn(fm_map_lfn),
+      .fm_map_pfa(fm_map_pfa),
+      .fm_map_tag(fm_map_tag),
+      .fm_rsp_valid(fm_rsp_valid),
+      .fm_rsp_tag(map_pgw_rsp_tag),
+      .fm_rsp_mapped(map_pgw_rsp_mapped),
+      .fm_rsp_pfa(map_pgw_rsp_pfa),
+      .pgw_nrd_valid(pgw_nrd_valid),
+      .sch_pgw_nrd_ready(sch_pgw_nrd_ready),
+      .pgw_nrd_pfa(pgw_nrd_pfa),
+      .pgw_nrd_fmask(pgw_nrd_fmask),
+      .pgw_nrd_host(pgw_nrd_host),
+      .pgw_nrd_tag(pgw_nrd_tag),
+      .sch_pgw_rd_valid(sch_pgw_rd_valid),
+      .pgw_rd_ready(pgw_rd_ready),
+      .sch_pgw_rd_data(sch_pgw_rd_data),
+      .sch_pgw_rd_last(sch_pgw_rd_last),
+      .sch_pgw_rd_user(sch_pgw_rd_user),
+      .fr_dmq_valid(fr_dmq_valid),
+      .fr_dmq_ready(fr_dmq_ready),
+      .fr_dmq_write(fr_dmq_write),
+      .fr_dmq_addr(fr_dmq_addr),
+      .fr_dmq_len(fr_dmq_len),
+      .fr_dmq_tag(fr_dmq_tag),
+      .fr_dmw_valid(pgw_dmw_valid),
+      .fr_dmw_ready(drm_pgw_dmw_ready),
+      .fr_dmw_data(pgw_dmw_data),
+      .fr_dmw_strb(pgw_dmw_strb),
+      .fr_dmw_last(pgw_dmw_last),
+      .fr_dmb_valid(drm_pgw_dmb_valid),
+      .fr_dmb_tag(drm_pgw_dmb_tag),
+      .fr_err_valid(fr_err_valid),
+      .fr_err_code(fr_err_code),
+      .fr_err_info(fr_err_info)
+  );
+
+  // Empty slots of a closing descriptor are written when the ports are free
+  reg close_any;
+  reg [DESC_W-1:0] close_desc;
+  always @(*) begin
+    close_any  = 1'b0;
+    close_desc = {DESC_W{1'b0}};
+    for (d = NUM_DESC - 1; d >= 0; d = d - 1) begin
+      if (dstate_q[d] == D_CLOSING) begin
+        close_any  = 1'b1;
+        close_desc = d[DESC_W-1:0];
+      end
+    end
+  end
+
+  wire close_write = close_any && !take_job && !fdone_valid;
+  wire [PSLOT_W-1:0] close_slot = dfill_q[close_desc][PSLOT_W-1:0];
+
+  // Frame records for the stream and for completion
+  wire rec_wr_en = take_job || close_write;
+  wire [REC_ADDR_W-1:0] rec_wr_addr = take_job ? {job_desc, job_slot} : {close_desc, close_slot};
+  wire [REC_W-1:0] rec_wr_data = take_job ?
+      {1'b0, {(SP0_LFN_W - LFN_W) {1'b0}}, job_lfn, job_seq, job_vmask, job_set, job_way} :
+      {1'b1, {(REC_W - 1) {1'b0}}};
+  wire pois_wr_en = fdone_valid || close_write;
+  wire [REC_ADDR_W-1:0] pois_wr_addr = fdone_valid ? {fdone_desc, fdone_slot} :
+      {close_desc, close_slot};
+  wire [POIS_REC_W-1:0] pois_wr_data = fdone_valid ? {fdone_zero, fdone_poison} :
+      {1'b1, {POISON_W{1'b0}}};
+
+  // Program stream
+  wire st_dmq_valid;
+  wire st_dmq_ready;
+  wire [DRAM_ADDR_W-1:0] st_dmq_addr;
+  wire [DLEN_W-1:0] st_dmq_len;
+  wire [TAG_W-1:0] st_dmq_tag;
+
+  iol_pgw_stream #(
+      .DESC_W(DESC_W)
+  ) u_stream (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_base_cache(reg_base_cache),
+      .reg_base_staging(reg_base_staging),
+      .pull_valid(sch_pgw_pull_valid),
+      .pull_desc(sch_pgw_pull_tag[DESC_W-1:0]),
+      .pull_ready(pgw_pull_ready),
+      .wd_valid(pgw_wd_valid),
+      .wd_ready(sch_pgw_wd_ready),
+      .wd_data(pgw_wd_data),
+      .wd_last(pgw_wd_last),
+      .rec_wr_en(rec_wr_en),
+      .rec_wr_addr(rec_wr_addr),
+      .rec_wr_data(rec_wr_data),
+      .pois_wr_en(pois_wr_en),
+      .pois_wr_addr(pois_wr_addr),
+      .pois_wr_data(pois_wr_data),
+      .st_dmq_valid(st_dmq_valid),
+      .st_dmq_ready(st_dmq_ready),
+      .st_dmq_addr(st_dmq_addr),
+      .st_dmq_len(st_dmq_len),
+      .st_dmq_tag(st_dmq_tag),
+      .st_dmr_valid(drm_pgw_dmr_valid),
+      .st_dmr_data(drm_pgw_dmr_data),
+      .st_dmr_tag(drm_pgw_dmr_tag)
+  );
+
+  // DRAM requests: stream reads ahead of staging writes
+  assign pgw_dmq_valid = st_dmq_valid || fr_dmq_valid;
+  assign pgw_dmq_write = st_dmq_valid ? 1'b0 : fr_dmq_write;
+  assign pgw_dmq_addr  = st_dmq_valid ? st_dmq_addr : fr_dmq_addr;
+  assign pgw_dmq_len   = st_dmq_valid ? st_dmq_len : fr_dmq_len;
+  assign pgw_dmq_tag   = st_dmq_valid ? st_dmq_tag : fr_dmq_tag;
+  assign st_dmq_ready  = drm_pgw_dmq_ready;
+  assign fr_dmq_ready  = drm_pgw_dmq_ready && !st_dmq_valid;
+
+  // Completion records
+  reg cp_rd_en;
+  reg [REC_ADDR_W-1:0] cp_rd_addr;
+  wire [CPL_REC_W-1:0] cp_rec;
+
+  iol_ram_1r1w #(
+      .DEPTH(NUM_RECS),
+      .WIDTH(CPL_REC_W)
+  ) u_cpl_records (
+      .clk(clk),
+      .rd_en(cp_rd_en),
+      .rd_addr(cp_rd_addr),
+      .rd_data(cp_rec),
+      .wr_en(take_job),
+      .wr_addr({job_desc, job_slot}),
+      .wr_data({job_lfn, job_way, take_gc, job_src_valid, job_src_pfa, job_seq})
+  );
+
+  // Program requests, lowest descriptor first
+  reg prog_any;
+  reg [DESC_W-1:0] prog_desc;
+  always @(*) begin
+    prog_any  = 1'b0;
+    prog_desc = {DESC_W{1'b0}};
+    for (d = NUM_DESC - 1; d >= 0; d = d - 1) begin
+      if (dstate_q[d] == D_PROG_Q) begin
+        prog_any  = 1'b1;
+        prog_desc = d[DESC_W-1:0];
+      end
+    end
+  end
+
+  assign pgw_prg_valid = prog_any;
+  assign pgw_prg_pfa   = dpfa_q[prog_desc];
+  assign pgw_prg_tag   = {NCLIENT_PROGRAM, {(NTAG_W - NCLIENT_W - DESC_W) {1'b0}}, prog_desc};
+  wire prog_issue = prog_any && sch_pgw_prg_ready;
+
+  // Program results go to the block manager at once
+  wire [DESC_W-1:0] cpl_desc = sch_pgw_cpl_tag[DESC_W-1:0];
+  reg pres_valid_q;
+  reg [PFA_W-1:0] pres_pfa_q;
+  reg pres_pass_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pres_valid_q <= 1'b0;
+      pres_pfa_q   <= {PFA_W{1'b0}};
+      pres_pass_q  <= 1'b0;
+    end else begin
+      pres_valid_q <= sch_pgw_cpl_valid;
+      pres_pfa_q   <= dpfa_q[cpl_desc];
+      pres_pass_q  <= sch_pgw_cpl_pass;
+    end
+  end
+
+  assign pgw_pres_valid = pres_valid_q;
+  assign pgw_pres_pfa   = pres_pfa_q;
+  assign pgw_pres_pass  = pres_pass_q;
+
+  // Completion queue of programmed descriptors
+  wire cq_valid;
+  wire [DESC_W-1:0] cq_desc;
+  wire cq_pop;
+  wire cq_in_ready;
+  wire [CQ_W-1:0] cq_count;
+
+  iol_fifo #(
+      .WIDTH(DESC_W),
+      .DEPTH(NUM_DESC)
+  ) u_cq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(sch_pgw_cpl_valid && sch_pgw_cpl_pass),
+      .in_ready(cq_in_ready),
+      .in_data(cpl_desc),
+      .out_valid(cq_valid),
+      .out_ready(cq_pop),
+      .out_data(cq_desc),
+      .count(cq_count)
+  );
+
+  // Map, then clean, each frame of a programmed page pair
+  reg [2:0] cp_state_q;
+  reg [PSLOT_W-1:0] cp_slot_q;
+  reg [CPL_REC_W-1:0] cp_rec_q;
+  reg cp_ok_q;
+  reg cp_rec_valid_q;
+  wire [LFN_W-1:0] cp_lfn = cp_rec_q[CPL_REC_W-1-:LFN_W];
+  wire [WAY_W-1:0] cp_way = cp_rec_q[CPL_REC_W-1-LFN_W-:WAY_W];
+  wire cp_gc = cp_rec_q[SEQ_W+PFA_W+1];
+  wire cp_cas = cp_rec_q[SEQ_W+PFA_W];
+  wire [PFA_W-1:0] cp_old = cp_rec_q[SEQ_W+:PFA_W];
+  wire [SEQ_W-1:0] cp_seq = cp_rec_q[SEQ_W-1:0];
+  wire [PFA_W-1:0] cp_pfa = {dpfa_q[cq_desc][PFA_W-1:FRAME_IDX_W], cp_slot_q};
+  wire cp_last = {1'b0, cp_slot_q} == dused_q[cq_desc] - 1'b1;
+  wire cp_map_ready;
+  wire cp_rsp_valid = map_pgw_rsp_valid && map_pgw_rsp_tag[TAG_W-1];
+
+  always @(*) begin
+    cp_rd_en   = cp_state_q == CP_READ;
+    cp_rd_addr = {cq_desc, cp_slot_q};
+  end
+
+  assign cq_pop = (cp_state_q == CP_NEXT) && cp_last;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cp_state_q <= CP_IDLE;
+      cp_slot_q <= {PSLOT_W{1'b0}};
+      cp_ok_q <= 1'b0;
+    end else begin
+      case (cp_state_q)
+        CP_IDLE: begin
+          if (cq_valid) begin
+            cp_state_q <= CP_READ;
+            cp_slot_q  <= {PSLOT_W{1'b0}};
+          end
+        end
+        CP_READ: cp_state_q <= CP_MAP;
+        CP_MAP: begin
+          if (cp_map_ready) begin
+            cp_state_q <= CP_MAP_WAIT;
+          end
+        end
+        CP_MAP_WAIT: begin
+          if (cp_rsp_valid) begin
+            cp_ok_q <= !cp_cas || map_pgw_rsp_ok;
+            cp_state_q <= CP_DIR;
+          end
+        end
+        CP_DIR: begin
+          if (pgw_dop_ready) begin
+            cp_state_q <= CP_DIR_WAIT;
+          end
+        end
+        CP_DIR_WAIT: begin
+          if (dir_pgw_rsp_valid) begin
+            cp_state_q <= CP_NEXT;
+          end
+        end
+        CP_NEXT: begin
+          cp_slot_q  <= cp_slot_q + 1'b1;
+          cp_state_q <= cp_last ? CP_IDLE : CP_READ;
+        end
+        default: cp_state_q <= CP_IDLE;
+      endcase
+    end
+  end
+
+  // Latch the record the cycle after its read
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cp_rec_valid_q <= 1'b0;
+    end else begin
+      cp_rec_valid_q <= cp_state_q == CP_READ;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cp_rec_valid_q) begin
+      cp_rec_q <= cp_rec;
+    end
+  end
+
+  // Mapping port: completion updates, then frame engine lookups
+  wire cp_map_want = (cp_state_q == CP_MAP) && !cp_rec_valid_q;
+  assign pgw_map_valid = cp_map_want || fm_map_valid;
+  assign pgw_map_code = cp_map_want ? (cp_cas ? MOP_CAS : MOP_UPDATE) : fm_map_code;
+  assign pgw_map_lfn = cp_map_want ? cp_lfn : fm_map_lfn;
+  assign pgw_map_pfa = cp_map_want ? cp_pfa : fm_map_pfa;
+  assign pgw_map_old = cp_old;
+  assign pgw_map_mapped = 1'b1;
+  assign pgw_map_seq = cp_seq;
+  assign pgw_map_tag = cp_map_want ? {1'b1, {(TAG_W - 1) {1'b0}}} : fm_map_tag;
+  assign cp_map_ready = cp_map_want && map_pgw_ready;
+  assign fm_map_ready = !cp_map_want && map_pgw_ready;
+
+  // Clean done, keeping the dirty lines when a relocation lost its race
+  assign pgw_dop_valid = cp_state_q == CP_DIR;
+  assign pgw_dop_code = DOP_CLEAN_DONE;
+  assign pgw_dop_lfn = cp_lfn;
+  assign pgw_dop_way = cp_way;
+  assign pgw_dop_mask = {LINE_MASK_W{1'b0}};
+  assign pgw_dop_mask2 = {LINE_MASK_W{1'b0}};
+  assign pgw_dop_flags = cp_ok_q ? {DFLAG_W{1'b0}} :
+      ({{(DFLAG_W - 1) {1'b0}}, 1'b1} << DFLAG_KEEP_DIRTY);
+
+  // Report each finished frame to its source
+  wire cp_done = (cp_state_q == CP_DIR_WAIT) && dir_pgw_rsp_valid;
+  assign pgw_evc_done_valid = cp_done && !cp_gc;
+  assign pgw_evc_done_lfn = cp_lfn;
+  assign pgw_evc_done_ok = cp_ok_q;
+  assign pgw_gc_done_valid = cp_done && cp_gc;
+  assign pgw_gc_done_lfn = cp_lfn;
+  assign pgw_gc_done_ok = cp_ok_q;
+
+  // Descriptor state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (d = 0; d < NUM_DESC; d = d + 1) begin
+        dstate_q[d]  <= D_FREE;
+        dstream_q[d] <= STREAM_HOST;
+        dused_q[d]   <= {SLOT_COUNT_W{1'b0}};
+        ddone_q[d]   <= {SLOT_COUNT_W{1'b0}};
+        dfill_q[d]   <= {SLOT_COUNT_W{1'b0}};
+      end
+      host_open_q <= 1'b0;
+      host_desc_q <= {DESC_W{1'b0}};
+      gc_open_q <= 1'b0;
+      gc_desc_q <= {DESC_W{1'b0}};
+      gc_die_q <= {DIE_W{1'b0}};
+      host_idle_q <= {IDLE_W{1'b0}};
+      gc_idle_q <= {IDLE_W{1'b0}};
+      seq_q <= {{(SEQ_W - 1) {1'b0}}, 1'b1};
+    end else begin
+      if (pwr_seq_valid) begin
+        seq_q <= pwr_seq_value;
+      end
+
+      // Open a descriptor on a granted page
+      if (al_open) begin
+        dstate_q[al_desc_q] <= D_OPEN;
+        dstream_q[al_desc_q] <= al_stream_q;
+        dused_q[al_desc_q] <= {SLOT_COUNT_W{1'b0}};
+        ddone_q[al_desc_q] <= {SLOT_COUNT_W{1'b0}};
+        dseq_q[al_desc_q] <= seq_q;
+        if (!pwr_seq_valid) begin
+          seq_q <= seq_q + 1'b1;
+        end
+        if (al_stream_q == STREAM_GC) begin
+          gc_open_q <= 1'b1;
+          gc_desc_q <= al_desc_q;
+          gc_die_q  <= al_die_q;
+          gc_idle_q <= {IDLE_W{1'b0}};
+        end else begin
+          host_open_q <= 1'b1;
+          host_desc_q <= al_desc_q;
+          host_idle_q <= {IDLE_W{1'b0}};
+        end
+      end
+      if (al_ok && al_realloc_q) begin
+        dstate_q[al_desc_q] <= D_PROG_Q;
+      end
+
+      // Fill slots
+      if (take_job) begin
+        dused_q[job_desc] <= job_used + 1'b1;
+      end
+      if (take_evc) begin
+        host_idle_q <= {IDLE_W{1'b0}};
+      end else if (host_open_q && host_idle_q != IDLE_LIMIT[IDLE_W-1:0]) begin
+        host_idle_q <= host_idle_q + 1'b1;
+      end
+      if (take_gc) begin
+        gc_idle_q <= {IDLE_W{1'b0}};
+      end else if (gc_open_q && gc_idle_q != IDLE_LIMIT[IDLE_W-1:0]) begin
+        gc_idle_q <= gc_idle_q + 1'b1;
+      end
+      if (fdone_valid) begin
+        ddone_q[fdone_desc] <= ddone_q[fdone_desc] + 1'b1;
+      end
+
+      // Close
+      if (host_close) begin
+        host_open_q <= 1'b0;
+        dstate_q[host_desc_q] <= D_CLOSING;
+        dfill_q[host_desc_q] <= dused_q[host_desc_q];
+      end
+      if (gc_close) begin
+        gc_open_q <= 1'b0;
+        dstate_q[gc_desc_q] <= D_CLOSING;
+        dfill_q[gc_desc_q] <= dused_q[gc_desc_q];
+      end
+      if (close_any && (dfill_q[close_desc] == FRAMES_PER_PAIR[SLOT_COUNT_W-1:0])) begin
+        dstate_q[close_desc] <= D_WAIT;
+      end else if (close_write) begin
+        dfill_q[close_desc] <= dfill_q[close_desc] + 1'b1;
+      end
+
+      // Program once every frame is staged
+      for (d = 0; d < NUM_DESC; d = d + 1) begin
+        if (dstate_q[d] == D_WAIT && ddone_q[d] == dused_q[d]) begin
+          dstate_q[d] <= D_PROG_Q;
+        end
+      end
+      if (prog_issue) begin
+        dstate_q[prog_desc] <= D_PROG;
+      end
+
+      // Program results
+      if (sch_pgw_cpl_valid) begin
+        dstate_q[cpl_desc] <= sch_pgw_cpl_pass ? D_CPL : D_REALLOC;
+      end
+      if (cq_pop) begin
+        dstate_q[cq_desc] <= D_FREE;
+      end
+    end
+  end
+
+  // A new page for a page pair whose program failed
+  always @(posedge clk) begin
+    if (al_ok) begin
+      dpfa_q[al_desc_q] <= blk_pgw_alloc_rsp_pfa;
+    end
+  end
+
+  // Errors: program failures, then lost hole data
+  reg err_valid_q;
+  reg [ERR_CODE_W-1:0] err_code_q;
+  reg [ERR_INFO_W-1:0] err_info_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid_q <= 1'b0;
+      err_code_q  <= {ERR_CODE_W{1'b0}};
+      err_info_q  <= {ERR_INFO_W{1'b0}};
+    end else begin
+      err_valid_q <= (sch_pgw_cpl_valid && !sch_pgw_cpl_pass) || fr_err_valid;
+      if (sch_pgw_cpl_valid && !sch_pgw_cpl_pass) begin
+        err_code_q <= ERR_PROGRAM_FAIL;
+        err_info_q <= {{(ERR_INFO_W - PFA_W) {1'b0}}, dpfa_q[cpl_desc]};
+      end else begin
+        err_code_q <= fr_err_code;
+        err_info_q <= fr_err_info;
+      end
+    end
+  end
+
+  assign pgw_err_valid = err_valid_q;
+  assign pgw_err_code  = err_code_q;
+  assign pgw_err_info  = err_info_q;
+  assign pgw_seq_next  = seq_q;
+
+  // Fields the page writer does not use
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_pgw = &{1'b0, dir_pgw_rsp_code, dir_pgw_rsp_way, dir_pgw_rsp_lfn, dir_pgw_rsp_vmask,
+      dir_pgw_rsp_dmask, dir_pgw_rsp_flags, evc_job_src_valid, evc_job_src_pfa,
+      evc_job_seq_valid, evc_job_seq, evc_job_die, drm_pgw_dmr_last, drm_pgw_dmb_tag,
+      sch_pgw_pull_tag, sch_pgw_cpl_tag, cq_in_ready, cq_count, reg_base_cache, al_fail};
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endmodule
