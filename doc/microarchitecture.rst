@@ -178,14 +178,39 @@ Evictor and page writer
 
 The evictor cleans when dirty frames exceed FRAME_HIGH or dirty lines exceed
 LINE_HIGH, and first for every set reported by ``dir_evc_demand``. It takes a
-victim with ``DOP_CLEAN_PICK`` and hands the page writer a job (LFN, way, valid
-mask). The page writer asks the block manager for a page of the host stream,
-copies the valid lines from the cache to a staging page pair, reads holes from
-the old NAND copy (zero if unmapped), writes the spare beats, and programs the
-page pair. On success it updates each frame's mapping (``MOP_UPDATE``, or
-``MOP_CAS`` for a GC job) and sends ``DOP_CLEAN_DONE`` with
-``DFLAG_KEEP_DIRTY`` when the CAS failed. On program failure it reports the
-block to the block manager and programs the same staging at a new page.
+victim with ``DOP_CLEAN_PICK``, which sets ``CLEANING``, and hands the page
+writer a job (LFN, way, valid mask). A persistence flush sweeps every set once
+with ``DOP_FLUSH_SCAN``, at most 16 picks per set, waits for every job to
+finish and then raises ``flush_ack``.
+
+The page writer keeps 16 page-pair descriptors, each with its own 32 KiB
+staging slot. The host stream may hold at most 12 of them, so the GC and
+system streams always find one. A descriptor is opened only after the block
+manager has granted its destination page, so staging is never held by a page
+pair that has nowhere to go. Frames fill the open descriptor's eight slots in
+arrival order. A descriptor is closed when it is full, or after 512 cycles
+without a new frame, and its unused slots are then programmed as empty slots.
+
+Only the holes of a frame go to staging. For each frame the page writer looks
+up the old copy (``MOP_LOOKUP_READ``), reads it from NAND and writes the lines
+that are not valid in the cache to the frame's staging slot. An unmapped
+frame's holes are zeros and are not written. When the page pair is programmed,
+the program stream reads each frame line by line in runs of up to eight lines,
+valid lines from the cache frame and holes from staging, into an on-chip frame
+buffer, computes the CRC over the spare beats and the data, and sends the
+packet. Reading the valid lines at program time rather than copying them at
+cleaning time halves the DRAM traffic of cleaning. It is safe because a frame
+that is ``CLEANING`` is never replaced, and a host write that lands during the
+program sets ``REDIRTY``, so the frame stays dirty and is cleaned again.
+
+A cleaned frame's sequence number is the descriptor's, taken from a 64-bit
+counter when the descriptor opens. A relocated frame keeps the sequence number
+of its source. On program success the page writer updates each frame's mapping
+(``MOP_UPDATE`` for cleaning, ``MOP_CAS`` on the source address for
+relocation) and sends ``DOP_CLEAN_DONE``, with ``DFLAG_KEEP_DIRTY`` when the CAS
+failed, because the frame's newest data then is not in the copy just written.
+On program failure it reports the block to the block manager, takes a new page
+and programs the same staging again.
 
 Mapping and block manager
 -------------------------

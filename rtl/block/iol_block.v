@@ -137,4 +137,1119 @@ module iol_block (
   output [ERR_CODE_W-1:0] blk_err_code;
   output [ERR_INFO_W-1:0] blk_err_info;
 
+  // Geometry
+  localparam BLK_IDX_W = $clog2(BLOCKS);
+  localparam PAGE_IDX_W = $clog2(PAGES);
+  localparam DIE_IDX_W = (NUM_DIES > 1) ? $clog2(NUM_DIES) : 1;
+  localparam TBL_ADDR_W = DIE_IDX_W + BLK_IDX_W;
+  localparam TBL_DEPTH = NUM_DIES * BLOCKS;
+  localparam FREE_CNT_W = BLK_IDX_W + 1;
+  localparam NSTREAMS = 4;
+  localparam [PAGE_IDX_W-1:0] LAST_PAGE = {PAGE_IDX_W{1'b1}};
+  localparam [31:0] ALL_BLOCKS_WIDE = BLOCKS;
+  localparam [FREE_CNT_W-1:0] ALL_BLOCKS = ALL_BLOCKS_WIDE[FREE_CNT_W-1:0];
+  localparam [TBL_ADDR_W-1:0] LAST_TBL_ADDR = {TBL_ADDR_W{1'b1}};
+  localparam [31:0] LAST_DIE_WIDE = NUM_DIES - 1;
+  localparam [DIE_W-1:0] LAST_DIE = LAST_DIE_WIDE[DIE_W-1:0];
+
+  // Block states as shown in BLOCK_INFO
+  localparam ST_W = 3;
+  localparam [ST_W-1:0] ST_FREE = 3'd0;
+  localparam [ST_W-1:0] ST_OPEN = 3'd1;
+  localparam [ST_W-1:0] ST_CLOSED = 3'd2;
+  localparam [ST_W-1:0] ST_ERASING = 3'd3;
+  localparam [ST_W-1:0] ST_RETIRING = 3'd4;
+  localparam [ST_W-1:0] ST_BAD = 3'd5;
+  localparam [ST_W-1:0] ST_UNKNOWN = 3'd6;
+
+  // Block lists per die: valid-count bins, erase candidates, retiring blocks
+  localparam NBINS = 8;
+  localparam NLISTS = NBINS + 2;
+  localparam LIST_W = 4;
+  localparam [LIST_W-1:0] LIST_ERASE = NBINS;
+  localparam [LIST_W-1:0] LIST_RETIRE = NBINS + 1;
+  localparam [LIST_W-1:0] LIST_NONE = 4'd15;
+  localparam STAMP_W = 16;
+  localparam STAMP_SHIFT = 10;
+
+  // Block table word
+  localparam TW_W = ST_W + LIST_W + 1 + 1 + VCOUNT_W;
+  localparam TW_VCOUNT_LSB = 0;
+  localparam TW_IDLE_BIT = VCOUNT_W;
+  localparam TW_HELD_BIT = VCOUNT_W + 1;
+  localparam TW_LIST_LSB = VCOUNT_W + 2;
+  localparam TW_STATE_LSB = TW_LIST_LSB + LIST_W;
+  localparam ECOUNT_W = 16;
+  localparam NEXT_W = BLK_IDX_W + STAMP_W;
+
+  // Pipeline operations
+  localparam OPC_W = 4;
+  localparam [OPC_W-1:0] OPC_VC = 4'd0;
+  localparam [OPC_W-1:0] OPC_PRES = 4'd1;
+  localparam [OPC_W-1:0] OPC_ALLOC = 4'd2;
+  localparam [OPC_W-1:0] OPC_ERASE_START = 4'd3;
+  localparam [OPC_W-1:0] OPC_ERASE_DONE = 4'd4;
+  localparam [OPC_W-1:0] OPC_VIC_PICK = 4'd5;
+  localparam [OPC_W-1:0] OPC_VIC_DONE = 4'd6;
+  localparam [OPC_W-1:0] OPC_INSERT = 4'd7;
+  localparam [OPC_W-1:0] OPC_RESERVE = 4'd8;
+  localparam [OPC_W-1:0] OPC_QUERY = 4'd9;
+
+  // Input queues
+  localparam VC_DEPTH = 16;
+  localparam PRES_DEPTH = 8;
+  localparam VC_W = BLOCK_ID_W + VCOUNT_W + 1;
+  localparam PRES_W = PFA_W + 1;
+  localparam CPL_W = NTAG_W + 1;
+  localparam ALLOC_W = STREAM_W + DIE_W;
+  localparam VIC_W = DIE_W + 1;
+  localparam ERS_W = PFA_W + NTAG_W;
+
+  // Valid-count bin of a closed block
+  function [LIST_W-1:0] bin_of;
+    input [VCOUNT_W-1:0] count;
+    begin
+      if (count[PAGE_IDX_W+3]) begin
+        bin_of = NBINS - 1;
+      end else begin
+        bin_of = {1'b0, count[PAGE_IDX_W+2:PAGE_IDX_W]};
+      end
+    end
+  endfunction
+
+  // List a block belongs in, given its state and counts
+  function [LIST_W-1:0] list_for;
+    input [ST_W-1:0] state;
+    input idle;
+    input [VCOUNT_W-1:0] count;
+    begin
+      if (state == ST_CLOSED) begin
+        list_for = idle ? LIST_ERASE : bin_of(count);
+      end else if (state == ST_RETIRING) begin
+        list_for = idle ? LIST_NONE : LIST_RETIRE;
+      end else begin
+        list_for = LIST_NONE;
+      end
+    end
+  endfunction
+
+  // Table initialization
+  reg init_busy_q;
+  reg [TBL_ADDR_W-1:0] init_addr_q;
+  reg ready_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_busy_q <= 1'b1;
+      init_addr_q <= {TBL_ADDR_W{1'b0}};
+    end else if (init_busy_q) begin
+      init_addr_q <= init_addr_q + 1'b1;
+      if (init_addr_q == LAST_TBL_ADDR) begin
+        init_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  // Coarse time for block ages
+  reg [STAMP_SHIFT-1:0] tick_q;
+  reg [STAMP_W-1:0] now_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_q <= {STAMP_SHIFT{1'b0}};
+      now_q  <= {STAMP_W{1'b0}};
+    end else begin
+      tick_q <= tick_q + 1'b1;
+      if (tick_q == {STAMP_SHIFT{1'b1}}) begin
+        now_q <= now_q + 1'b1;
+      end
+    end
+  end
+
+  // Valid-count events and program results, which have no ready
+  wire vc_valid;
+  wire [VC_W-1:0] vc_data;
+  wire vc_pop;
+  wire unused_vc_in_ready;
+  wire [$clog2(VC_DEPTH+1)-1:0] unused_vc_count;
+
+  iol_fifo #(
+      .WIDTH(VC_W),
+      .DEPTH(VC_DEPTH)
+  ) u_vc_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(map_blk_vc_valid),
+      .in_ready(unused_vc_in_ready),
+      .in_data({map_blk_vc_block, map_blk_vc_count, map_blk_vc_idle}),
+      .out_valid(vc_valid),
+      .out_ready(vc_pop),
+      .out_data(vc_data),
+      .count(unused_vc_count)
+  );
+
+  wire pres_pgw_valid;
+  wire [PRES_W-1:0] pres_pgw_data;
+  wire pres_pgw_pop;
+  wire unused_pres_pgw_in_ready;
+  wire [$clog2(PRES_DEPTH+1)-1:0] unused_pres_pgw_count;
+
+  iol_fifo #(
+      .WIDTH(PRES_W),
+      .DEPTH(PRES_DEPTH)
+  ) u_pres_pgw_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(pgw_pres_valid),
+      .in_ready(unused_pres_pgw_in_ready),
+      .in_data({pgw_pres_pfa, pgw_pres_pass}),
+      .out_valid(pres_pgw_valid),
+      .out_ready(pres_pgw_pop),
+      .out_data(pres_pgw_data),
+      .count(unused_pres_pgw_count)
+  );
+
+  wire pres_pwr_valid;
+  wire [PRES_W-1:0] pres_pwr_data;
+  wire pres_pwr_pop;
+  wire unused_pres_pwr_in_ready;
+  wire [$clog2(PRES_DEPTH+1)-1:0] unused_pres_pwr_count;
+
+  iol_fifo #(
+      .WIDTH(PRES_W),
+      .DEPTH(PRES_DEPTH)
+  ) u_pres_pwr_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(pwr_pres_valid),
+      .in_ready(unused_pres_pwr_in_ready),
+      .in_data({pwr_pres_pfa, pwr_pres_pass}),
+      .out_valid(pres_pwr_valid),
+      .out_ready(pres_pwr_pop),
+      .out_data(pres_pwr_data),
+      .count(unused_pres_pwr_count)
+  );
+
+  wire cpl_valid;
+  wire [CPL_W-1:0] cpl_data;
+  wire cpl_pop;
+  wire unused_cpl_in_ready;
+  wire [$clog2(NUM_DIES+1)-1:0] unused_cpl_count;
+
+  iol_fifo #(
+      .WIDTH(CPL_W),
+      .DEPTH(NUM_DIES)
+  ) u_cpl_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(sch_blk_cpl_valid),
+      .in_ready(unused_cpl_in_ready),
+      .in_data({sch_blk_cpl_tag, sch_blk_cpl_pass}),
+      .out_valid(cpl_valid),
+      .out_ready(cpl_pop),
+      .out_data(cpl_data),
+      .count(unused_cpl_count)
+  );
+
+  wire vdone_valid;
+  wire [PFA_W-1:0] vdone_data;
+  wire vdone_pop;
+  wire unused_vdone_in_ready;
+  wire [$clog2(NUM_DIES+1)-1:0] unused_vdone_count;
+
+  iol_fifo #(
+      .WIDTH(PFA_W),
+      .DEPTH(NUM_DIES)
+  ) u_vdone_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(gc_vic_done_valid),
+      .in_ready(unused_vdone_in_ready),
+      .in_data(gc_vic_done_pfa),
+      .out_valid(vdone_valid),
+      .out_ready(vdone_pop),
+      .out_data(vdone_data),
+      .count(unused_vdone_count)
+  );
+
+  // Allocation and victim requests
+  wire alloc_pgw_in_ready;
+  wire alloc_pgw_valid;
+  wire [ALLOC_W-1:0] alloc_pgw_data;
+  wire alloc_pgw_pop;
+
+  iol_skid #(
+      .WIDTH(ALLOC_W)
+  ) u_alloc_pgw_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(pgw_alloc_valid && ready_q),
+      .in_ready(alloc_pgw_in_ready),
+      .in_data({pgw_alloc_stream, pgw_alloc_die}),
+      .out_valid(alloc_pgw_valid),
+      .out_ready(alloc_pgw_pop),
+      .out_data(alloc_pgw_data)
+  );
+
+  assign blk_pgw_alloc_ready = alloc_pgw_in_ready && ready_q;
+
+  wire alloc_pwr_in_ready;
+  wire alloc_pwr_valid;
+  wire [ALLOC_W-1:0] alloc_pwr_data;
+  wire alloc_pwr_pop;
+
+  iol_skid #(
+      .WIDTH(ALLOC_W)
+  ) u_alloc_pwr_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(pwr_alloc_valid && ready_q),
+      .in_ready(alloc_pwr_in_ready),
+      .in_data({pwr_alloc_stream, pwr_alloc_die}),
+      .out_valid(alloc_pwr_valid),
+      .out_ready(alloc_pwr_pop),
+      .out_data(alloc_pwr_data)
+  );
+
+  assign blk_pwr_alloc_ready = alloc_pwr_in_ready && ready_q;
+
+  wire vic_in_ready;
+  wire vic_valid;
+  wire [VIC_W-1:0] vic_data;
+  wire vic_pop;
+
+  iol_skid #(
+      .WIDTH(VIC_W)
+  ) u_vic_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(gc_vic_valid && ready_q),
+      .in_ready(vic_in_ready),
+      .in_data({gc_vic_die, gc_vic_policy}),
+      .out_valid(vic_valid),
+      .out_ready(vic_pop),
+      .out_data(vic_data)
+  );
+
+  assign blk_gc_vic_ready = vic_in_ready && ready_q;
+
+  // Per-die state
+  reg [BLK_IDX_W-1:0] free_head_q[0:NUM_DIES-1];
+  reg [BLK_IDX_W-1:0] free_tail_q[0:NUM_DIES-1];
+  reg [FREE_CNT_W-1:0] free_count_q[0:NUM_DIES-1];
+  reg [BLOCK_ID_W:0] free_total_q;
+  reg [NUM_DIES-1:0] erasing_q;
+  reg [BLK_IDX_W-1:0] erasing_blk_q[0:NUM_DIES-1];
+  reg [FREE_CNT_W-1:0] init_ptr_q[0:NUM_DIES-1];
+  reg [NUM_DIES-1:0] reserve_valid_q;
+  reg [BLK_IDX_W-1:0] reserve_blk_q[0:NUM_DIES-1];
+  reg [NUM_DIES*NSTREAMS-1:0] open_valid_q;
+  reg [BLK_IDX_W-1:0] open_blk_q[0:NUM_DIES*NSTREAMS-1];
+  reg [PAGE_IDX_W-1:0] open_page_q[0:NUM_DIES*NSTREAMS-1];
+  reg [NUM_DIES*NLISTS-1:0] list_nonempty_q;
+  reg [BLK_IDX_W-1:0] list_head_q[0:NUM_DIES*NLISTS-1];
+  reg [BLK_IDX_W-1:0] list_tail_q[0:NUM_DIES*NLISTS-1];
+  reg [NUM_DIES*NLISTS*STAMP_W-1:0] list_stamp_q;
+
+  // Victim choice
+  localparam VIC_IDLE = 2'd0;
+  localparam VIC_CHOOSE = 2'd1;
+  localparam VIC_PICK = 2'd2;
+  localparam VIC_WAIT = 2'd3;
+  reg [1:0] vic_state_q;
+  reg [DIE_W-1:0] vic_die_q;
+  reg [LIST_W-1:0] vic_list_q;
+  wire chooser_done;
+  wire [DIE_W-1:0] chooser_die;
+  wire [LIST_W-1:0] chooser_list;
+
+  assign vic_pop = vic_valid && (vic_state_q == VIC_IDLE);
+
+  iol_block_victim #(
+      .NUM_DIES(NUM_DIES)
+  ) u_victim (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(vic_pop),
+      .start_die(vic_data[VIC_W-1:1]),
+      .start_policy(vic_data[0]),
+      .list_nonempty(list_nonempty_q),
+      .list_stamp(list_stamp_q),
+      .now(now_q),
+      .done(chooser_done),
+      .done_die(chooser_die),
+      .done_list(chooser_list)
+  );
+
+  // Stage 1 registers
+  reg p1_valid_q;
+  reg [OPC_W-1:0] p1_code_q;
+  reg [DIE_W-1:0] p1_die_q;
+  reg [BLK_IDX_W-1:0] p1_blk_q;
+  reg [PAGE_IDX_W-1:0] p1_page_q;
+  reg p1_flag_q;
+  reg [STREAM_W-1:0] p1_stream_q;
+  reg [VCOUNT_W-1:0] p1_count_q;
+  reg [LIST_W-1:0] p1_list_q;
+
+  // Reinjected list insert, which must directly follow its removal
+  reg reinsert_q;
+  reg [DIE_W-1:0] reinsert_die_q;
+  reg [BLK_IDX_W-1:0] reinsert_blk_q;
+  reg [LIST_W-1:0] reinsert_list_q;
+
+  function busy_die;
+    input [DIE_W-1:0] die;
+    input p1_valid;
+    input [DIE_W-1:0] p1_die;
+    begin
+      busy_die = p1_valid && (p1_die == die);
+    end
+  endfunction
+
+  // Rotating candidates for erases and drain reserves
+  reg [DIE_W-1:0] erase_die_q;
+  reg [DIE_W-1:0] reserve_die_q;
+
+  wire [DIE_W-1:0] vc_die = vc_data[VC_W-1:VC_W-DIE_W];
+  wire [DIE_W-1:0] pres_pgw_die = pres_pgw_data[PRES_W-1:PRES_W-DIE_W];
+  wire [DIE_W-1:0] pres_pwr_die = pres_pwr_data[PRES_W-1:PRES_W-DIE_W];
+  wire [DIE_W-1:0] cpl_die = cpl_data[DIE_W:1];
+  wire [DIE_W-1:0] vdone_die = vdone_data[PFA_W-1:PFA_DIE_LSB];
+  wire [DIE_W-1:0] alloc_pgw_die = alloc_pgw_data[DIE_W-1:0];
+  wire [DIE_W-1:0] alloc_pwr_die = alloc_pwr_data[DIE_W-1:0];
+
+  wire erase_from_init = (init_ptr_q[erase_die_q] != ALL_BLOCKS);
+  wire erase_candidate = !init_busy_q && !erasing_q[erase_die_q] &&
+      (erase_from_init || list_nonempty_q[erase_die_q*NLISTS+LIST_ERASE]);
+  wire reserve_candidate = !init_busy_q && !reserve_valid_q[reserve_die_q] &&
+      (free_count_q[reserve_die_q] != {FREE_CNT_W{1'b0}});
+
+  wire run = !init_busy_q;
+  wire take_reinsert = reinsert_q;
+  wire take_cpl = run && !take_reinsert && cpl_valid && !busy_die(cpl_die, p1_valid_q, p1_die_q);
+  wire take_vc = run && !take_reinsert && !take_cpl && vc_valid &&
+      !busy_die(vc_die, p1_valid_q, p1_die_q);
+  wire slot_after_vc = run && !take_reinsert && !take_cpl && !take_vc;
+  wire take_pres_pgw = slot_after_vc && pres_pgw_valid &&
+      !busy_die(pres_pgw_die, p1_valid_q, p1_die_q);
+  wire take_pres_pwr = slot_after_vc && !take_pres_pgw && pres_pwr_valid &&
+      !busy_die(pres_pwr_die, p1_valid_q, p1_die_q);
+  wire slot_after_pres = slot_after_vc && !take_pres_pgw && !take_pres_pwr;
+  wire take_vdone = slot_after_pres && vdone_valid &&
+      !busy_die(vdone_die, p1_valid_q, p1_die_q);
+  wire take_alloc_pwr = slot_after_pres && !take_vdone && alloc_pwr_valid &&
+      !busy_die(alloc_pwr_die, p1_valid_q, p1_die_q);
+  wire take_alloc_pgw = slot_after_pres && !take_vdone && !take_alloc_pwr && alloc_pgw_valid &&
+      !busy_die(alloc_pgw_die, p1_valid_q, p1_die_q);
+  wire slot_after_alloc = slot_after_pres && !take_vdone && !take_alloc_pwr && !take_alloc_pgw;
+  wire take_vpick = slot_after_alloc && (vic_state_q == VIC_PICK) &&
+      !busy_die(vic_die_q, p1_valid_q, p1_die_q);
+  wire take_erase = slot_after_alloc && !take_vpick && erase_candidate &&
+      !busy_die(erase_die_q, p1_valid_q, p1_die_q);
+  wire take_reserve = slot_after_alloc && !take_vpick && !take_erase && reserve_candidate &&
+      !busy_die(reserve_die_q, p1_valid_q, p1_die_q);
+  wire take_query = slot_after_alloc && !take_vpick && !take_erase && !take_reserve;
+
+  assign cpl_pop = take_cpl;
+  assign vc_pop = take_vc;
+  assign pres_pgw_pop = take_pres_pgw;
+  assign pres_pwr_pop = take_pres_pwr;
+  assign vdone_pop = take_vdone;
+  assign alloc_pwr_pop = take_alloc_pwr;
+  assign alloc_pgw_pop = take_alloc_pgw;
+
+  // Stage 0: select the operation and its block
+  reg p0_valid;
+  reg [OPC_W-1:0] p0_code;
+  reg [DIE_W-1:0] p0_die;
+  reg [BLK_IDX_W-1:0] p0_blk;
+  reg [PAGE_IDX_W-1:0] p0_page;
+  reg p0_flag;
+  reg [STREAM_W-1:0] p0_stream;
+  reg [VCOUNT_W-1:0] p0_count;
+  reg [LIST_W-1:0] p0_list;
+
+  always @(*) begin
+    p0_valid = 1'b1;
+    p0_code = OPC_QUERY;
+    p0_die = reg_query_block[BLOCK_ID_W-1:BLK_W];
+    p0_blk = reg_query_block[BLK_IDX_W-1:0];
+    p0_page = pres_pgw_data[PFA_PAGE_LSB+1+:PAGE_IDX_W];
+    p0_flag = 1'b0;
+    p0_stream = alloc_pgw_data[ALLOC_W-1:DIE_W];
+    p0_count = vc_data[VCOUNT_W:1];
+    p0_list = reinsert_list_q;
+    if (take_reinsert) begin
+      p0_code = OPC_INSERT;
+      p0_die  = reinsert_die_q;
+      p0_blk  = reinsert_blk_q;
+    end else if (take_cpl) begin
+      p0_code = OPC_ERASE_DONE;
+      p0_die  = cpl_die;
+      p0_blk  = erasing_blk_q[cpl_die];
+      p0_flag = cpl_data[0];
+    end else if (take_vc) begin
+      p0_code = OPC_VC;
+      p0_die  = vc_die;
+      p0_blk  = vc_data[VCOUNT_W+1+:BLK_IDX_W];
+      p0_flag = vc_data[0];
+    end else if (take_pres_pgw) begin
+      p0_code = OPC_PRES;
+      p0_die  = pres_pgw_die;
+      p0_blk  = pres_pgw_data[PFA_BLK_LSB+1+:BLK_IDX_W];
+      p0_flag = pres_pgw_data[0];
+    end else if (take_pres_pwr) begin
+      p0_code = OPC_PRES;
+      p0_die  = pres_pwr_die;
+      p0_blk  = pres_pwr_data[PFA_BLK_LSB+1+:BLK_IDX_W];
+      p0_page = pres_pwr_data[PFA_PAGE_LSB+1+:PAGE_IDX_W];
+      p0_flag = pres_pwr_data[0];
+    end else if (take_vdone) begin
+      p0_code = OPC_VIC_DONE;
+      p0_die  = vdone_die;
+      p0_blk  = vdone_data[PFA_BLK_LSB+:BLK_IDX_W];
+    end else if (take_alloc_pwr) begin
+      p0_code   = OPC_ALLOC;
+      p0_die    = alloc_pwr_die;
+      p0_flag   = 1'b1;
+      p0_stream = alloc_pwr_data[ALLOC_W-1:DIE_W];
+    end else if (take_alloc_pgw) begin
+      p0_code = OPC_ALLOC;
+      p0_die  = alloc_pgw_die;
+    end else if (take_vpick) begin
+      p0_code = OPC_VIC_PICK;
+      p0_die  = vic_die_q;
+      p0_list = vic_list_q;
+      p0_blk  = list_head_q[vic_die_q*NLISTS+vic_list_q];
+    end else if (take_erase) begin
+      p0_code = OPC_ERASE_START;
+      p0_die  = erase_die_q;
+      p0_flag = erase_from_init;
+      p0_blk  = erase_from_init ? init_ptr_q[erase_die_q][BLK_IDX_W-1:0] :
+          list_head_q[erase_die_q*NLISTS+LIST_ERASE];
+    end else if (take_reserve) begin
+      p0_code = OPC_RESERVE;
+      p0_die  = reserve_die_q;
+    end else if (!take_query) begin
+      p0_valid = 1'b0;
+    end
+  end
+
+  // Block storage
+  wire [TBL_ADDR_W-1:0] rd_addr = {p0_die[DIE_IDX_W-1:0], p0_blk};
+  wire [TBL_ADDR_W-1:0] free_rd_addr = {p0_die[DIE_IDX_W-1:0], free_head_q[p0_die]};
+  wire [TW_W-1:0] tbl_rd;
+  wire [NEXT_W-1:0] next_rd;
+  wire [BLK_IDX_W-1:0] prev_rd;
+  wire [BLK_IDX_W-1:0] free_rd;
+  wire [ECOUNT_W-1:0] ecount_rd;
+
+  reg tbl_we;
+  reg [TBL_ADDR_W-1:0] tbl_wa;
+  reg [TW_W-1:0] tbl_wd;
+  reg next_we;
+  reg [TBL_ADDR_W-1:0] next_wa;
+  reg [NEXT_W-1:0] next_wd;
+  reg prev_we;
+  reg [TBL_ADDR_W-1:0] prev_wa;
+  reg [BLK_IDX_W-1:0] prev_wd;
+  reg free_we;
+  reg ecount_we;
+
+  wire [TBL_ADDR_W-1:0] p1_addr = {p1_die_q[DIE_IDX_W-1:0], p1_blk_q};
+
+  iol_ram_1r1w #(
+      .DEPTH(TBL_DEPTH),
+      .WIDTH(TW_W)
+  ) u_table_ram (
+      .clk(clk),
+      .rd_en(p0_valid),
+      .rd_addr(rd_addr),
+      .rd_data(tbl_rd),
+      .wr_en(tbl_we || init_busy_q),
+      .wr_addr(init_busy_q ? init_addr_q : tbl_wa),
+      .wr_data(init_busy_q ? {ST_UNKNOWN, LIST_NONE, 2'b00, {VCOUNT_W{1'b0}}} : tbl_wd)
+  );
+
+  iol_ram_1r1w #(
+      .DEPTH(TBL_DEPTH),
+      .WIDTH(NEXT_W)
+  ) u_next_ram (
+      .clk(clk),
+      .rd_en(p0_valid),
+      .rd_addr(rd_addr),
+      .rd_data(next_rd),
+      .wr_en(next_we),
+      .wr_addr(next_wa),
+      .wr_data(next_wd)
+  );
+
+  iol_ram_1r1w #(
+      .DEPTH(TBL_DEPTH),
+      .WIDTH(BLK_IDX_W)
+  ) u_prev_ram (
+      .clk(clk),
+      .rd_en(p0_valid),
+      .rd_addr(rd_addr),
+      .rd_data(prev_rd),
+      .wr_en(prev_we),
+      .wr_addr(prev_wa),
+      .wr_data(prev_wd)
+  );
+
+  iol_ram_1r1w #(
+      .DEPTH(TBL_DEPTH),
+      .WIDTH(BLK_IDX_W)
+  ) u_free_ram (
+      .clk(clk),
+      .rd_en(p0_valid),
+      .rd_addr(free_rd_addr),
+      .rd_data(free_rd),
+      .wr_en(free_we),
+      .wr_addr({p1_die_q[DIE_IDX_W-1:0], free_tail_q[p1_die_q]}),
+      .wr_data(p1_blk_q)
+  );
+
+  iol_ram_1r1w #(
+      .DEPTH(TBL_DEPTH),
+      .WIDTH(ECOUNT_W)
+  ) u_ecount_ram (
+      .clk(clk),
+      .rd_en(p0_valid),
+      .rd_addr(rd_addr),
+      .rd_data(ecount_rd),
+      .wr_en(ecount_we || init_busy_q),
+      .wr_addr(init_busy_q ? init_addr_q : p1_addr),
+      .wr_data(init_busy_q ? {ECOUNT_W{1'b0}} : ecount_rd + 1'b1)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_valid_q <= 1'b0;
+    end else begin
+      p1_valid_q <= p0_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    p1_code_q   <= p0_code;
+    p1_die_q    <= p0_die;
+    p1_blk_q    <= p0_blk;
+    p1_page_q   <= p0_page;
+    p1_flag_q   <= p0_flag;
+    p1_stream_q <= p0_stream;
+    p1_count_q  <= p0_count;
+    p1_list_q   <= p0_list;
+  end
+
+  // Stage 1: act on the block
+  wire [ST_W-1:0] t_state = tbl_rd[TW_STATE_LSB+:ST_W];
+  wire [LIST_W-1:0] t_list = tbl_rd[TW_LIST_LSB+:LIST_W];
+  wire t_held = tbl_rd[TW_HELD_BIT];
+  wire t_idle = tbl_rd[TW_IDLE_BIT];
+  wire [VCOUNT_W-1:0] t_vcount = tbl_rd[TW_VCOUNT_LSB+:VCOUNT_W];
+  wire [BLK_IDX_W-1:0] next_blk = next_rd[NEXT_W-1:STAMP_W];
+  wire [STAMP_W-1:0] next_stamp = next_rd[STAMP_W-1:0];
+  wire [STREAM_W-1:0] p1_stream = p1_stream_q;
+  wire [DIE_W-1:0] d1 = p1_die_q;
+  wire [BLK_IDX_W-1:0] b1 = p1_blk_q;
+  wire [TW_W-1:0] fresh_word = {ST_FREE, LIST_NONE, 2'b01, {VCOUNT_W{1'b0}}};
+
+  // List edit: one list per operation
+  reg list_remove;
+  reg list_insert;
+  reg list_pop;
+  reg [LIST_W-1:0] list_sel;
+  reg [BLK_IDX_W-1:0] list_blk;
+
+  // Other actions
+  reg alloc_rsp;
+  reg alloc_ok;
+  reg [BLK_IDX_W-1:0] alloc_blk;
+  reg [PAGE_IDX_W-1:0] alloc_page;
+  reg alloc_open;
+  reg alloc_from_reserve;
+  reg alloc_from_pool;
+  reg alloc_advance;
+  reg vic_rsp;
+  reg vic_ok;
+  reg erase_issue;
+  reg erase_done;
+  reg erase_fail;
+  reg reserve_fill;
+  reg retire_streams;
+  reg reinsert_set;
+  reg [LIST_W-1:0] reinsert_list;
+  reg [LIST_W-1:0] target;
+  reg [ST_W-1:0] new_state;
+
+  wire [DIE_W+STREAM_W-1:0] stream_slot = {d1[DIE_IDX_W-1:0], p1_stream};
+  wire open_index_valid = open_valid_q[stream_slot];
+  wire [BLK_IDX_W-1:0] open_blk = open_blk_q[stream_slot];
+  wire [PAGE_IDX_W-1:0] open_page = open_page_q[stream_slot];
+  wire [FREE_CNT_W-1:0] die_free = free_count_q[d1];
+  wire [BLK_W:0] die_free_wide = {{(BLK_W + 1 - FREE_CNT_W) {1'b0}}, die_free};
+  wire pool_allowed = (p1_stream == STREAM_HOST) ? (die_free_wide > reg_gc_reserve) :
+      (die_free != {FREE_CNT_W{1'b0}});
+
+  always @(*) begin
+    tbl_we = 1'b0;
+    tbl_wa = p1_addr;
+    tbl_wd = tbl_rd;
+    ecount_we = 1'b0;
+    free_we = 1'b0;
+    list_remove = 1'b0;
+    list_insert = 1'b0;
+    list_pop = 1'b0;
+    list_sel = p1_list_q;
+    list_blk = b1;
+    alloc_rsp = 1'b0;
+    alloc_ok = 1'b0;
+    alloc_blk = open_blk;
+    alloc_page = open_page;
+    alloc_open = 1'b0;
+    alloc_from_reserve = 1'b0;
+    alloc_from_pool = 1'b0;
+    alloc_advance = 1'b0;
+    vic_rsp = 1'b0;
+    vic_ok = 1'b0;
+    erase_issue = 1'b0;
+    erase_done = 1'b0;
+    erase_fail = 1'b0;
+    reserve_fill = 1'b0;
+    retire_streams = 1'b0;
+    reinsert_set = 1'b0;
+    reinsert_list = LIST_NONE;
+    target = t_list;
+    new_state = t_state;
+    if (p1_valid_q) begin
+      case (p1_code_q)
+        OPC_VC: begin
+          if (!t_held) begin
+            target = list_for(t_state, p1_flag_q, p1_count_q);
+            if ((t_state == ST_RETIRING) && p1_flag_q) begin
+              new_state = ST_BAD;
+            end
+          end
+          tbl_we = 1'b1;
+          tbl_wd = {new_state, target, t_held, p1_flag_q, p1_count_q};
+          if (target != t_list) begin
+            list_remove = (t_list != LIST_NONE);
+            list_sel = t_list;
+            reinsert_set = (target != LIST_NONE);
+            reinsert_list = target;
+          end
+        end
+        OPC_PRES: begin
+          if (t_state == ST_OPEN) begin
+            if (!p1_flag_q) begin
+              new_state = ST_RETIRING;
+              retire_streams = 1'b1;
+            end else if (p1_page_q == LAST_PAGE) begin
+              new_state = ST_CLOSED;
+            end
+            target = list_for(new_state, t_idle, t_vcount);
+            if (new_state == ST_RETIRING) begin
+              target = LIST_RETIRE;
+            end
+            tbl_we = (new_state != t_state);
+            tbl_wd = {new_state, target, 1'b0, t_idle, t_vcount};
+            list_insert = (new_state != t_state);
+            list_sel = target;
+          end
+        end
+        OPC_VIC_DONE: begin
+          if (t_held) begin
+            target = list_for(t_state, t_idle, t_vcount);
+            if ((t_state == ST_RETIRING) && t_idle) begin
+              new_state = ST_BAD;
+            end
+            tbl_we = 1'b1;
+            tbl_wd = {new_state, target, 1'b0, t_idle, t_vcount};
+            list_insert = (target != LIST_NONE);
+            list_sel = target;
+          end
+        end
+        OPC_INSERT: begin
+          list_insert = 1'b1;
+        end
+        OPC_VIC_PICK: begin
+          vic_rsp = 1'b1;
+          if ((p1_list_q != LIST_NONE) && list_nonempty_q[d1*NLISTS+p1_list_q]) begin
+            vic_ok = 1'b1;
+            list_pop = 1'b1;
+            tbl_we = 1'b1;
+            tbl_wd = {t_state, LIST_NONE, 1'b1, t_idle, t_vcount};
+          end
+        end
+        OPC_ERASE_START: begin
+          erase_issue = 1'b1;
+          list_pop = !p1_flag_q;
+          list_sel = LIST_ERASE;
+          tbl_we = 1'b1;
+          tbl_wd = {ST_ERASING, LIST_NONE, 2'b01, {VCOUNT_W{1'b0}}};
+        end
+        OPC_ERASE_DONE: begin
+          erase_done = 1'b1;
+          erase_fail = !p1_flag_q;
+          ecount_we = 1'b1;
+          free_we = p1_flag_q;
+          tbl_we = 1'b1;
+          tbl_wd = p1_flag_q ? fresh_word : {ST_BAD, LIST_NONE, 2'b01, {VCOUNT_W{1'b0}}};
+        end
+        OPC_ALLOC: begin
+          alloc_rsp = 1'b1;
+          if (open_index_valid) begin
+            alloc_ok = 1'b1;
+            alloc_advance = 1'b1;
+          end else if ((p1_stream == STREAM_DRAIN) && reserve_valid_q[d1]) begin
+            alloc_ok = 1'b1;
+            alloc_open = 1'b1;
+            alloc_from_reserve = 1'b1;
+            alloc_blk = reserve_blk_q[d1];
+          end else if (pool_allowed) begin
+            alloc_ok = 1'b1;
+            alloc_open = 1'b1;
+            alloc_from_pool = 1'b1;
+            alloc_blk = free_rd;
+          end
+          if (alloc_open) begin
+            alloc_page = {PAGE_IDX_W{1'b0}};
+            tbl_we = 1'b1;
+            tbl_wa = {d1[DIE_IDX_W-1:0], alloc_blk};
+            tbl_wd = {ST_OPEN, LIST_NONE, 2'b01, {VCOUNT_W{1'b0}}};
+          end
+        end
+        OPC_RESERVE: begin
+          reserve_fill = !reserve_valid_q[d1] && (die_free != {FREE_CNT_W{1'b0}});
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // Link writes of the list edit
+  wire [LIST_W-1:0] sel = list_sel;
+  wire [BLK_IDX_W-1:0] sel_head = list_head_q[d1*NLISTS+sel];
+  wire [BLK_IDX_W-1:0] sel_tail = list_tail_q[d1*NLISTS+sel];
+  wire sel_nonempty = list_nonempty_q[d1*NLISTS+sel];
+  wire is_head = (sel_head == list_blk);
+  wire is_tail = (sel_tail == list_blk);
+
+  always @(*) begin
+    next_we = 1'b0;
+    next_wa = {d1[DIE_IDX_W-1:0], prev_rd};
+    next_wd = next_rd;
+    prev_we = 1'b0;
+    prev_wa = {d1[DIE_IDX_W-1:0], next_blk};
+    prev_wd = prev_rd;
+    if (list_remove && !is_head && !is_tail) begin
+      next_we = 1'b1;
+      prev_we = 1'b1;
+    end
+    if (list_insert && sel_nonempty) begin
+      next_we = 1'b1;
+      next_wa = {d1[DIE_IDX_W-1:0], sel_tail};
+      next_wd = {list_blk, now_q};
+      prev_we = 1'b1;
+      prev_wa = {d1[DIE_IDX_W-1:0], list_blk};
+      prev_wd = sel_tail;
+    end
+  end
+
+  // Update lists, streams and pools
+  integer die_index;
+  integer stream_index;
+  wire [BLK_IDX_W-1:0] p1_erase_blk = p1_flag_q ? b1 : sel_head;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_nonempty_q <= {NUM_DIES * NLISTS{1'b0}};
+      open_valid_q <= {NUM_DIES * NSTREAMS{1'b0}};
+      erasing_q <= {NUM_DIES{1'b0}};
+      reserve_valid_q <= {NUM_DIES{1'b0}};
+      free_total_q <= {(BLOCK_ID_W + 1) {1'b0}};
+      reinsert_q <= 1'b0;
+      erase_die_q <= {DIE_W{1'b0}};
+      reserve_die_q <= {DIE_W{1'b0}};
+      for (die_index = 0; die_index < NUM_DIES; die_index = die_index + 1) begin
+        free_head_q[die_index]  <= {BLK_IDX_W{1'b0}};
+        free_tail_q[die_index]  <= {BLK_IDX_W{1'b0}};
+        free_count_q[die_index] <= {FREE_CNT_W{1'b0}};
+        init_ptr_q[die_index]   <= {FREE_CNT_W{1'b0}};
+      end
+    end else begin
+      reinsert_q <= reinsert_set;
+      erase_die_q <= (erase_die_q == LAST_DIE) ? {DIE_W{1'b0}} : erase_die_q + 1'b1;
+      reserve_die_q <= (reserve_die_q == LAST_DIE) ? {DIE_W{1'b0}} : reserve_die_q + 1'b1;
+
+      // Edit one list
+      if (list_remove || list_pop) begin
+        if (is_tail) begin
+          list_nonempty_q[d1*NLISTS+sel] <= 1'b0;
+        end
+      end
+      if (list_insert && !sel_nonempty) begin
+        list_nonempty_q[d1*NLISTS+sel] <= 1'b1;
+      end
+
+      // Stream pointers
+      if (alloc_advance) begin
+        if (open_page == LAST_PAGE) begin
+          open_valid_q[stream_slot] <= 1'b0;
+        end
+      end
+      if (alloc_open) begin
+        open_valid_q[stream_slot] <= (PAGES > 1);
+      end
+      if (retire_streams) begin
+        for (stream_index = 0; stream_index < NSTREAMS; stream_index = stream_index + 1) begin
+          if (open_blk_q[d1*NSTREAMS+stream_index] == b1) begin
+            open_valid_q[d1*NSTREAMS+stream_index] <= 1'b0;
+          end
+        end
+      end
+
+      // Free pool and drain reserve
+      if (alloc_from_pool || reserve_fill) begin
+        free_head_q[d1]  <= free_head_q[d1] + 1'b1;
+        free_count_q[d1] <= free_count_q[d1] - 1'b1;
+        free_total_q     <= free_total_q - 1'b1;
+      end
+      if (free_we) begin
+        free_tail_q[d1]  <= free_tail_q[d1] + 1'b1;
+        free_count_q[d1] <= free_count_q[d1] + 1'b1;
+        free_total_q     <= free_total_q + 1'b1;
+      end
+      if (reserve_fill) begin
+        reserve_valid_q[d1] <= 1'b1;
+      end
+      if (alloc_from_reserve) begin
+        reserve_valid_q[d1] <= 1'b0;
+      end
+
+      // Erases
+      if (erase_issue) begin
+        erasing_q[d1] <= 1'b1;
+        if (p1_flag_q) begin
+          init_ptr_q[d1] <= init_ptr_q[d1] + 1'b1;
+        end
+      end
+      if (erase_done) begin
+        erasing_q[d1] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (reinsert_set) begin
+      reinsert_die_q  <= d1;
+      reinsert_blk_q  <= b1;
+      reinsert_list_q <= reinsert_list;
+    end
+    if (list_remove || list_pop) begin
+      if (is_head && !is_tail) begin
+        list_head_q[d1*NLISTS+sel] <= next_blk;
+        list_stamp_q[(d1*NLISTS+sel)*STAMP_W+:STAMP_W] <= next_stamp;
+      end else if (!is_head && is_tail) begin
+        list_tail_q[d1*NLISTS+sel] <= prev_rd;
+      end
+    end
+    if (list_insert) begin
+      list_tail_q[d1*NLISTS+sel] <= list_blk;
+      if (!sel_nonempty) begin
+        list_head_q[d1*NLISTS+sel] <= list_blk;
+        list_stamp_q[(d1*NLISTS+sel)*STAMP_W+:STAMP_W] <= now_q;
+      end
+    end
+    if (alloc_advance) begin
+      open_page_q[stream_slot] <= open_page + 1'b1;
+    end
+    if (alloc_open) begin
+      open_blk_q[stream_slot]  <= alloc_blk;
+      open_page_q[stream_slot] <= {{(PAGE_IDX_W - 1) {1'b0}}, 1'b1};
+    end
+    if (reserve_fill) begin
+      reserve_blk_q[d1] <= free_rd;
+    end
+    if (erase_issue) begin
+      erasing_blk_q[d1] <= p1_erase_blk;
+    end
+  end
+
+  // Victim request sequence
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vic_state_q <= VIC_IDLE;
+    end else begin
+      case (vic_state_q)
+        VIC_IDLE: begin
+          if (vic_pop) begin
+            vic_state_q <= VIC_CHOOSE;
+          end
+        end
+        VIC_CHOOSE: begin
+          if (chooser_done) begin
+            vic_state_q <= VIC_PICK;
+          end
+        end
+        VIC_PICK: begin
+          if (take_vpick) begin
+            vic_state_q <= VIC_WAIT;
+          end
+        end
+        default: begin
+          if (vic_rsp) begin
+            vic_state_q <= VIC_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (chooser_done) begin
+      vic_die_q  <= chooser_die;
+      vic_list_q <= chooser_list;
+    end
+  end
+
+  // Responses
+  reg pgw_rsp_valid_q;
+  reg pwr_rsp_valid_q;
+  reg alloc_ok_q;
+  reg [PFA_W-1:0] alloc_pfa_q;
+  reg vic_rsp_valid_q;
+  reg vic_ok_q;
+  reg [PFA_W-1:0] vic_pfa_q;
+  reg err_valid_q;
+  reg [ERR_INFO_W-1:0] err_info_q;
+  reg [ST_W-1:0] query_state_q;
+
+  function [PFA_W-1:0] block_pfa;
+    input [DIE_W-1:0] die;
+    input [BLK_IDX_W-1:0] blk;
+    input [PAGE_IDX_W-1:0] page;
+    begin
+      block_pfa = {
+        die,
+        {(BLK_W - BLK_IDX_W) {1'b0}},
+        blk,
+        {(PAGE_W - PAGE_IDX_W) {1'b0}},
+        page,
+        {(PLANE_W + SLOT_W) {1'b0}}
+      };
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pgw_rsp_valid_q <= 1'b0;
+      pwr_rsp_valid_q <= 1'b0;
+      vic_rsp_valid_q <= 1'b0;
+      err_valid_q <= 1'b0;
+      query_state_q <= ST_UNKNOWN;
+    end else begin
+      pgw_rsp_valid_q <= alloc_rsp && !p1_flag_q;
+      pwr_rsp_valid_q <= alloc_rsp && p1_flag_q;
+      vic_rsp_valid_q <= vic_rsp;
+      err_valid_q <= erase_fail;
+      if (p1_valid_q && (p1_code_q == OPC_QUERY)) begin
+        query_state_q <= t_state;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    alloc_ok_q  <= alloc_ok;
+    alloc_pfa_q <= block_pfa(d1, alloc_blk, alloc_page);
+    vic_ok_q    <= vic_ok;
+    vic_pfa_q   <= block_pfa(d1, sel_head, {PAGE_IDX_W{1'b0}});
+    err_info_q  <= {{(ERR_INFO_W - PFA_W) {1'b0}}, block_pfa(d1, b1, {PAGE_IDX_W{1'b0}})};
+  end
+
+  assign blk_pgw_alloc_rsp_valid = pgw_rsp_valid_q;
+  assign blk_pgw_alloc_rsp_ok = alloc_ok_q;
+  assign blk_pgw_alloc_rsp_pfa = alloc_pfa_q;
+  assign blk_pwr_alloc_rsp_valid = pwr_rsp_valid_q;
+  assign blk_pwr_alloc_rsp_ok = alloc_ok_q;
+  assign blk_pwr_alloc_rsp_pfa = alloc_pfa_q;
+  assign blk_gc_vic_rsp_valid = vic_rsp_valid_q;
+  assign blk_gc_vic_rsp_ok = vic_ok_q;
+  assign blk_gc_vic_rsp_pfa = vic_pfa_q;
+  assign blk_err_valid = err_valid_q;
+  assign blk_err_code = ERR_ERASE_FAIL;
+  assign blk_err_info = err_info_q;
+  assign blk_query_state = {1'b0, query_state_q};
+  assign blk_free_blocks = free_total_q;
+
+  // Erase commands to the scheduler, at most one per die in flight
+  wire unused_ers_in_ready;
+  wire [$clog2(NUM_DIES+1)-1:0] unused_ers_count;
+  wire [ERS_W-1:0] ers_data;
+  wire [NTAG_W-1:0] erase_tag = {NCLIENT_ERASE, {(NTAG_W - NCLIENT_W - DIE_W) {1'b0}}, d1};
+
+  iol_fifo #(
+      .WIDTH(ERS_W),
+      .DEPTH(NUM_DIES)
+  ) u_ers_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(erase_issue),
+      .in_ready(unused_ers_in_ready),
+      .in_data({block_pfa(d1, p1_erase_blk, {PAGE_IDX_W{1'b0}}), erase_tag}),
+      .out_valid(blk_ers_valid),
+      .out_ready(sch_ers_ready),
+      .out_data(ers_data),
+      .count(unused_ers_count)
+  );
+
+  assign blk_ers_pfa = ers_data[ERS_W-1:NTAG_W];
+  assign blk_ers_tag = ers_data[NTAG_W-1:0];
+
+  // Static wear leveling is not built, and the queue fields below are not needed
+  wire unused_inputs = ^{
+    reg_wear_delta,
+    reg_wear_enable,
+    pres_pgw_data[PFA_PAGE_LSB:1],
+    pres_pwr_data[PFA_PAGE_LSB:1],
+    cpl_data[CPL_W-1:DIE_W+1],
+    vdone_data[PFA_BLK_LSB-1:0]
+  };
+
+  // Readiness and GC demand
+  reg [NUM_DIES-1:0] die_stocked;
+  reg [NUM_DIES-1:0] gc_need_q;
+  wire [BLK_W+1:0] stock_level = {1'b0, reg_gc_reserve} + {{BLK_W{1'b0}}, 2'd2};
+
+  always @(*) begin
+    for (die_index = 0; die_index < NUM_DIES; die_index = die_index + 1) begin
+      die_stocked[die_index] = reserve_valid_q[die_index] &&
+          ({{(BLK_W + 2 - FREE_CNT_W) {1'b0}}, free_count_q[die_index]} >= stock_level);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q   <= 1'b0;
+      gc_need_q <= {NUM_DIES{1'b0}};
+    end else begin
+      if (&die_stocked) begin
+        ready_q <= 1'b1;
+      end
+      for (die_index = 0; die_index < NUM_DIES; die_index = die_index + 1) begin
+        if ({{(BLK_W + 1 - FREE_CNT_W) {1'b0}}, free_count_q[die_index]} < reg_gc_low) begin
+          gc_need_q[die_index] <= ready_q;
+        end else if ({{(BLK_W + 1 - FREE_CNT_W) {1'b0}}, free_count_q[die_index]} >= reg_gc_high) begin
+          gc_need_q[die_index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign blk_ready   = ready_q;
+  assign blk_gc_need = gc_need_q;
+
 endmodule

@@ -259,4 +259,845 @@ module iol_dir (
   output [FRAME_ID_W:0] dir_dirty_frames;
   output [FRAME_ID_W+LINE_W:0] dir_dirty_lines;
 
+  // Geometry and way word layout
+  localparam SET_BITS = $clog2(NUM_SETS);
+  localparam TAG_BITS = LFN_W - SET_BITS;
+  localparam FLAG_BITS = 6;
+  localparam DMASK_LSB = 0;
+  localparam VMASK_LSB = LINE_MASK_W;
+  localparam FLAG_LSB = 2 * LINE_MASK_W;
+  localparam TAG_LSB = FLAG_LSB + FLAG_BITS;
+  localparam PRESENT_BIT = TAG_LSB + TAG_BITS;
+  localparam WORD_W = PRESENT_BIT + 1;
+  localparam PLRU_W = NUM_WAYS - 1;
+  localparam FRAMES_W = FRAME_ID_W + 1;
+  localparam LINES_W = FRAME_ID_W + LINE_W + 1;
+  localparam COUNT_W = LINE_W + 1;
+  localparam DELTA_W = LINE_W + 2;
+
+  // Flags that keep a way from replacement and from cleaning
+  localparam [FLAG_BITS-1:0] BUSY_FLAGS = (1 << WFLAG_FILLQ) | (1 << WFLAG_FILLING) |
+      (1 << WFLAG_CLEANING) | (1 << WFLAG_REDIRTY) | (1 << WFLAG_PINNED);
+
+  // Requester ports
+  localparam NUM_BG = 5;
+  localparam PORT_W = 3;
+  localparam [PORT_W-1:0] PORT_MIS = 3'd0;
+  localparam [PORT_W-1:0] PORT_EVC = 3'd1;
+  localparam [PORT_W-1:0] PORT_PGW = 3'd2;
+  localparam [PORT_W-1:0] PORT_GC = 3'd3;
+  localparam [PORT_W-1:0] PORT_PWR = 3'd4;
+  localparam [PORT_W-1:0] PORT_HST = 3'd5;
+
+  // Demand events for one set are spaced by this many cycles
+  localparam DEMAND_HOLD = 32;
+  localparam HOLD_W = $clog2(DEMAND_HOLD + 1);
+  localparam [HOLD_W-1:0] HOLD_START = DEMAND_HOLD;
+
+  // Host codes arriving on a background port are refused
+  localparam [DOP_W-1:0] DOP_NONE = {DOP_W{1'b1}};
+
+  localparam [MISS_CNT_W-1:0] CREDITS_START = MISS_ENTRIES[MISS_CNT_W-1:0];
+  localparam [SET_BITS-1:0] LAST_SET = {SET_BITS{1'b1}};
+
+  // Initialization sweep
+  reg                             init_busy_q;
+  reg  [            SET_BITS-1:0] init_set_q;
+
+  // Arbitration stage
+  wire                            hst_take;
+  wire [              NUM_BG-1:0] bg_valid;
+  wire [              NUM_BG-1:0] bg_ready;
+  wire [              NUM_BG-1:0] bg_take;
+  wire [        NUM_BG*DOP_W-1:0] bg_code;
+  wire [        NUM_BG*LFN_W-1:0] bg_lfn;
+  wire [        NUM_BG*WAY_W-1:0] bg_way;
+  wire [  NUM_BG*LINE_MASK_W-1:0] bg_mask;
+  wire [  NUM_BG*LINE_MASK_W-1:0] bg_mask2;
+  wire [      NUM_BG*DFLAG_W-1:0] bg_flags;
+  wire                            take_s0;
+  reg  [              PORT_W-1:0] port_s0;
+  reg  [               DOP_W-1:0] code_s0;
+  reg  [               LFN_W-1:0] lfn_s0;
+  reg  [               WAY_W-1:0] way_s0;
+  reg  [         LINE_MASK_W-1:0] mask_s0;
+  reg  [         LINE_MASK_W-1:0] mask2_s0;
+  reg  [             DFLAG_W-1:0] flags_s0;
+
+  // RAM read stage
+  reg                             s1_valid_q;
+  reg  [              PORT_W-1:0] s1_port_q;
+  reg  [               DOP_W-1:0] s1_code_q;
+  reg  [               LFN_W-1:0] s1_lfn_q;
+  reg  [              LINE_W-1:0] s1_line_q;
+  reg  [               TAG_W-1:0] s1_tag_q;
+  reg  [               WAY_W-1:0] s1_way_q;
+  reg  [         LINE_MASK_W-1:0] s1_mask_q;
+  reg  [         LINE_MASK_W-1:0] s1_mask2_q;
+  reg  [             DFLAG_W-1:0] s1_flags_q;
+  reg                             s1_drd_ok_q;
+  reg                             s1_dwr_ok_q;
+  reg                             s1_space_ok_q;
+  wire [            SET_BITS-1:0] s1_set;
+  wire [            TAG_BITS-1:0] s1_tag_bits;
+  wire [              PLRU_W-1:0] ram_plru_s1;
+  wire [              PLRU_W-1:0] plru_s1;
+  wire [             COUNT_W-1:0] mask2_count_s1;
+  wire [             NUM_WAYS-1:0] fwd3_s1;
+  wire [             NUM_WAYS-1:0] fwd4_s1;
+
+  // Compare stage
+  reg                             s2_valid_q;
+  reg  [              PORT_W-1:0] s2_port_q;
+  reg  [               DOP_W-1:0] s2_code_q;
+  reg  [               LFN_W-1:0] s2_lfn_q;
+  reg  [              LINE_W-1:0] s2_line_q;
+  reg  [         LINE_MASK_W-1:0] s2_line_bit_q;
+  reg  [               TAG_W-1:0] s2_tag_q;
+  reg  [               WAY_W-1:0] s2_way_q;
+  reg  [         LINE_MASK_W-1:0] s2_mask_q;
+  reg  [         LINE_MASK_W-1:0] s2_mask2_q;
+  reg  [             COUNT_W-1:0] s2_mask2_count_q;
+  reg  [             DFLAG_W-1:0] s2_flags_q;
+  reg                             s2_drd_ok_q;
+  reg                             s2_dwr_ok_q;
+  reg                             s2_space_ok_q;
+  reg  [              PLRU_W-1:0] s2_plru_q;
+  wire [            SET_BITS-1:0] s2_set;
+  wire [            TAG_BITS-1:0] s2_tag_bits;
+  wire [              PLRU_W-1:0] plru_s2;
+  wire [             NUM_WAYS-1:0] fwd3_s2;
+  wire [     NUM_WAYS*WORD_W-1:0] word_s2;
+  wire [             NUM_WAYS-1:0] match_s2;
+  wire [             NUM_WAYS-1:0] present_s2;
+  wire [             NUM_WAYS-1:0] dirty_s2;
+  wire [             NUM_WAYS-1:0] busy_s2;
+  wire [             NUM_WAYS-1:0] free_s2;
+  wire [             NUM_WAYS-1:0] spare_s2;
+  wire [             NUM_WAYS-1:0] cleanable_s2;
+  wire [             NUM_WAYS-1:0] stuck_s2;
+  reg                             hit_s2;
+  reg  [               WAY_W-1:0] hit_way_s2;
+  reg  [              WORD_W-1:0] hit_word_s2;
+  wire [              WORD_W-1:0] op_word_s2;
+  wire [             NUM_WAYS-1:0] candidates_s2;
+  wire [               WAY_W-1:0] victim_s2;
+  reg  [               WAY_W-1:0] touch_way_s2;
+  wire [              PLRU_W-1:0] plru_touched_s2;
+  reg  [         LINE_MASK_W-1:0] count_bits_s2;
+  wire [             COUNT_W-1:0] count_s2;
+
+  // Decision
+  reg  [              DRSP_W-1:0] rsp_code_s2;
+  reg                             report_s2;
+  reg                             way_we_s2;
+  reg  [               WAY_W-1:0] way_s2;
+  reg  [              WORD_W-1:0] word_new_s2;
+  reg                             plru_we_s2;
+  reg                             drd_s2;
+  reg                             dwr_s2;
+  reg                             poison_s2;
+  reg                             event_s2;
+  reg  [               MEV_W-1:0] event_code_s2;
+  reg                             credit_take_s2;
+  reg                             demand_s2;
+  reg  [             DELTA_W-1:0] line_delta_s2;
+  reg                             frame_up_s2;
+  reg                             frame_down_s2;
+  wire                            demand_fire_s2;
+
+  // Write back stage
+  reg                             s3_valid_q;
+  reg  [              PORT_W-1:0] s3_port_q;
+  reg  [              DRSP_W-1:0] s3_rsp_code_q;
+  reg  [               TAG_W-1:0] s3_tag_q;
+  reg  [               WAY_W-1:0] s3_rsp_way_q;
+  reg  [               LFN_W-1:0] s3_rsp_lfn_q;
+  reg  [         LINE_MASK_W-1:0] s3_rsp_vmask_q;
+  reg  [         LINE_MASK_W-1:0] s3_rsp_dmask_q;
+  reg  [             WFLAG_W-1:0] s3_rsp_flags_q;
+  reg                             s3_way_we_q;
+  reg  [               WAY_W-1:0] s3_way_q;
+  reg  [            SET_BITS-1:0] s3_set_q;
+  reg  [              WORD_W-1:0] s3_word_q;
+  reg                             s3_plru_we_q;
+  reg  [              PLRU_W-1:0] s3_plru_q;
+  reg                             s3_drd_q;
+  reg                             s3_dwr_q;
+  reg                             s3_poison_q;
+  reg  [               LFN_W-1:0] s3_lfn_q;
+  reg  [              LINE_W-1:0] s3_line_q;
+  reg                             s3_event_q;
+  reg  [               MEV_W-1:0] s3_event_code_q;
+  reg  [         BYTE_MASK_W-1:0] s3_event_bmask_q;
+  reg                             s3_demand_q;
+
+  // Update held one more cycle for the RAM read that missed it
+  reg                             s4_way_we_q;
+  reg  [               WAY_W-1:0] s4_way_q;
+  reg  [            SET_BITS-1:0] s4_set_q;
+  reg  [              WORD_W-1:0] s4_word_q;
+  reg                             s4_plru_we_q;
+  reg  [              PLRU_W-1:0] s4_plru_q;
+
+  // Counters
+  reg  [          MISS_CNT_W-1:0] credits_q;
+  reg                             credit_return_q;
+  reg  [            FRAMES_W-1:0] dirty_frames_q;
+  reg  [             LINES_W-1:0] dirty_lines_q;
+  reg  [            SET_BITS-1:0] demand_set_q;
+  reg  [              HOLD_W-1:0] demand_hold_q;
+
+  // Clear every way after reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_busy_q <= 1'b1;
+      init_set_q  <= {SET_BITS{1'b0}};
+    end else if (init_busy_q) begin
+      init_set_q <= init_set_q + 1'b1;
+      if (init_set_q == LAST_SET) begin
+        init_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  // Gather the background ports
+  assign bg_valid = {pwr_dop_valid, gc_dop_valid, pgw_dop_valid, evc_dop_valid, mis_dop_valid};
+  assign bg_code  = {pwr_dop_code, gc_dop_code, pgw_dop_code, evc_dop_code, mis_dop_code};
+  assign bg_lfn   = {pwr_dop_lfn, gc_dop_lfn, pgw_dop_lfn, evc_dop_lfn, mis_dop_lfn};
+  assign bg_way   = {pwr_dop_way, gc_dop_way, pgw_dop_way, evc_dop_way, mis_dop_way};
+  assign bg_mask  = {pwr_dop_mask, gc_dop_mask, pgw_dop_mask, evc_dop_mask, mis_dop_mask};
+  assign bg_mask2 = {pwr_dop_mask2, gc_dop_mask2, pgw_dop_mask2, evc_dop_mask2, mis_dop_mask2};
+  assign bg_flags = {pwr_dop_flags, gc_dop_flags, pgw_dop_flags, evc_dop_flags, mis_dop_flags};
+
+  // Pick one operation per cycle
+  iol_dir_arb #(
+      .NUM_BG(NUM_BG),
+      .AGE_LIMIT(16)
+  ) u_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .enable   (!init_busy_q),
+      .hst_valid(hst_dop_valid),
+      .hst_ready(hst_dop_ready),
+      .hst_take (hst_take),
+      .bg_valid (bg_valid),
+      .bg_ready (bg_ready),
+      .bg_take  (bg_take)
+  );
+
+  assign mis_dop_ready = bg_ready[PORT_MIS];
+  assign evc_dop_ready = bg_ready[PORT_EVC];
+  assign pgw_dop_ready = bg_ready[PORT_PGW];
+  assign gc_dop_ready  = bg_ready[PORT_GC];
+  assign pwr_dop_ready = bg_ready[PORT_PWR];
+  assign take_s0       = hst_take || (|bg_take);
+
+  // Select the winner's fields
+  integer port;
+  always @(*) begin
+    port_s0  = PORT_HST;
+    code_s0  = hst_dop_write ? DOP_HWRITE : DOP_HREAD;
+    lfn_s0   = hst_dop_lfn;
+    way_s0   = {WAY_W{1'b0}};
+    mask_s0  = hst_dop_bmask;
+    mask2_s0 = {LINE_MASK_W{1'b0}};
+    flags_s0 = {DFLAG_W{1'b0}};
+    if (!hst_take) begin
+      for (port = 0; port < NUM_BG; port = port + 1) begin
+        if (bg_take[port]) begin
+          port_s0  = port[PORT_W-1:0];
+          code_s0  = bg_code[port*DOP_W+:DOP_W];
+          if ((code_s0 == DOP_HREAD) || (code_s0 == DOP_HWRITE)) begin
+            code_s0 = DOP_NONE;
+          end
+          lfn_s0   = bg_lfn[port*LFN_W+:LFN_W];
+          way_s0   = bg_way[port*WAY_W+:WAY_W];
+          mask_s0  = bg_mask[port*LINE_MASK_W+:LINE_MASK_W];
+          mask2_s0 = bg_mask2[port*LINE_MASK_W+:LINE_MASK_W];
+          flags_s0 = bg_flags[port*DFLAG_W+:DFLAG_W];
+        end
+      end
+    end
+  end
+
+  // Register the operation with the port conditions seen at entry
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= take_s0;
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_port_q     <= port_s0;
+    s1_code_q     <= code_s0;
+    s1_lfn_q      <= lfn_s0;
+    s1_line_q     <= hst_dop_line;
+    s1_tag_q      <= hst_dop_tag;
+    s1_way_q      <= way_s0;
+    s1_mask_q     <= mask_s0;
+    s1_mask2_q    <= mask2_s0;
+    s1_flags_q    <= flags_s0;
+    s1_drd_ok_q   <= drm_drd_ready;
+    s1_dwr_ok_q   <= drm_dwr_ready;
+    s1_space_ok_q <= mis_dir_space;
+  end
+
+  assign s1_set      = s1_lfn_q[SET_BITS-1:0];
+  assign s1_tag_bits = s1_lfn_q[LFN_W-1:SET_BITS];
+  assign s2_set      = s2_lfn_q[SET_BITS-1:0];
+  assign s2_tag_bits = s2_lfn_q[LFN_W-1:SET_BITS];
+
+  // Way tables, read all at once
+  genvar way;
+  generate
+    for (way = 0; way < NUM_WAYS; way = way + 1) begin : g_way
+      localparam [WAY_W-1:0] WAY_ID = way;
+      wire way_write = s3_way_we_q && (s3_way_q == WAY_ID);
+
+      assign fwd3_s1[way] = way_write && (s3_set_q == s1_set);
+      assign fwd4_s1[way] = s4_way_we_q && (s4_way_q == WAY_ID) && (s4_set_q == s1_set);
+      assign fwd3_s2[way] = way_write && (s3_set_q == s2_set);
+
+      iol_dir_way #(
+          .NUM_SETS(NUM_SETS),
+          .TAG_BITS(TAG_BITS),
+          .WORD_W  (WORD_W)
+      ) u_way (
+          .clk      (clk),
+          .rd_en    (take_s0),
+          .rd_set   (lfn_s0[SET_BITS-1:0]),
+          .wr_en    (init_busy_q || way_write),
+          .wr_set   (init_busy_q ? init_set_q : s3_set_q),
+          .wr_word  (init_busy_q ? {WORD_W{1'b0}} : s3_word_q),
+          .s1_tag   (s1_tag_bits),
+          .s1_fwd3  (fwd3_s1[way]),
+          .s1_fwd4  (fwd4_s1[way]),
+          .s2_tag   (s2_tag_bits),
+          .s2_fwd3  (fwd3_s2[way]),
+          .fwd3_word(s3_word_q),
+          .fwd4_word(s4_word_q),
+          .s2_word  (word_s2[way*WORD_W+:WORD_W]),
+          .s2_match (match_s2[way])
+      );
+
+      // Summarize the way
+      wire [WORD_W-1:0] word = word_s2[way*WORD_W+:WORD_W];
+      assign present_s2[way] = word[PRESENT_BIT];
+      assign dirty_s2[way] = |word[DMASK_LSB+:LINE_MASK_W];
+      assign busy_s2[way] = |(word[FLAG_LSB+:FLAG_BITS] & BUSY_FLAGS);
+      assign free_s2[way] = !present_s2[way];
+      assign spare_s2[way] = !present_s2[way] || (!dirty_s2[way] && !busy_s2[way]);
+      assign cleanable_s2[way] = present_s2[way] && dirty_s2[way] && !busy_s2[way];
+      assign stuck_s2[way] = present_s2[way] && dirty_s2[way] && busy_s2[way];
+    end
+  endgenerate
+
+  // Pseudo-LRU state per set
+  iol_ram_1r1w #(
+      .DEPTH(NUM_SETS),
+      .WIDTH(PLRU_W)
+  ) u_plru_ram (
+      .clk    (clk),
+      .rd_en  (take_s0),
+      .rd_addr(lfn_s0[SET_BITS-1:0]),
+      .rd_data(ram_plru_s1),
+      .wr_en  (init_busy_q || s3_plru_we_q),
+      .wr_addr(init_busy_q ? init_set_q : s3_set_q),
+      .wr_data(init_busy_q ? {PLRU_W{1'b0}} : s3_plru_q)
+  );
+
+  assign plru_s1 = (s3_plru_we_q && (s3_set_q == s1_set)) ? s3_plru_q :
+      ((s4_plru_we_q && (s4_set_q == s1_set)) ? s4_plru_q : ram_plru_s1);
+  assign plru_s2 = (s3_plru_we_q && (s3_set_q == s2_set)) ? s3_plru_q : s2_plru_q;
+
+  // Count the reload mask early
+  iol_dir_popcount u_mask2_count (
+      .bits (s1_mask2_q),
+      .count(mask2_count_s1)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    s2_port_q        <= s1_port_q;
+    s2_code_q        <= s1_code_q;
+    s2_lfn_q         <= s1_lfn_q;
+    s2_line_q        <= s1_line_q;
+    s2_line_bit_q    <= {{(LINE_MASK_W - 1) {1'b0}}, 1'b1} << s1_line_q;
+    s2_tag_q         <= s1_tag_q;
+    s2_way_q         <= s1_way_q;
+    s2_mask_q        <= s1_mask_q;
+    s2_mask2_q       <= s1_mask2_q;
+    s2_mask2_count_q <= mask2_count_s1;
+    s2_flags_q       <= s1_flags_q;
+    s2_drd_ok_q      <= s1_drd_ok_q;
+    s2_dwr_ok_q      <= s1_dwr_ok_q;
+    s2_space_ok_q    <= s1_space_ok_q;
+    s2_plru_q        <= plru_s1;
+  end
+
+  // Find the hit way
+  integer index;
+  always @(*) begin
+    hit_s2      = |match_s2;
+    hit_way_s2  = {WAY_W{1'b0}};
+    hit_word_s2 = {WORD_W{1'b0}};
+    for (index = 0; index < NUM_WAYS; index = index + 1) begin
+      if (match_s2[index]) begin
+        hit_way_s2 = hit_way_s2 | index[WAY_W-1:0];
+      end
+      hit_word_s2 = hit_word_s2 | ({WORD_W{match_s2[index]}} & word_s2[index*WORD_W+:WORD_W]);
+    end
+  end
+
+  assign op_word_s2 = word_s2[s2_way_q*WORD_W+:WORD_W];
+
+  // Choose a way to replace or to clean
+  assign candidates_s2 = ((s2_code_q == DOP_CLEAN_PICK) || (s2_code_q == DOP_FLUSH_SCAN)) ?
+      cleanable_s2 : ((|free_s2) ? free_s2 : spare_s2);
+
+  iol_dir_plru u_plru (
+      .plru        (plru_s2),
+      .candidates  (candidates_s2),
+      .victim      (victim_s2),
+      .touch_way   (touch_way_s2),
+      .plru_touched(plru_touched_s2)
+  );
+
+  // Count the lines whose dirty state changes
+  always @(*) begin
+    case (s2_code_q)
+      DOP_FILL_CLOSE: count_bits_s2 = s2_mask2_q & ~op_word_s2[DMASK_LSB+:LINE_MASK_W];
+      DOP_CLEAN_DONE:
+      count_bits_s2 = op_word_s2[DMASK_LSB+:LINE_MASK_W] & op_word_s2[VMASK_LSB+:LINE_MASK_W];
+      DOP_RELOAD: count_bits_s2 = op_word_s2[DMASK_LSB+:LINE_MASK_W];
+      default: count_bits_s2 = {LINE_MASK_W{1'b0}};
+    endcase
+  end
+
+  iol_dir_popcount u_change_count (
+      .bits (count_bits_s2),
+      .count(count_s2)
+  );
+
+  // Decide the operation
+  wire [LINE_MASK_W-1:0] hit_vmask = hit_word_s2[VMASK_LSB+:LINE_MASK_W];
+  wire [LINE_MASK_W-1:0] hit_dmask = hit_word_s2[DMASK_LSB+:LINE_MASK_W];
+  wire [FLAG_BITS-1:0] hit_flags = hit_word_s2[FLAG_LSB+:FLAG_BITS];
+  wire [LINE_MASK_W-1:0] op_vmask = op_word_s2[VMASK_LSB+:LINE_MASK_W];
+  wire [LINE_MASK_W-1:0] op_dmask = op_word_s2[DMASK_LSB+:LINE_MASK_W];
+  wire [FLAG_BITS-1:0] op_flags = op_word_s2[FLAG_LSB+:FLAG_BITS];
+  wire line_valid = hit_s2 && (|(hit_vmask & s2_line_bit_q));
+  wire line_dirty = hit_s2 && (|(hit_dmask & s2_line_bit_q));
+  wire hit_dirty = hit_s2 && (|hit_dmask);
+  wire op_dirty = |op_dmask;
+  wire any_spare = |spare_s2;
+  wire full_line = &s2_mask_q;
+  wire partial_new = !full_line && !line_valid;
+  wire no_credit = (credits_q == {MISS_CNT_W{1'b0}});
+  wire lines_full = (dirty_lines_q >= reg_line_budget);
+  wire frames_full = (dirty_frames_q >= reg_frame_budget);
+  wire [WORD_W-1:0] fresh_word = {1'b1, s2_tag_bits, {(WORD_W - 1 - TAG_BITS) {1'b0}}};
+  wire keep_dirty = op_flags[WFLAG_REDIRTY] || s2_flags_q[DFLAG_KEEP_DIRTY];
+  wire [DELTA_W-1:0] count_up = {1'b0, count_s2};
+  wire [DELTA_W-1:0] count_reload = {1'b0, s2_mask2_count_q};
+
+  always @(*) begin
+    rsp_code_s2    = DRSP_REFUSED;
+    report_s2      = 1'b0;
+    way_we_s2      = 1'b0;
+    way_s2         = s2_way_q;
+    word_new_s2    = op_word_s2;
+    plru_we_s2     = 1'b0;
+    touch_way_s2   = hit_way_s2;
+    drd_s2         = 1'b0;
+    dwr_s2         = 1'b0;
+    poison_s2      = 1'b0;
+    event_s2       = 1'b0;
+    event_code_s2  = MEV_READ_WAIT;
+    credit_take_s2 = 1'b0;
+    demand_s2      = 1'b0;
+    line_delta_s2  = {DELTA_W{1'b0}};
+    frame_up_s2    = 1'b0;
+    frame_down_s2  = 1'b0;
+
+    if (s2_valid_q) begin
+      case (s2_code_q)
+        DOP_HREAD: begin
+          if (line_valid) begin
+            // Hit
+            if (s2_drd_ok_q) begin
+              rsp_code_s2 = DRSP_HIT;
+              way_s2 = hit_way_s2;
+              drd_s2 = 1'b1;
+              poison_s2 = hit_flags[WFLAG_POISON];
+              plru_we_s2 = 1'b1;
+            end
+          end else if (hit_s2 && hit_flags[WFLAG_FILLQ]) begin
+            // Wait for the pending fill
+            if (s2_space_ok_q) begin
+              rsp_code_s2 = DRSP_MISS;
+              way_s2 = hit_way_s2;
+              event_s2 = 1'b1;
+              event_code_s2 = MEV_READ_WAIT;
+              plru_we_s2 = 1'b1;
+            end
+          end else if (!s2_space_ok_q) begin
+            rsp_code_s2 = DRSP_REFUSED;
+          end else if (no_credit) begin
+            // Read around the cache
+            rsp_code_s2 = DRSP_AROUND;
+            way_s2 = {WAY_W{1'b0}};
+            event_s2 = 1'b1;
+            event_code_s2 = MEV_READ_AROUND;
+          end else if (hit_s2 || any_spare) begin
+            // Start a fill, allocating a way when absent
+            rsp_code_s2 = DRSP_MISS;
+            way_s2 = hit_s2 ? hit_way_s2 : victim_s2;
+            touch_way_s2 = way_s2;
+            word_new_s2 = hit_s2 ? hit_word_s2 : fresh_word;
+            word_new_s2[FLAG_LSB+WFLAG_FILLQ] = 1'b1;
+            way_we_s2 = 1'b1;
+            event_s2 = 1'b1;
+            event_code_s2 = MEV_READ_NEW;
+            credit_take_s2 = 1'b1;
+            plru_we_s2 = 1'b1;
+          end else begin
+            demand_s2 = 1'b1;
+          end
+        end
+
+        DOP_HWRITE: begin
+          demand_s2 = !hit_s2 && !any_spare;
+          if ((hit_s2 && hit_flags[WFLAG_FILLING] && !line_valid) || (!hit_s2 && !any_spare) ||
+              !s2_dwr_ok_q || (partial_new && !s2_space_ok_q) ||
+              (partial_new && !(hit_s2 && hit_flags[WFLAG_FILLQ]) && no_credit) ||
+              (!line_dirty && lines_full) || (!hit_dirty && frames_full)) begin
+            rsp_code_s2 = DRSP_REFUSED;
+          end else begin
+            way_s2 = hit_s2 ? hit_way_s2 : victim_s2;
+            touch_way_s2 = way_s2;
+            word_new_s2 = hit_s2 ? hit_word_s2 : fresh_word;
+            word_new_s2[DMASK_LSB+:LINE_MASK_W] = word_new_s2[DMASK_LSB+:LINE_MASK_W] |
+                s2_line_bit_q;
+            if (partial_new) begin
+              // Partial write to an invalid line: bytes wait for the fill
+              rsp_code_s2 = DRSP_MISS;
+              word_new_s2[FLAG_LSB+WFLAG_FILLQ] = 1'b1;
+              event_s2 = 1'b1;
+              if (hit_s2 && hit_flags[WFLAG_FILLQ]) begin
+                event_code_s2 = MEV_PART_MERGE;
+              end else begin
+                event_code_s2  = MEV_PART_NEW;
+                credit_take_s2 = 1'b1;
+              end
+            end else begin
+              rsp_code_s2 = DRSP_HIT;
+              word_new_s2[VMASK_LSB+:LINE_MASK_W] = word_new_s2[VMASK_LSB+:LINE_MASK_W] |
+                  s2_line_bit_q;
+              if (word_new_s2[FLAG_LSB+WFLAG_CLEANING]) begin
+                word_new_s2[FLAG_LSB+WFLAG_REDIRTY] = 1'b1;
+              end
+            end
+            way_we_s2 = 1'b1;
+            dwr_s2 = 1'b1;
+            poison_s2 = hit_s2 && hit_flags[WFLAG_POISON];
+            plru_we_s2 = 1'b1;
+            line_delta_s2 = {{(DELTA_W - 1) {1'b0}}, !line_dirty};
+            frame_up_s2 = !hit_dirty;
+          end
+        end
+
+        DOP_FILL_COMMIT: begin
+          rsp_code_s2 = DRSP_DONE;
+          report_s2 = 1'b1;
+          word_new_s2[FLAG_LSB+WFLAG_FILLING] = 1'b1;
+          way_we_s2 = 1'b1;
+        end
+
+        DOP_FILL_CLOSE: begin
+          rsp_code_s2 = DRSP_DONE;
+          report_s2 = 1'b1;
+          word_new_s2[VMASK_LSB+:LINE_MASK_W] = op_vmask | s2_mask_q | s2_mask2_q;
+          word_new_s2[DMASK_LSB+:LINE_MASK_W] = op_dmask | s2_mask2_q;
+          word_new_s2[FLAG_LSB+WFLAG_FILLQ] = 1'b0;
+          word_new_s2[FLAG_LSB+WFLAG_FILLING] = 1'b0;
+          if (op_flags[WFLAG_CLEANING] && (|s2_mask2_q)) begin
+            word_new_s2[FLAG_LSB+WFLAG_REDIRTY] = 1'b1;
+          end
+          if (s2_flags_q[DFLAG_POISON]) begin
+            word_new_s2[FLAG_LSB+WFLAG_POISON] = 1'b1;
+          end
+          way_we_s2 = 1'b1;
+          line_delta_s2 = count_up;
+          frame_up_s2 = !op_dirty && (|s2_mask2_q);
+        end
+
+        DOP_CLEAN_PICK, DOP_FLUSH_SCAN: begin
+          if (|cleanable_s2) begin
+            rsp_code_s2 = DRSP_DONE;
+            report_s2 = 1'b1;
+            way_s2 = victim_s2;
+            word_new_s2 = word_s2[victim_s2*WORD_W+:WORD_W];
+            word_new_s2[FLAG_LSB+WFLAG_CLEANING] = 1'b1;
+            word_new_s2[FLAG_LSB+WFLAG_REDIRTY] = 1'b0;
+            way_we_s2 = 1'b1;
+          end else if ((s2_code_q == DOP_FLUSH_SCAN) && (|stuck_s2)) begin
+            rsp_code_s2 = DRSP_DECLINED;
+          end else begin
+            rsp_code_s2 = DRSP_ABSENT;
+          end
+        end
+
+        DOP_CLEAN_START: begin
+          if (!hit_s2 || !hit_dirty) begin
+            rsp_code_s2 = DRSP_ABSENT;
+          end else if (|(hit_flags & BUSY_FLAGS)) begin
+            rsp_code_s2 = DRSP_REFUSED;
+          end else begin
+            rsp_code_s2 = DRSP_DONE;
+            report_s2 = 1'b1;
+            way_s2 = hit_way_s2;
+            word_new_s2 = hit_word_s2;
+            word_new_s2[FLAG_LSB+WFLAG_CLEANING] = 1'b1;
+            word_new_s2[FLAG_LSB+WFLAG_REDIRTY] = 1'b0;
+            way_we_s2 = 1'b1;
+          end
+        end
+
+        DOP_CLEAN_DONE: begin
+          rsp_code_s2 = DRSP_DONE;
+          report_s2 = 1'b1;
+          word_new_s2[FLAG_LSB+WFLAG_CLEANING] = 1'b0;
+          word_new_s2[FLAG_LSB+WFLAG_REDIRTY] = 1'b0;
+          if (!keep_dirty) begin
+            // Lines still waiting for a fill stay dirty
+            word_new_s2[DMASK_LSB+:LINE_MASK_W] = op_dmask & ~op_vmask;
+            line_delta_s2 = {DELTA_W{1'b0}} - count_up;
+            frame_down_s2 = op_dirty && !(|(op_dmask & ~op_vmask));
+          end
+          way_we_s2 = 1'b1;
+        end
+
+        DOP_PROBE: begin
+          if (!hit_s2) begin
+            rsp_code_s2 = DRSP_ABSENT;
+          end else begin
+            rsp_code_s2 = DRSP_HIT;
+            report_s2 = 1'b1;
+            way_s2 = hit_way_s2;
+            word_new_s2 = hit_word_s2;
+            if (s2_flags_q[DFLAG_PIN] && (&hit_vmask) && !hit_dirty && !(|hit_flags)) begin
+              word_new_s2[FLAG_LSB+WFLAG_PINNED] = 1'b1;
+              way_we_s2 = 1'b1;
+            end
+          end
+        end
+
+        DOP_UNPIN: begin
+          rsp_code_s2 = DRSP_DONE;
+          report_s2 = 1'b1;
+          word_new_s2[FLAG_LSB+WFLAG_PINNED] = 1'b0;
+          way_we_s2 = 1'b1;
+        end
+
+        DOP_RELOAD: begin
+          rsp_code_s2 = DRSP_DONE;
+          report_s2 = 1'b1;
+          word_new_s2 = fresh_word;
+          word_new_s2[VMASK_LSB+:LINE_MASK_W] = s2_mask_q | s2_mask2_q;
+          word_new_s2[DMASK_LSB+:LINE_MASK_W] = s2_mask2_q;
+          word_new_s2[FLAG_LSB+WFLAG_POISON] = s2_flags_q[DFLAG_POISON];
+          way_we_s2 = 1'b1;
+          line_delta_s2 = count_reload - count_up;
+          frame_up_s2 = !op_dirty && (|s2_mask2_q);
+          frame_down_s2 = op_dirty && !(|s2_mask2_q);
+        end
+
+        default: begin
+          rsp_code_s2 = DRSP_REFUSED;
+        end
+      endcase
+    end
+  end
+
+  // Space demand events for the same set
+  assign demand_fire_s2 = demand_s2 && !((demand_hold_q != {HOLD_W{1'b0}}) &&
+      (demand_set_q == s2_set));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      demand_set_q  <= {SET_BITS{1'b0}};
+      demand_hold_q <= {HOLD_W{1'b0}};
+    end else if (demand_fire_s2) begin
+      demand_set_q  <= s2_set;
+      demand_hold_q <= HOLD_START;
+    end else if (demand_hold_q != {HOLD_W{1'b0}}) begin
+      demand_hold_q <= demand_hold_q - 1'b1;
+    end
+  end
+
+  // Keep the miss credits and dirty counts
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credits_q       <= CREDITS_START;
+      credit_return_q <= 1'b0;
+      dirty_frames_q  <= {FRAMES_W{1'b0}};
+      dirty_lines_q   <= {LINES_W{1'b0}};
+    end else begin
+      credit_return_q <= mis_dir_credit;
+      credits_q <= credits_q - {{(MISS_CNT_W - 1) {1'b0}}, credit_take_s2} +
+          {{(MISS_CNT_W - 1) {1'b0}}, credit_return_q};
+      dirty_frames_q <= dirty_frames_q + {{(FRAMES_W - 1) {1'b0}}, frame_up_s2} -
+          {{(FRAMES_W - 1) {1'b0}}, frame_down_s2};
+      dirty_lines_q <= dirty_lines_q +
+          {{(LINES_W - DELTA_W) {line_delta_s2[DELTA_W-1]}}, line_delta_s2};
+    end
+  end
+
+  // Register results and updates
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_valid_q   <= 1'b0;
+      s3_way_we_q  <= 1'b0;
+      s3_plru_we_q <= 1'b0;
+      s3_drd_q     <= 1'b0;
+      s3_dwr_q     <= 1'b0;
+      s3_event_q   <= 1'b0;
+      s3_demand_q  <= 1'b0;
+      s4_way_we_q  <= 1'b0;
+      s4_plru_we_q <= 1'b0;
+    end else begin
+      s3_valid_q   <= s2_valid_q;
+      s3_way_we_q  <= way_we_s2;
+      s3_plru_we_q <= plru_we_s2;
+      s3_drd_q     <= drd_s2;
+      s3_dwr_q     <= dwr_s2;
+      s3_event_q   <= event_s2;
+      s3_demand_q  <= demand_fire_s2;
+      s4_way_we_q  <= s3_way_we_q;
+      s4_plru_we_q <= s3_plru_we_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    s3_port_q       <= s2_port_q;
+    s3_rsp_code_q   <= rsp_code_s2;
+    s3_tag_q        <= s2_tag_q;
+    s3_rsp_way_q    <= report_s2 ? way_s2 : s2_way_q;
+    s3_rsp_lfn_q    <= report_s2 ? {word_new_s2[TAG_LSB+:TAG_BITS], s2_set} : s2_lfn_q;
+    s3_rsp_vmask_q  <= report_s2 ? word_new_s2[VMASK_LSB+:LINE_MASK_W] : {LINE_MASK_W{1'b0}};
+    s3_rsp_dmask_q  <= report_s2 ? word_new_s2[DMASK_LSB+:LINE_MASK_W] : {LINE_MASK_W{1'b0}};
+    s3_rsp_flags_q  <= report_s2 ? {1'b0, word_new_s2[FLAG_LSB+:FLAG_BITS]} : {WFLAG_W{1'b0}};
+    s3_way_q        <= way_s2;
+    s3_set_q        <= s2_set;
+    s3_word_q       <= word_new_s2;
+    s3_plru_q       <= plru_touched_s2;
+    s3_poison_q     <= poison_s2;
+    s3_lfn_q        <= s2_lfn_q;
+    s3_line_q       <= s2_line_q;
+    s3_event_code_q <= event_code_s2;
+    s3_event_bmask_q <= ((event_code_s2 == MEV_PART_NEW) || (event_code_s2 == MEV_PART_MERGE)) ?
+        s2_mask_q : {BYTE_MASK_W{1'b0}};
+    s4_way_q        <= s3_way_q;
+    s4_set_q        <= s3_set_q;
+    s4_word_q       <= s3_word_q;
+    s4_plru_q       <= s3_plru_q;
+  end
+
+  // Responses
+  assign dir_hst_rsp_valid = s3_valid_q && (s3_port_q == PORT_HST);
+  assign dir_hst_rsp_code = s3_rsp_code_q;
+  assign dir_hst_rsp_tag = s3_tag_q;
+
+  assign dir_mis_rsp_valid = s3_valid_q && (s3_port_q == PORT_MIS);
+  assign dir_mis_rsp_code = s3_rsp_code_q;
+  assign dir_mis_rsp_way = s3_rsp_way_q;
+  assign dir_mis_rsp_lfn = s3_rsp_lfn_q;
+  assign dir_mis_rsp_vmask = s3_rsp_vmask_q;
+  assign dir_mis_rsp_dmask = s3_rsp_dmask_q;
+  assign dir_mis_rsp_flags = s3_rsp_flags_q;
+
+  assign dir_evc_rsp_valid = s3_valid_q && (s3_port_q == PORT_EVC);
+  assign dir_evc_rsp_code = s3_rsp_code_q;
+  assign dir_evc_rsp_way = s3_rsp_way_q;
+  assign dir_evc_rsp_lfn = s3_rsp_lfn_q;
+  assign dir_evc_rsp_vmask = s3_rsp_vmask_q;
+  assign dir_evc_rsp_dmask = s3_rsp_dmask_q;
+  assign dir_evc_rsp_flags = s3_rsp_flags_q;
+
+  assign dir_pgw_rsp_valid = s3_valid_q && (s3_port_q == PORT_PGW);
+  assign dir_pgw_rsp_code = s3_rsp_code_q;
+  assign dir_pgw_rsp_way = s3_rsp_way_q;
+  assign dir_pgw_rsp_lfn = s3_rsp_lfn_q;
+  assign dir_pgw_rsp_vmask = s3_rsp_vmask_q;
+  assign dir_pgw_rsp_dmask = s3_rsp_dmask_q;
+  assign dir_pgw_rsp_flags = s3_rsp_flags_q;
+
+  assign dir_gc_rsp_valid = s3_valid_q && (s3_port_q == PORT_GC);
+  assign dir_gc_rsp_code = s3_rsp_code_q;
+  assign dir_gc_rsp_way = s3_rsp_way_q;
+  assign dir_gc_rsp_lfn = s3_rsp_lfn_q;
+  assign dir_gc_rsp_vmask = s3_rsp_vmask_q;
+  assign dir_gc_rsp_dmask = s3_rsp_dmask_q;
+  assign dir_gc_rsp_flags = s3_rsp_flags_q;
+
+  assign dir_pwr_rsp_valid = s3_valid_q && (s3_port_q == PORT_PWR);
+  assign dir_pwr_rsp_code = s3_rsp_code_q;
+  assign dir_pwr_rsp_way = s3_rsp_way_q;
+  assign dir_pwr_rsp_lfn = s3_rsp_lfn_q;
+  assign dir_pwr_rsp_vmask = s3_rsp_vmask_q;
+  assign dir_pwr_rsp_dmask = s3_rsp_dmask_q;
+  assign dir_pwr_rsp_flags = s3_rsp_flags_q;
+
+  // Miss events
+  assign dir_mis_valid = s3_event_q;
+  assign dir_mis_code = s3_event_code_q;
+  assign dir_mis_lfn = s3_lfn_q;
+  assign dir_mis_way = s3_way_q;
+  assign dir_mis_line = s3_line_q;
+  assign dir_mis_tag = s3_tag_q;
+  assign dir_mis_bmask = s3_event_bmask_q;
+
+  // Host hits to the DRAM port
+  wire [SET_W-1:0] s3_set_wide;
+  wire [SET_W-1:0] demand_set_wide;
+
+  generate
+    if (SET_BITS < SET_W) begin : g_set_pad
+      assign s3_set_wide = {{(SET_W - SET_BITS) {1'b0}}, s3_set_q};
+      assign demand_set_wide = {{(SET_W - SET_BITS) {1'b0}}, s3_set_q};
+    end else begin : g_set_fit
+      assign s3_set_wide = s3_set_q;
+      assign demand_set_wide = s3_set_q;
+    end
+  endgenerate
+
+  assign dir_drd_valid = s3_drd_q;
+  assign dir_drd_frame = {s3_set_wide, s3_way_q};
+  assign dir_drd_line = s3_line_q;
+  assign dir_drd_tag = s3_tag_q[RTAG_W-1:0];
+  assign dir_drd_poison = s3_poison_q;
+  assign dir_dwr_valid = s3_dwr_q;
+  assign dir_dwr_frame = {s3_set_wide, s3_way_q};
+  assign dir_dwr_line = s3_line_q;
+  assign dir_dwr_tag = s3_tag_q[WTAG_W-1:0];
+  assign dir_dwr_poison = s3_poison_q;
+
+  // Demand cleaning and counts
+  assign dir_evc_demand_valid = s3_demand_q;
+  assign dir_evc_demand_set = demand_set_wide;
+  assign dir_dirty_frames = dirty_frames_q;
+  assign dir_dirty_lines = dirty_lines_q;
+
+
 endmodule

@@ -153,4 +153,290 @@ module iol_host (
   output [ERR_CODE_W-1:0] hst_err_code;
   output [ERR_INFO_W-1:0] hst_err_info;
 
+  localparam BURST_IDX_W = 6;
+  localparam RLINES = 128;
+  localparam WLINES = 64;
+  localparam LADDR_W = LFN_W + LINE_W;
+  localparam WSEQ_W = 9;
+  localparam NLINES_W = 9;
+  localparam ERR_SLOTS = 3;
+
+  // Burst acceptance and line split
+  wire hst_rd_free_valid;
+  wire [BURST_IDX_W-1:0] hst_rd_free_idx;
+  wire hst_wr_free_valid;
+  wire [BURST_IDX_W-1:0] hst_wr_free_idx;
+  wire hst_ar_acc;
+  wire hst_aw_acc;
+  wire [RLINES-1:0] hst_rline_busy;
+  wire [WLINES-1:0] hst_wline_busy;
+  wire hst_lop_valid;
+  wire hst_lop_write;
+  wire [LADDR_W-1:0] hst_lop_addr;
+  wire [RTAG_W-1:0] hst_lop_buf;
+  wire [BURST_IDX_W-1:0] hst_lop_burst;
+  wire hst_info_valid;
+  wire hst_info_write;
+  wire [BURST_IDX_W-1:0] hst_info_idx;
+  wire [1:0] hst_info_resp;
+  wire hst_info_beat;
+  wire [7:0] hst_info_len;
+  wire [7:0] hst_info_kmask;
+  wire [NLINES_W-1:0] hst_info_nlines;
+  wire [WSEQ_W-1:0] hst_walloc_seq;
+  wire hst_split_err_valid;
+  wire [ERR_CODE_W-1:0] hst_split_err_code;
+  wire [ERR_INFO_W-1:0] hst_split_err_info;
+
+  iol_host_split #(
+      .LOGICAL_FRAMES(LOGICAL_FRAMES)
+  ) u_split (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .hst_open           (hst_open),
+      .s_axi_awaddr       (s_axi_awaddr),
+      .s_axi_awlen        (s_axi_awlen),
+      .s_axi_awsize       (s_axi_awsize),
+      .s_axi_awburst      (s_axi_awburst),
+      .s_axi_awvalid      (s_axi_awvalid),
+      .s_axi_awready      (s_axi_awready),
+      .s_axi_araddr       (s_axi_araddr),
+      .s_axi_arlen        (s_axi_arlen),
+      .s_axi_arsize       (s_axi_arsize),
+      .s_axi_arburst      (s_axi_arburst),
+      .s_axi_arvalid      (s_axi_arvalid),
+      .s_axi_arready      (s_axi_arready),
+      .hst_rd_free_valid  (hst_rd_free_valid),
+      .hst_rd_free_idx    (hst_rd_free_idx),
+      .hst_wr_free_valid  (hst_wr_free_valid),
+      .hst_wr_free_idx    (hst_wr_free_idx),
+      .hst_ar_acc         (hst_ar_acc),
+      .hst_aw_acc         (hst_aw_acc),
+      .hst_rline_busy     (hst_rline_busy),
+      .hst_wline_busy     (hst_wline_busy),
+      .hst_lop_valid      (hst_lop_valid),
+      .hst_lop_write      (hst_lop_write),
+      .hst_lop_addr       (hst_lop_addr),
+      .hst_lop_buf        (hst_lop_buf),
+      .hst_lop_burst      (hst_lop_burst),
+      .hst_info_valid     (hst_info_valid),
+      .hst_info_write     (hst_info_write),
+      .hst_info_idx       (hst_info_idx),
+      .hst_info_resp      (hst_info_resp),
+      .hst_info_beat      (hst_info_beat),
+      .hst_info_len       (hst_info_len),
+      .hst_info_kmask     (hst_info_kmask),
+      .hst_info_nlines    (hst_info_nlines),
+      .hst_walloc_seq     (hst_walloc_seq),
+      .hst_split_err_valid(hst_split_err_valid),
+      .hst_split_err_code (hst_split_err_code),
+      .hst_split_err_info (hst_split_err_info)
+  );
+
+  // Line table and directory operations
+  wire hst_rdone_valid;
+  wire [RTAG_W-1:0] hst_rdone_idx;
+  wire hst_wfull_valid;
+  wire [WTAG_W-1:0] hst_wfull_idx;
+  wire hst_bm_rd_en;
+  wire [WTAG_W-1:0] hst_bm_rd_idx;
+  wire [BYTE_MASK_W-1:0] hst_bm_rd_data;
+  wire hst_cpl0_valid;
+  wire [BURST_IDX_W-1:0] hst_cpl0_burst;
+  wire hst_cpl0_err;
+  wire [LFN_W-1:0] hst_cpl0_lfn;
+  wire hst_cpl1_valid;
+  wire [BURST_IDX_W-1:0] hst_cpl1_burst;
+  wire hst_cpl1_err;
+  wire [LFN_W-1:0] hst_cpl1_lfn;
+
+  iol_host_table u_table (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .hst_lop_valid       (hst_lop_valid),
+      .hst_lop_write       (hst_lop_write),
+      .hst_lop_addr        (hst_lop_addr),
+      .hst_lop_buf         (hst_lop_buf),
+      .hst_lop_burst       (hst_lop_burst),
+      .hst_wline_busy      (hst_wline_busy),
+      .hst_rdone_valid     (hst_rdone_valid),
+      .hst_rdone_idx       (hst_rdone_idx),
+      .hst_wfull_valid     (hst_wfull_valid),
+      .hst_wfull_idx       (hst_wfull_idx),
+      .hst_bm_rd_en        (hst_bm_rd_en),
+      .hst_bm_rd_idx       (hst_bm_rd_idx),
+      .hst_bm_rd_data      (hst_bm_rd_data),
+      .hst_dop_valid       (hst_dop_valid),
+      .hst_dop_ready       (hst_dop_ready),
+      .hst_dop_write       (hst_dop_write),
+      .hst_dop_lfn         (hst_dop_lfn),
+      .hst_dop_line        (hst_dop_line),
+      .hst_dop_tag         (hst_dop_tag),
+      .hst_dop_bmask       (hst_dop_bmask),
+      .dir_hst_rsp_valid   (dir_hst_rsp_valid),
+      .dir_hst_rsp_code    (dir_hst_rsp_code),
+      .dir_hst_rsp_tag     (dir_hst_rsp_tag),
+      .drm_hwr_valid       (drm_hwr_valid),
+      .drm_hwr_tag         (drm_hwr_tag),
+      .drm_hwr_err         (drm_hwr_err),
+      .mis_hst_replay_valid(mis_hst_replay_valid),
+      .mis_hst_replay_tag  (mis_hst_replay_tag),
+      .hst_cpl0_valid      (hst_cpl0_valid),
+      .hst_cpl0_burst      (hst_cpl0_burst),
+      .hst_cpl0_err        (hst_cpl0_err),
+      .hst_cpl0_lfn        (hst_cpl0_lfn),
+      .hst_cpl1_valid      (hst_cpl1_valid),
+      .hst_cpl1_burst      (hst_cpl1_burst),
+      .hst_cpl1_err        (hst_cpl1_err),
+      .hst_cpl1_lfn        (hst_cpl1_lfn)
+  );
+
+  // Read side
+  iol_host_rd #(
+      .HOST_ID_W(HOST_ID_W)
+  ) u_rd (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .hst_ar_acc       (hst_ar_acc),
+      .s_axi_arid       (s_axi_arid),
+      .hst_rd_free_valid(hst_rd_free_valid),
+      .hst_rd_free_idx  (hst_rd_free_idx),
+      .hst_info_valid   (hst_info_valid && !hst_info_write),
+      .hst_info_idx     (hst_info_idx),
+      .hst_info_resp    (hst_info_resp),
+      .hst_info_beat    (hst_info_beat),
+      .hst_info_len     (hst_info_len),
+      .hst_info_kmask   (hst_info_kmask),
+      .hst_ralloc_valid (hst_lop_valid && !hst_lop_write),
+      .hst_ralloc_burst (hst_lop_burst),
+      .hst_ralloc_line  (hst_lop_buf),
+      .hst_rline_busy   (hst_rline_busy),
+      .hst_rdone_valid  (hst_rdone_valid),
+      .hst_rdone_idx    (hst_rdone_idx),
+      .drm_hrd_valid    (drm_hrd_valid),
+      .drm_hrd_tag      (drm_hrd_tag),
+      .drm_hrd_beat     (drm_hrd_beat),
+      .drm_hrd_data     (drm_hrd_data),
+      .drm_hrd_poison   (drm_hrd_poison),
+      .mis_hrd_valid    (mis_hrd_valid),
+      .mis_hrd_ready    (mis_hrd_ready),
+      .mis_hrd_tag      (mis_hrd_tag),
+      .mis_hrd_beat     (mis_hrd_beat),
+      .mis_hrd_data     (mis_hrd_data),
+      .mis_hrd_err      (mis_hrd_err),
+      .s_axi_rid        (s_axi_rid),
+      .s_axi_rdata      (s_axi_rdata),
+      .s_axi_rresp      (s_axi_rresp),
+      .s_axi_rlast      (s_axi_rlast),
+      .s_axi_rvalid     (s_axi_rvalid),
+      .s_axi_rready     (s_axi_rready)
+  );
+
+  // Write side
+  iol_host_wr #(
+      .HOST_ID_W(HOST_ID_W)
+  ) u_wr (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .hst_open         (hst_open),
+      .hst_aw_acc       (hst_aw_acc),
+      .s_axi_awid       (s_axi_awid),
+      .hst_wr_free_valid(hst_wr_free_valid),
+      .hst_wr_free_idx  (hst_wr_free_idx),
+      .hst_info_valid   (hst_info_valid && hst_info_write),
+      .hst_info_idx     (hst_info_idx),
+      .hst_info_resp    (hst_info_resp),
+      .hst_info_beat    (hst_info_beat),
+      .hst_info_len     (hst_info_len),
+      .hst_info_kmask   (hst_info_kmask),
+      .hst_info_nlines  (hst_info_nlines),
+      .hst_walloc_valid (hst_lop_valid && hst_lop_write),
+      .hst_walloc_seq   (hst_walloc_seq),
+      .s_axi_wdata      (s_axi_wdata),
+      .s_axi_wstrb      (s_axi_wstrb),
+      .s_axi_wlast      (s_axi_wlast),
+      .s_axi_wvalid     (s_axi_wvalid),
+      .s_axi_wready     (s_axi_wready),
+      .hst_wfull_valid  (hst_wfull_valid),
+      .hst_wfull_idx    (hst_wfull_idx),
+      .hst_bm_rd_en     (hst_bm_rd_en),
+      .hst_bm_rd_idx    (hst_bm_rd_idx),
+      .hst_bm_rd_data   (hst_bm_rd_data),
+      .drm_wbuf_rd_en   (drm_wbuf_rd_en),
+      .drm_wbuf_rd_tag  (drm_wbuf_rd_tag),
+      .drm_wbuf_rd_beat (drm_wbuf_rd_beat),
+      .hst_wbuf_rd_data (hst_wbuf_rd_data),
+      .hst_wbuf_rd_strb (hst_wbuf_rd_strb),
+      .hst_cpl0_valid   (hst_cpl0_valid),
+      .hst_cpl0_burst   (hst_cpl0_burst),
+      .hst_cpl0_err     (hst_cpl0_err),
+      .hst_cpl1_valid   (hst_cpl1_valid),
+      .hst_cpl1_burst   (hst_cpl1_burst),
+      .hst_cpl1_err     (hst_cpl1_err),
+      .s_axi_bid        (s_axi_bid),
+      .s_axi_bresp      (s_axi_bresp),
+      .s_axi_bvalid     (s_axi_bvalid),
+      .s_axi_bready     (s_axi_bready)
+  );
+
+  // Error log events, one slot per source
+  // A slot that is still full when its source fires again drops the new entry.
+  wire [ERR_SLOTS-1:0] err_event = {
+    hst_cpl1_valid && hst_cpl1_err, hst_cpl0_valid && hst_cpl0_err, hst_split_err_valid
+  };
+  wire [ERR_CODE_W+ERR_INFO_W-1:0] err_new[0:ERR_SLOTS-1];
+
+  assign err_new[0] = {hst_split_err_code, hst_split_err_info};
+  assign err_new[1] = {ERR_HOST_SLVERR, {(ERR_INFO_W - LFN_W) {1'b0}}, hst_cpl0_lfn};
+  assign err_new[2] = {ERR_HOST_SLVERR, {(ERR_INFO_W - LFN_W) {1'b0}}, hst_cpl1_lfn};
+
+  reg [ERR_SLOTS-1:0] err_pend_q;
+  reg [ERR_CODE_W+ERR_INFO_W-1:0] err_slot_q[0:ERR_SLOTS-1];
+  reg [ERR_SLOTS-1:0] err_take;
+  reg err_out_valid_q;
+  reg [ERR_CODE_W+ERR_INFO_W-1:0] err_out_q;
+  integer slot;
+
+  always @(*) begin
+    err_take = {ERR_SLOTS{1'b0}};
+    if (err_pend_q[0]) begin
+      err_take[0] = 1'b1;
+    end else if (err_pend_q[1]) begin
+      err_take[1] = 1'b1;
+    end else if (err_pend_q[2]) begin
+      err_take[2] = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_pend_q <= {ERR_SLOTS{1'b0}};
+      err_out_valid_q <= 1'b0;
+    end else begin
+      err_out_valid_q <= |err_take;
+      for (slot = 0; slot < ERR_SLOTS; slot = slot + 1) begin
+        if (err_event[slot] && (!err_pend_q[slot] || err_take[slot])) begin
+          err_pend_q[slot] <= 1'b1;
+        end else if (err_take[slot]) begin
+          err_pend_q[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (slot = 0; slot < ERR_SLOTS; slot = slot + 1) begin
+      if (err_event[slot] && (!err_pend_q[slot] || err_take[slot])) begin
+        err_slot_q[slot] <= err_new[slot];
+      end
+      if (err_take[slot]) begin
+        err_out_q <= err_slot_q[slot];
+      end
+    end
+  end
+
+  assign hst_err_valid = err_out_valid_q;
+  assign hst_err_code = err_out_q[ERR_CODE_W+ERR_INFO_W-1:ERR_INFO_W];
+  assign hst_err_info = err_out_q[ERR_INFO_W-1:0];
+
 endmodule

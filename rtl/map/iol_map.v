@@ -102,7 +102,10 @@ module iol_map (
 
   parameter NUM_DIES = 16;
   parameter BLOCKS = 2048;
+  /* verilator lint_off UNUSEDPARAM */
+  // Kept for the common parameter set of the top level; the mapping does not depend on it.
   parameter PAGES = 2048;
+  /* verilator lint_on UNUSEDPARAM */
   parameter MAP_LINES = 1024;
   parameter LOGICAL_FRAMES = 472446402;
 
@@ -207,5 +210,719 @@ module iol_map (
   output map_err_valid;
   output [ERR_CODE_W-1:0] map_err_code;
   output [ERR_INFO_W-1:0] map_err_info;
+
+  // Clients in priority order
+  localparam NCLIENT = 4;
+  localparam CLIENT_W = 2;
+  localparam [CLIENT_W-1:0] CLIENT_MIS = 2'd0;
+  localparam [CLIENT_W-1:0] CLIENT_PGW = 2'd1;
+  localparam [CLIENT_W-1:0] CLIENT_GC = 2'd2;
+  localparam [CLIENT_W-1:0] CLIENT_PWR = 2'd3;
+
+  // Operation fields
+  localparam OP_W = MOP_W + LFN_W + 3 * PFA_W + 1 + SEQ_W + TAG_W - PFA_W;
+  localparam OP_TAG_LSB = 0;
+  localparam OP_SEQ_LSB = OP_TAG_LSB + TAG_W;
+  localparam OP_MAPPED_BIT = OP_SEQ_LSB + SEQ_W;
+  localparam OP_OLD_LSB = OP_MAPPED_BIT + 1;
+  localparam OP_PFA_LSB = OP_OLD_LSB + PFA_W;
+  localparam OP_LFN_LSB = OP_PFA_LSB + PFA_W;
+  localparam OP_CODE_LSB = OP_LFN_LSB + LFN_W;
+
+  // Mapping cache geometry
+  localparam ENTRY_W = 32;
+  localparam SLOT_BITS = 4;
+  localparam LINE_ADDR_W = LFN_W - SLOT_BITS;
+  localparam INDEX_W = $clog2(MAP_LINES);
+  localparam MTAG_W = LINE_ADDR_W - INDEX_W;
+  localparam MLINE_W = 2 * DATA_W;
+  localparam TWORD_W = MTAG_W + 2;
+
+  // Pipeline operation kinds
+  localparam KIND_W = 2;
+  localparam [KIND_W-1:0] KIND_CLIENT = 2'd0;
+  localparam [KIND_W-1:0] KIND_EVICT = 2'd1;
+  localparam [KIND_W-1:0] KIND_INSTALL = 2'd2;
+
+  // Downstream queues
+  localparam JOB_DEPTH = 8;
+  localparam JOB_COUNT_W = $clog2(JOB_DEPTH + 1);
+  localparam APPEND_DEPTH = 8;
+  localparam APPEND_COUNT_W = $clog2(APPEND_DEPTH + 1);
+  localparam IN_FLIGHT = 3;
+  localparam [JOB_COUNT_W-1:0] JOB_LIMIT = JOB_DEPTH - IN_FLIGHT;
+  localparam [APPEND_COUNT_W-1:0] APPEND_LIMIT = APPEND_DEPTH - IN_FLIGHT;
+
+  // Count changes
+  localparam DELTA_W = 2;
+  localparam [DELTA_W-1:0] DELTA_NONE = 2'd0;
+  localparam [DELTA_W-1:0] DELTA_UP = 2'd1;
+  localparam [DELTA_W-1:0] DELTA_DOWN = 2'd2;
+  localparam SUB_W = BLOCK_ID_W + 2 * DELTA_W + 1;
+
+  // Fill engine states
+  localparam ENG_W = 4;
+  localparam [ENG_W-1:0] ENG_IDLE = 4'd0;
+  localparam [ENG_W-1:0] ENG_EVICT = 4'd1;
+  localparam [ENG_W-1:0] ENG_EVICT_WAIT = 4'd2;
+  localparam [ENG_W-1:0] ENG_WB = 4'd3;
+  localparam [ENG_W-1:0] ENG_WB_SENT = 4'd4;
+  localparam [ENG_W-1:0] ENG_READ = 4'd5;
+  localparam [ENG_W-1:0] ENG_DATA = 4'd6;
+  localparam [ENG_W-1:0] ENG_INSTALL = 4'd7;
+  localparam [ENG_W-1:0] ENG_INSTALL_WAIT = 4'd8;
+  localparam [1:0] SKIP_LIMIT = 2'd3;
+
+  localparam [INDEX_W-1:0] LAST_INDEX = {INDEX_W{1'b1}};
+
+  // Initialization
+  reg tag_clearing_q;
+  reg tag_clear_done_q;
+  reg [INDEX_W-1:0] tag_clear_index_q;
+  wire format_done;
+  wire count_clear_done;
+  reg ready_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_clearing_q    <= 1'b1;
+      tag_clear_done_q  <= 1'b0;
+      tag_clear_index_q <= {INDEX_W{1'b0}};
+      ready_q           <= 1'b0;
+    end else begin
+      if (tag_clearing_q) begin
+        tag_clear_index_q <= tag_clear_index_q + 1'b1;
+        if (tag_clear_index_q == LAST_INDEX) begin
+          tag_clearing_q   <= 1'b0;
+          tag_clear_done_q <= 1'b1;
+        end
+      end
+      ready_q <= tag_clear_done_q && format_done && count_clear_done;
+    end
+  end
+
+  assign map_ready = ready_q;
+
+  // Client input buffers
+  wire [NCLIENT-1:0] port_valid = {pwr_map_valid, gc_map_valid, pgw_map_valid, mis_map_valid};
+  wire [NCLIENT*OP_W-1:0] port_op = {
+    pwr_map_code,
+    pwr_map_lfn,
+    pwr_map_pfa,
+    pwr_map_old,
+    pwr_map_mapped,
+    pwr_map_seq,
+    pwr_map_tag,
+    gc_map_code,
+    gc_map_lfn,
+    gc_map_pfa,
+    gc_map_old,
+    gc_map_mapped,
+    gc_map_seq,
+    gc_map_tag,
+    pgw_map_code,
+    pgw_map_lfn,
+    pgw_map_pfa,
+    pgw_map_old,
+    pgw_map_mapped,
+    pgw_map_seq,
+    pgw_map_tag,
+    mis_map_code,
+    mis_map_lfn,
+    mis_map_pfa,
+    mis_map_old,
+    mis_map_mapped,
+    mis_map_seq,
+    mis_map_tag
+  };
+  wire [NCLIENT-1:0] port_ready;
+  wire [NCLIENT-1:0] buf_valid;
+  wire [NCLIENT-1:0] buf_pop;
+  wire [NCLIENT*OP_W-1:0] buf_op;
+
+  genvar client_index;
+  generate
+    for (client_index = 0; client_index < NCLIENT; client_index = client_index + 1) begin : g_client
+      wire in_ready;
+
+      iol_skid #(
+          .WIDTH(OP_W)
+      ) u_skid (
+          .clk(clk),
+          .rst_n(rst_n),
+          .in_valid(port_valid[client_index] && ready_q),
+          .in_ready(in_ready),
+          .in_data(port_op[client_index*OP_W+:OP_W]),
+          .out_valid(buf_valid[client_index]),
+          .out_ready(buf_pop[client_index]),
+          .out_data(buf_op[client_index*OP_W+:OP_W])
+      );
+
+      assign port_ready[client_index] = in_ready && ready_q;
+    end
+  endgenerate
+
+  assign map_mis_ready = port_ready[CLIENT_MIS];
+  assign map_pgw_ready = port_ready[CLIENT_PGW];
+  assign map_gc_ready  = port_ready[CLIENT_GC];
+  assign map_pwr_ready = port_ready[CLIENT_PWR];
+
+  // Pipeline registers
+  reg s1_valid_q;
+  reg [KIND_W-1:0] s1_kind_q;
+  reg [CLIENT_W-1:0] s1_client_q;
+  reg [OP_W-1:0] s1_op_q;
+  reg [LINE_ADDR_W-1:0] s1_line_q;
+  reg s1_fwd_s2_q;
+  reg s1_fwd_w_q;
+
+  reg s2_valid_q;
+  reg [KIND_W-1:0] s2_kind_q;
+  reg [CLIENT_W-1:0] s2_client_q;
+  reg [OP_W-1:0] s2_op_q;
+  reg [LINE_ADDR_W-1:0] s2_line_q;
+  reg s2_fwd_w_q;
+  reg s2_hit_q;
+  reg s2_lvalid_q;
+  reg [MTAG_W-1:0] s2_tag_q;
+  reg s2_dirty_q;
+  reg [MLINE_W-1:0] s2_data_q;
+
+  reg w_lvalid_q;
+  reg [MTAG_W-1:0] w_tag_q;
+  reg w_dirty_q;
+  reg [MLINE_W-1:0] w_data_q;
+
+  // Parked operations, one per client
+  reg [NCLIENT-1:0] parked_valid_q;
+  reg [NCLIENT-1:0] parked_ready_q;
+  reg [NCLIENT*OP_W-1:0] parked_op_q;
+
+  // Fill engine
+  reg [ENG_W-1:0] eng_state_q;
+  reg [LINE_ADDR_W-1:0] eng_line_q;
+  reg [LINE_ADDR_W-1:0] eng_wb_line_q;
+  reg [MLINE_W-1:0] eng_wb_data_q;
+  reg [1:0] eng_skip_q;
+
+  wire [JOB_COUNT_W-1:0] job_count;
+  wire [APPEND_COUNT_W-1:0] append_count;
+  wire job_ready;
+  wire append_ready;
+  wire space_ok = job_ready && append_ready && (job_count <= JOB_LIMIT) && (append_count <= APPEND_LIMIT);
+
+  // Keep one unresolved operation per client so responses stay in order
+  reg [NCLIENT-1:0] client_busy;
+  integer busy_index;
+
+  always @(*) begin
+    for (busy_index = 0; busy_index < NCLIENT; busy_index = busy_index + 1) begin
+      client_busy[busy_index] =
+          (s1_valid_q && (s1_kind_q == KIND_CLIENT) && (s1_client_q == busy_index[CLIENT_W-1:0])) ||
+          (s2_valid_q && (s2_kind_q == KIND_CLIENT) && (s2_client_q == busy_index[CLIENT_W-1:0]) && !s2_hit_q);
+    end
+  end
+
+  wire [NCLIENT-1:0] replay_req = parked_valid_q & parked_ready_q & {NCLIENT{space_ok}};
+  wire [NCLIENT-1:0] new_req = buf_valid & ~parked_valid_q & ~client_busy & {NCLIENT{space_ok}};
+  wire eng_req = (eng_state_q == ENG_EVICT) || (eng_state_q == ENG_INSTALL);
+  wire [KIND_W-1:0] eng_kind = (eng_state_q == ENG_EVICT) ? KIND_EVICT : KIND_INSTALL;
+
+  // Background clients share the slots left by the miss handler
+  wire [NCLIENT-2:0] rr_req = new_req[NCLIENT-1:1] & {(NCLIENT - 1) {!(|replay_req) && !eng_req && !new_req[0]}};
+  wire [NCLIENT-2:0] rr_grant;
+
+  iol_rr_arb #(
+      .N(NCLIENT - 1)
+  ) u_rr_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(rr_req),
+      .advance(1'b1),
+      .grant(rr_grant)
+  );
+
+  // Select the operation for stage 0
+  reg s0_valid;
+  reg [KIND_W-1:0] s0_kind;
+  reg [CLIENT_W-1:0] s0_client;
+  reg [OP_W-1:0] s0_op;
+  reg [LINE_ADDR_W-1:0] s0_line;
+  reg [NCLIENT-1:0] s0_replay_take;
+  reg [NCLIENT-1:0] s0_new_take;
+  integer sel_index;
+
+  always @(*) begin
+    s0_valid = 1'b0;
+    s0_kind = KIND_CLIENT;
+    s0_client = CLIENT_MIS;
+    s0_op = buf_op[OP_W-1:0];
+    s0_replay_take = {NCLIENT{1'b0}};
+    s0_new_take = {NCLIENT{1'b0}};
+    if (|replay_req) begin
+      for (sel_index = NCLIENT - 1; sel_index >= 0; sel_index = sel_index - 1) begin
+        if (replay_req[sel_index]) begin
+          s0_client = sel_index[CLIENT_W-1:0];
+        end
+      end
+      s0_valid = 1'b1;
+      s0_op = parked_op_q[s0_client*OP_W+:OP_W];
+      s0_replay_take[s0_client] = 1'b1;
+    end else if (eng_req) begin
+      s0_valid = 1'b1;
+      s0_kind  = eng_kind;
+    end else if (new_req[CLIENT_MIS]) begin
+      s0_valid = 1'b1;
+      s0_new_take[CLIENT_MIS] = 1'b1;
+    end else if (|rr_grant) begin
+      for (sel_index = 1; sel_index < NCLIENT; sel_index = sel_index + 1) begin
+        if (rr_grant[sel_index-1]) begin
+          s0_client = sel_index[CLIENT_W-1:0];
+        end
+      end
+      s0_valid = 1'b1;
+      s0_op = buf_op[s0_client*OP_W+:OP_W];
+      s0_new_take[s0_client] = 1'b1;
+    end
+    s0_line = (s0_kind == KIND_CLIENT) ? s0_op[OP_LFN_LSB+SLOT_BITS+:LINE_ADDR_W] : eng_line_q;
+  end
+
+  assign buf_pop = s0_new_take;
+
+  wire [INDEX_W-1:0] s0_index = s0_line[INDEX_W-1:0];
+  wire [INDEX_W-1:0] s1_index = s1_line_q[INDEX_W-1:0];
+  wire [INDEX_W-1:0] s2_index = s2_line_q[INDEX_W-1:0];
+
+  // Mapping cache storage
+  wire [TWORD_W-1:0] tag_rd_data;
+  wire [MLINE_W-1:0] line_rd_data;
+  wire tag_wr_en;
+  wire [INDEX_W-1:0] tag_wr_addr;
+  wire [TWORD_W-1:0] tag_wr_data;
+  wire line_wr_en;
+  wire [MLINE_W-1:0] line_wr_data;
+
+  iol_ram_1r1w #(
+      .DEPTH(MAP_LINES),
+      .WIDTH(TWORD_W)
+  ) u_tag_ram (
+      .clk(clk),
+      .rd_en(s0_valid),
+      .rd_addr(s0_index),
+      .rd_data(tag_rd_data),
+      .wr_en(tag_wr_en),
+      .wr_addr(tag_wr_addr),
+      .wr_data(tag_wr_data)
+  );
+
+  iol_ram_1r1w #(
+      .DEPTH(MAP_LINES),
+      .WIDTH(MLINE_W)
+  ) u_line_ram (
+      .clk(clk),
+      .rd_en(s0_valid),
+      .rd_addr(s0_index),
+      .rd_data(line_rd_data),
+      .wr_en(line_wr_en),
+      .wr_addr(s2_index),
+      .wr_data(line_wr_data)
+  );
+
+  // Stage 0 to stage 1
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= s0_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_kind_q   <= s0_kind;
+    s1_client_q <= s0_client;
+    s1_op_q     <= s0_op;
+    s1_line_q   <= s0_line;
+    s1_fwd_s2_q <= s1_valid_q && (s1_index == s0_index);
+    s1_fwd_w_q  <= s2_valid_q && (s2_index == s0_index);
+  end
+
+  // Stage 1: line state with older writes the RAM read missed
+  wire s2_after_lvalid;
+  wire [MTAG_W-1:0] s2_after_tag;
+
+  wire ram_lvalid = tag_rd_data[TWORD_W-1];
+  wire ram_dirty = tag_rd_data[TWORD_W-2];
+  wire [MTAG_W-1:0] ram_tag = tag_rd_data[MTAG_W-1:0];
+
+  wire s1_lvalid = s1_fwd_s2_q ? s2_after_lvalid : (s1_fwd_w_q ? w_lvalid_q : ram_lvalid);
+  wire [MTAG_W-1:0] s1_tag = s1_fwd_s2_q ? s2_after_tag : (s1_fwd_w_q ? w_tag_q : ram_tag);
+  wire s1_dirty = s1_fwd_w_q ? w_dirty_q : ram_dirty;
+  wire [MLINE_W-1:0] s1_data = s1_fwd_w_q ? w_data_q : line_rd_data;
+  wire s1_hit = s1_lvalid && (s1_tag == s1_line_q[LINE_ADDR_W-1:INDEX_W]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+      s2_hit_q   <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+      s2_hit_q   <= s1_hit;
+    end
+  end
+
+  always @(posedge clk) begin
+    s2_kind_q   <= s1_kind_q;
+    s2_client_q <= s1_client_q;
+    s2_op_q     <= s1_op_q;
+    s2_line_q   <= s1_line_q;
+    s2_fwd_w_q  <= s1_fwd_s2_q;
+    s2_lvalid_q <= s1_lvalid;
+    s2_tag_q    <= s1_tag;
+    s2_dirty_q  <= s1_dirty;
+    s2_data_q   <= s1_data;
+  end
+
+  // Stage 2: execute
+  wire [MOP_W-1:0] s2_code = s2_op_q[OP_CODE_LSB+:MOP_W];
+  wire [LFN_W-1:0] s2_lfn = s2_op_q[OP_LFN_LSB+:LFN_W];
+  wire [PFA_W-1:0] s2_pfa = s2_op_q[OP_PFA_LSB+:PFA_W];
+  wire [PFA_W-1:0] s2_old = s2_op_q[OP_OLD_LSB+:PFA_W];
+  wire s2_mapped = s2_op_q[OP_MAPPED_BIT];
+  wire [SEQ_W-1:0] s2_seq = s2_op_q[OP_SEQ_LSB+:SEQ_W];
+  wire [TAG_W-1:0] s2_tag_field = s2_op_q[OP_TAG_LSB+:TAG_W];
+  wire [SLOT_BITS-1:0] s2_slot = s2_lfn[SLOT_BITS-1:0];
+
+  wire [MLINE_W-1:0] s2_line_data = s2_fwd_w_q ? w_data_q : s2_data_q;
+  wire s2_line_dirty = s2_fwd_w_q ? w_dirty_q : s2_dirty_q;
+  wire [ENTRY_W-1:0] s2_entry = s2_line_data[s2_slot*ENTRY_W+:ENTRY_W];
+  wire s2_old_mapped = s2_entry[L2P_MAPPED_BIT];
+  wire [PFA_W-1:0] s2_old_pfa = s2_entry[PFA_W-1:0];
+
+  wire s2_client_op = s2_valid_q && (s2_kind_q == KIND_CLIENT);
+  wire s2_do = s2_client_op && s2_hit_q;
+  wire s2_park = s2_client_op && !s2_hit_q;
+  wire s2_cas_ok = s2_old_mapped && (s2_old_pfa == s2_old);
+  wire s2_write = s2_do && ((s2_code == MOP_UPDATE) || ((s2_code == MOP_CAS) && s2_cas_ok));
+  wire [ENTRY_W-1:0] s2_new_word = {
+    s2_mapped, {(ENTRY_W - PFA_W - 1) {1'b0}}, s2_mapped ? s2_pfa : {PFA_W{1'b0}}
+  };
+
+  reg [MLINE_W-1:0] s2_new_line;
+  always @(*) begin
+    s2_new_line = s2_line_data;
+    s2_new_line[s2_slot*ENTRY_W+:ENTRY_W] = s2_new_word;
+  end
+
+  // Line state after stage 2
+  wire [MLINE_W-1:0] fill_data;
+  reg after_lvalid;
+  reg [MTAG_W-1:0] after_tag;
+  reg after_dirty;
+  reg [MLINE_W-1:0] after_data;
+
+  always @(*) begin
+    case (s2_kind_q)
+      KIND_EVICT: begin
+        after_lvalid = 1'b0;
+        after_tag = s2_tag_q;
+        after_dirty = 1'b0;
+        after_data = s2_line_data;
+      end
+      KIND_INSTALL: begin
+        after_lvalid = 1'b1;
+        after_tag = s2_line_q[LINE_ADDR_W-1:INDEX_W];
+        after_dirty = 1'b0;
+        after_data = fill_data;
+      end
+      default: begin
+        after_lvalid = s2_lvalid_q;
+        after_tag = s2_tag_q;
+        after_dirty = s2_line_dirty || s2_write;
+        after_data = s2_write ? s2_new_line : s2_line_data;
+      end
+    endcase
+  end
+
+  assign s2_after_lvalid = after_lvalid;
+  assign s2_after_tag = after_tag;
+
+  wire s2_engine_op = s2_valid_q && (s2_kind_q != KIND_CLIENT);
+  assign line_wr_en = s2_write || (s2_valid_q && (s2_kind_q == KIND_INSTALL));
+  assign line_wr_data = after_data;
+  assign tag_wr_en = tag_clearing_q || s2_write || s2_engine_op;
+  assign tag_wr_addr = tag_clearing_q ? tag_clear_index_q : s2_index;
+  assign tag_wr_data = tag_clearing_q ? {TWORD_W{1'b0}} : {after_lvalid, after_dirty, after_tag};
+
+  always @(posedge clk) begin
+    w_lvalid_q <= after_lvalid;
+    w_tag_q    <= after_tag;
+    w_dirty_q  <= after_dirty;
+    w_data_q   <= after_data;
+  end
+
+  // Count changes
+  wire [BLOCK_ID_W-1:0] s2_old_block = s2_old_pfa[PFA_W-1:PFA_BLK_LSB];
+  wire [BLOCK_ID_W-1:0] s2_new_block = s2_pfa[PFA_W-1:PFA_BLK_LSB];
+  reg [SUB_W-1:0] s2_first_sub;
+  reg [SUB_W-1:0] s2_second_sub;
+
+  always @(*) begin
+    s2_first_sub  = {SUB_W{1'b0}};
+    s2_second_sub = {SUB_W{1'b0}};
+    if (s2_write && s2_old_mapped) begin
+      s2_first_sub = {s2_old_block, DELTA_DOWN, DELTA_NONE, 1'b1};
+    end else if ((s2_code == MOP_LOOKUP_READ) && s2_old_mapped) begin
+      s2_first_sub = {s2_old_block, DELTA_NONE, DELTA_UP, 1'b1};
+    end else if (s2_code == MOP_RELEASE) begin
+      s2_first_sub = {s2_new_block, DELTA_NONE, DELTA_DOWN, 1'b1};
+    end
+    if (s2_write && s2_mapped) begin
+      s2_second_sub = {s2_new_block, DELTA_UP, DELTA_NONE, 1'b1};
+    end
+  end
+
+  wire count_job_valid = s2_do && (s2_first_sub[0] || s2_second_sub[0]);
+
+  iol_map_count #(
+      .NUM_DIES(NUM_DIES),
+      .BLOCKS  (BLOCKS)
+  ) u_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job_valid(count_job_valid),
+      .job_data({s2_first_sub, s2_second_sub}),
+      .job_ready(job_ready),
+      .job_count(job_count),
+      .clear_start(1'b1),
+      .clear_done(count_clear_done),
+      .map_blk_vc_valid(map_blk_vc_valid),
+      .map_blk_vc_block(map_blk_vc_block),
+      .map_blk_vc_count(map_blk_vc_count),
+      .map_blk_vc_idle(map_blk_vc_idle),
+      .reg_query_block(reg_query_block),
+      .map_query_vcount(map_query_vcount)
+  );
+
+  // Responses
+  reg [NCLIENT-1:0] rsp_valid_q;
+  reg [TAG_W-1:0] rsp_tag_q;
+  reg rsp_mapped_q;
+  reg [PFA_W-1:0] rsp_pfa_q;
+  reg rsp_ok_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_q <= {NCLIENT{1'b0}};
+    end else begin
+      rsp_valid_q <= {NCLIENT{s2_do}} & ({{(NCLIENT - 1) {1'b0}}, 1'b1} << s2_client_q);
+    end
+  end
+
+  always @(posedge clk) begin
+    rsp_tag_q    <= s2_tag_field;
+    rsp_mapped_q <= s2_old_mapped;
+    rsp_pfa_q    <= s2_old_pfa;
+    rsp_ok_q     <= (s2_code != MOP_CAS) || s2_cas_ok;
+  end
+
+  assign map_mis_rsp_valid  = rsp_valid_q[CLIENT_MIS];
+  assign map_mis_rsp_tag    = rsp_tag_q;
+  assign map_mis_rsp_mapped = rsp_mapped_q;
+  assign map_mis_rsp_pfa    = rsp_pfa_q;
+  assign map_mis_rsp_ok     = rsp_ok_q;
+  assign map_pgw_rsp_valid  = rsp_valid_q[CLIENT_PGW];
+  assign map_pgw_rsp_tag    = rsp_tag_q;
+  assign map_pgw_rsp_mapped = rsp_mapped_q;
+  assign map_pgw_rsp_pfa    = rsp_pfa_q;
+  assign map_pgw_rsp_ok     = rsp_ok_q;
+  assign map_gc_rsp_valid   = rsp_valid_q[CLIENT_GC];
+  assign map_gc_rsp_tag     = rsp_tag_q;
+  assign map_gc_rsp_mapped  = rsp_mapped_q;
+  assign map_gc_rsp_pfa     = rsp_pfa_q;
+  assign map_gc_rsp_ok      = rsp_ok_q;
+  assign map_pwr_rsp_valid  = rsp_valid_q[CLIENT_PWR];
+  assign map_pwr_rsp_tag    = rsp_tag_q;
+  assign map_pwr_rsp_mapped = rsp_mapped_q;
+  assign map_pwr_rsp_pfa    = rsp_pfa_q;
+  assign map_pwr_rsp_ok     = rsp_ok_q;
+
+  // Park misses and release them once their line is installed
+  wire s2_install = s2_valid_q && (s2_kind_q == KIND_INSTALL);
+  integer park_index;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parked_valid_q <= {NCLIENT{1'b0}};
+      parked_ready_q <= {NCLIENT{1'b0}};
+    end else begin
+      for (park_index = 0; park_index < NCLIENT; park_index = park_index + 1) begin
+        if (s0_replay_take[park_index]) begin
+          parked_valid_q[park_index] <= 1'b0;
+          parked_ready_q[park_index] <= 1'b0;
+        end else if (s2_park && (s2_client_q == park_index[CLIENT_W-1:0])) begin
+          parked_valid_q[park_index] <= 1'b1;
+          parked_ready_q[park_index] <= 1'b0;
+        end else if (s2_install && parked_valid_q[park_index] &&
+                     (parked_op_q[park_index*OP_W+OP_LFN_LSB+SLOT_BITS+:LINE_ADDR_W] == s2_line_q)) begin
+          parked_ready_q[park_index] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (park_index = 0; park_index < NCLIENT; park_index = park_index + 1) begin
+      if (s2_park && (s2_client_q == park_index[CLIENT_W-1:0])) begin
+        parked_op_q[park_index*OP_W+:OP_W] <= s2_op_q;
+      end
+    end
+  end
+
+  // Choose the next line to fill, the miss handler first within a bounded skip
+  wire [NCLIENT-1:0] fill_wait = parked_valid_q & ~parked_ready_q;
+  wire others_wait = |fill_wait[NCLIENT-1:1];
+  reg [CLIENT_W-1:0] fill_client;
+  integer pick_index;
+
+  always @(*) begin
+    fill_client = CLIENT_MIS;
+    for (pick_index = NCLIENT - 1; pick_index >= 1; pick_index = pick_index - 1) begin
+      if (fill_wait[pick_index]) begin
+        fill_client = pick_index[CLIENT_W-1:0];
+      end
+    end
+    if (fill_wait[CLIENT_MIS] && !(others_wait && (eng_skip_q == SKIP_LIMIT))) begin
+      fill_client = CLIENT_MIS;
+    end
+  end
+
+  wire eng_start = (eng_state_q == ENG_IDLE) && (|fill_wait) && !(|parked_ready_q);
+  wire eng_granted = eng_req && !(|replay_req);
+
+  wire fill_rd_ready;
+  wire fill_wb_ready;
+  wire fill_wb_sent;
+  wire fill_data_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eng_state_q <= ENG_IDLE;
+      eng_skip_q  <= 2'd0;
+    end else begin
+      case (eng_state_q)
+        ENG_IDLE: begin
+          if (eng_start) begin
+            eng_state_q <= ENG_EVICT;
+            if (fill_client != CLIENT_MIS) begin
+              eng_skip_q <= 2'd0;
+            end else if (others_wait && (eng_skip_q != SKIP_LIMIT)) begin
+              eng_skip_q <= eng_skip_q + 1'b1;
+            end
+          end
+        end
+        ENG_EVICT: begin
+          if (eng_granted) begin
+            eng_state_q <= ENG_EVICT_WAIT;
+          end
+        end
+        ENG_EVICT_WAIT: begin
+          if (s2_engine_op) begin
+            eng_state_q <= (s2_lvalid_q && s2_line_dirty) ? ENG_WB : ENG_READ;
+          end
+        end
+        ENG_WB: begin
+          if (fill_wb_ready) begin
+            eng_state_q <= ENG_WB_SENT;
+          end
+        end
+        ENG_WB_SENT: begin
+          if (fill_wb_sent) begin
+            eng_state_q <= ENG_READ;
+          end
+        end
+        ENG_READ: begin
+          if (fill_rd_ready) begin
+            eng_state_q <= ENG_DATA;
+          end
+        end
+        ENG_DATA: begin
+          if (fill_data_valid) begin
+            eng_state_q <= ENG_INSTALL;
+          end
+        end
+        ENG_INSTALL: begin
+          if (eng_granted) begin
+            eng_state_q <= ENG_INSTALL_WAIT;
+          end
+        end
+        ENG_INSTALL_WAIT: begin
+          if (s2_engine_op) begin
+            eng_state_q <= ENG_IDLE;
+          end
+        end
+        default: eng_state_q <= ENG_IDLE;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (eng_start) begin
+      eng_line_q <= parked_op_q[fill_client*OP_W+OP_LFN_LSB+SLOT_BITS+:LINE_ADDR_W];
+    end
+    if ((eng_state_q == ENG_EVICT_WAIT) && s2_engine_op) begin
+      eng_wb_line_q <= {s2_tag_q, s2_index};
+      eng_wb_data_q <= s2_line_data;
+    end
+  end
+
+  // DRAM traffic
+  iol_map_dram #(
+      .LOGICAL_FRAMES(LOGICAL_FRAMES)
+  ) u_dram (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_base_l2p(reg_base_l2p),
+      .reg_base_p2l(reg_base_p2l),
+      .reg_base_journal(reg_base_journal),
+      .format_start(1'b1),
+      .format_done(format_done),
+      .fill_rd_valid(eng_state_q == ENG_READ),
+      .fill_rd_ready(fill_rd_ready),
+      .fill_wb_valid(eng_state_q == ENG_WB),
+      .fill_wb_ready(fill_wb_ready),
+      .fill_line((eng_state_q == ENG_WB) ? eng_wb_line_q : eng_line_q),
+      .fill_wb_data(eng_wb_data_q),
+      .fill_wb_sent(fill_wb_sent),
+      .fill_data_valid(fill_data_valid),
+      .fill_data(fill_data),
+      .append_valid(s2_write),
+      .append_lfn(s2_lfn),
+      .append_word(s2_new_word),
+      .append_seq(s2_seq),
+      .append_ready(append_ready),
+      .append_count(append_count),
+      .map_dmq_valid(map_dmq_valid),
+      .drm_map_dmq_ready(drm_map_dmq_ready),
+      .map_dmq_write(map_dmq_write),
+      .map_dmq_addr(map_dmq_addr),
+      .map_dmq_len(map_dmq_len),
+      .map_dmq_tag(map_dmq_tag),
+      .map_dmw_valid(map_dmw_valid),
+      .drm_map_dmw_ready(drm_map_dmw_ready),
+      .map_dmw_data(map_dmw_data),
+      .map_dmw_strb(map_dmw_strb),
+      .map_dmw_last(map_dmw_last),
+      .drm_map_dmr_valid(drm_map_dmr_valid),
+      .drm_map_dmr_data(drm_map_dmr_data),
+      .drm_map_dmr_last(drm_map_dmr_last),
+      .drm_map_dmr_tag(drm_map_dmr_tag),
+      .drm_map_dmb_valid(drm_map_dmb_valid),
+      .drm_map_dmb_tag(drm_map_dmb_tag)
+  );
+
+  // The mapping logs no errors of its own
+  assign map_err_valid = 1'b0;
+  assign map_err_code  = {ERR_CODE_W{1'b0}};
+  assign map_err_info  = {ERR_INFO_W{1'b0}};
 
 endmodule

@@ -190,4 +190,753 @@ module iol_miss (
   output [ERR_CODE_W-1:0] mis_err_code;
   output [ERR_INFO_W-1:0] mis_err_info;
 
+  // Unit sizes
+  localparam EID_W = $clog2(MISS_ENTRIES);
+  localparam INDEX_W = NTAG_W - NCLIENT_W;
+  localparam NUM_RTAGS = 1 << RTAG_W;
+  localparam BM_DEPTH = MISS_ENTRIES * LINES_PER_FRAME;
+  localparam BM_ADDR_W = EID_W + LINE_W;
+  localparam FB_ADDR_W = 8;
+  localparam INFLIGHT_W = 5;
+  localparam [NCLIENT_W-1:0] MTAG_RELEASE = 3'd7;
+
+  // Event queue
+  localparam EVQ_DEPTH = 8;
+  localparam EVQ_CNT_W = 4;
+  localparam EVQ_SPACE = 5;
+  localparam EV_W = MEV_W + LFN_W + WAY_W + LINE_W + TAG_W + BYTE_MASK_W;
+
+  // Entry states
+  localparam ES_W = 4;
+  localparam [ES_W-1:0] ES_FREE = 4'd0;
+  localparam [ES_W-1:0] ES_LOOKUP = 4'd1;
+  localparam [ES_W-1:0] ES_LOOKUP_WAIT = 4'd2;
+  localparam [ES_W-1:0] ES_READ = 4'd3;
+  localparam [ES_W-1:0] ES_NAND_WAIT = 4'd4;
+  localparam [ES_W-1:0] ES_RELEASE = 4'd5;
+  localparam [ES_W-1:0] ES_STALE = 4'd6;
+  localparam [ES_W-1:0] ES_JOB = 4'd7;
+  localparam [ES_W-1:0] ES_FILL = 4'd8;
+  localparam [ES_W-1:0] ES_COMMITTED = 4'd9;
+  localparam [ES_W-1:0] ES_WRITING = 4'd10;
+  localparam [ES_W-1:0] ES_CLOSED = 4'd11;
+  localparam [ES_W-1:0] ES_REPLAY = 4'd12;
+
+  // Fill kinds
+  localparam KIND_W = 2;
+  localparam [KIND_W-1:0] KIND_DATA = 2'd0;
+  localparam [KIND_W-1:0] KIND_ZERO = 2'd1;
+  localparam [KIND_W-1:0] KIND_POISON = 2'd2;
+
+  // Packet outcomes
+  localparam RXK_W = 2;
+  localparam [RXK_W-1:0] RXK_GOOD = 2'd0;
+  localparam [RXK_W-1:0] RXK_STALE = 2'd2;
+
+  // Replay states
+  localparam RP_W = 2;
+  localparam [RP_W-1:0] RP_IDLE = 2'd0;
+  localparam [RP_W-1:0] RP_SNAP = 2'd1;
+  localparam [RP_W-1:0] RP_RUN = 2'd2;
+
+  // Entry table
+  reg  [       ES_W-1:0] ent_state_q                                                [0:MISS_ENTRIES-1];
+  reg  [      LFN_W-1:0] ent_lfn_q                                                  [0:MISS_ENTRIES-1];
+  reg  [      WAY_W-1:0] ent_way_q                                                  [0:MISS_ENTRIES-1];
+  reg  [      PFA_W-1:0] ent_pfa_q                                                  [0:MISS_ENTRIES-1];
+  reg  [     KIND_W-1:0] ent_kind_q                                                 [0:MISS_ENTRIES-1];
+  reg                    ent_buf_q                                                  [0:MISS_ENTRIES-1];
+  reg  [LINE_MASK_W-1:0] ent_lmask_q                                                [0:MISS_ENTRIES-1];
+
+  // Waiters by read tag
+  reg  [  NUM_RTAGS-1:0] wt_valid_q;
+  reg  [      EID_W-1:0] wt_entry_q                                                 [0:NUM_RTAGS-1];
+
+  integer e;
+  integer t;
+
+  // Find the lowest set bit of an entry vector
+  function [EID_W-1:0] lowest_entry;
+    input [MISS_ENTRIES-1:0] vec;
+    integer i;
+    begin
+      lowest_entry = {EID_W{1'b0}};
+      for (i = MISS_ENTRIES - 1; i >= 0; i = i - 1) begin
+        if (vec[i]) begin
+          lowest_entry = i[EID_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // Find the lowest set bit of a tag vector
+  function [RTAG_W-1:0] lowest_tag;
+    input [NUM_RTAGS-1:0] vec;
+    integer i;
+    begin
+      lowest_tag = {RTAG_W{1'b0}};
+      for (i = NUM_RTAGS - 1; i >= 0; i = i - 1) begin
+        if (vec[i]) begin
+          lowest_tag = i[RTAG_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // Event queue
+  wire                 evq_in_ready;
+  wire                 evq_valid;
+  wire [     EV_W-1:0] evq_data;
+  wire [EVQ_CNT_W-1:0] evq_count;
+  wire                 evq_pop;
+  reg                  evq_space_q;
+  reg                  init_q;
+
+  iol_fifo #(
+      .WIDTH(EV_W),
+      .DEPTH(EVQ_DEPTH)
+  ) u_event_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (dir_mis_valid),
+      .in_ready (evq_in_ready),
+      .in_data  ({dir_mis_code, dir_mis_lfn, dir_mis_way, dir_mis_line, dir_mis_tag, dir_mis_bmask}),
+      .out_valid(evq_valid),
+      .out_ready(evq_pop),
+      .out_data (evq_data),
+      .count    (evq_count)
+  );
+
+  wire [EVQ_CNT_W-1:0] evq_taken = evq_count + {{(EVQ_CNT_W - 1) {1'b0}}, dir_mis_valid};
+
+  // Report space one cycle late, so count the event arriving now
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_q      <= 1'b0;
+      evq_space_q <= 1'b0;
+    end else begin
+      init_q      <= 1'b1;
+      evq_space_q <= init_q && (EVQ_DEPTH - evq_taken >= EVQ_SPACE);
+    end
+  end
+
+  // Stage 0: match the frame, open entries and read-arounds
+  wire [        MEV_W-1:0] s0_code;
+  wire [        LFN_W-1:0] s0_lfn;
+  wire [        WAY_W-1:0] s0_way;
+  wire [       LINE_W-1:0] s0_line;
+  wire [        TAG_W-1:0] s0_tag;
+  wire [  BYTE_MASK_W-1:0] s0_bmask;
+  reg  [ MISS_ENTRIES-1:0] s0_match;
+  reg  [ MISS_ENTRIES-1:0] ent_free_vec;
+  reg  [ MISS_ENTRIES-1:0] ent_open_vec;
+  wire                     aro_free_valid;
+
+  assign {s0_code, s0_lfn, s0_way, s0_line, s0_tag, s0_bmask} = evq_data;
+
+  always @(*) begin
+    for (e = 0; e < MISS_ENTRIES; e = e + 1) begin
+      ent_free_vec[e] = ent_state_q[e] == ES_FREE;
+      ent_open_vec[e] = ent_state_q[e] != ES_FREE && ent_state_q[e] != ES_CLOSED &&
+          ent_state_q[e] != ES_REPLAY;
+      s0_match[e] = ent_open_vec[e] && ent_lfn_q[e] == s0_lfn;
+    end
+  end
+
+  wire             s0_new = s0_code == MEV_READ_NEW || s0_code == MEV_PART_NEW;
+  wire             s0_around = s0_code == MEV_READ_AROUND;
+  wire             s0_hit = |s0_match;
+  wire [EID_W-1:0] s0_hit_id = lowest_entry(s0_match);
+  wire [EID_W-1:0] s0_free_id = lowest_entry(ent_free_vec);
+  wire             s0_stall = s0_around && !aro_free_valid;
+  wire             s0_open = evq_pop && s0_new && (|ent_free_vec);
+  wire             aro_open = evq_pop && s0_around;
+
+  assign evq_pop = evq_valid && !s0_stall;
+
+  // Stage 1: record waiters, read the byte mask
+  reg                   s1_valid_q;
+  reg [      MEV_W-1:0] s1_code_q;
+  reg [      EID_W-1:0] s1_id_q;
+  reg                   s1_hit_q;
+  reg [     LINE_W-1:0] s1_line_q;
+  reg [     RTAG_W-1:0] s1_rtag_q;
+  reg [BYTE_MASK_W-1:0] s1_bmask_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= evq_pop;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (evq_pop) begin
+      s1_code_q  <= s0_code;
+      s1_id_q    <= s0_new ? s0_free_id : s0_hit_id;
+      s1_hit_q   <= s0_new ? (|ent_free_vec) : s0_hit;
+      s1_line_q  <= s0_line;
+      s1_rtag_q  <= s0_tag[RTAG_W-1:0];
+      s1_bmask_q <= s0_bmask;
+    end
+  end
+
+  wire                 s1_wait = s1_valid_q && s1_hit_q &&
+      (s1_code_q == MEV_READ_NEW || s1_code_q == MEV_READ_WAIT);
+  wire                 s1_orphan = s1_valid_q && !s1_hit_q && s1_code_q == MEV_READ_WAIT;
+  wire                 s1_part = s1_valid_q && s1_hit_q && (|s1_bmask_q) &&
+      (s1_code_q == MEV_PART_NEW || s1_code_q == MEV_PART_MERGE);
+  wire [BM_ADDR_W-1:0] s1_bm_addr = {s1_id_q, s1_line_q};
+  wire [LINE_MASK_W-1:0] s1_lmask = ent_lmask_q[s1_id_q];
+
+  // Stage 2: merge and write the byte mask
+  reg                   s2_valid_q;
+  reg                   s2_part_q;
+  reg [  BM_ADDR_W-1:0] s2_addr_q;
+  reg [BYTE_MASK_W-1:0] s2_bmask_q;
+  reg                   s2_lm_q;
+  reg                   s2_bypass_q;
+  reg [BYTE_MASK_W-1:0] s3_wdata_q;
+
+  wire [BYTE_MASK_W-1:0] bm_rd_data;
+  wire [BYTE_MASK_W-1:0] s2_old = s2_bypass_q ? s3_wdata_q :
+      (s2_lm_q ? bm_rd_data : {BYTE_MASK_W{1'b0}});
+  wire [BYTE_MASK_W-1:0] s2_wdata = s2_old | s2_bmask_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+      s2_part_q  <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+      s2_part_q  <= s1_part;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_valid_q) begin
+      s2_addr_q   <= s1_bm_addr;
+      s2_bmask_q  <= s1_bmask_q;
+      s2_lm_q     <= s1_lmask[s1_line_q];
+      s2_bypass_q <= s2_part_q && s2_addr_q == s1_bm_addr;
+    end
+    if (s2_part_q) begin
+      s3_wdata_q <= s2_wdata;
+    end
+  end
+
+  // Byte-mask RAM, events first
+  wire                 fill_bm_req;
+  wire [BM_ADDR_W-1:0] fill_bm_addr;
+  wire                 fill_bm_grant = !s1_part;
+
+  iol_ram_1r1w #(
+      .DEPTH(BM_DEPTH),
+      .WIDTH(BYTE_MASK_W)
+  ) u_byte_mask (
+      .clk    (clk),
+      .rd_en  (s1_part || fill_bm_req),
+      .rd_addr(s1_part ? s1_bm_addr : fill_bm_addr),
+      .rd_data(bm_rd_data),
+      .wr_en  (s2_part_q),
+      .wr_addr(s2_addr_q),
+      .wr_data(s2_wdata)
+  );
+
+  // Events still to be applied, for the fill drain
+  wire [INFLIGHT_W-1:0] ev_inflight = {1'b0, evq_count} + {4'b0000, dir_mis_valid} +
+      {4'b0000, s1_valid_q} + {4'b0000, s2_valid_q};
+
+  // Replay engine
+  reg  [     RP_W-1:0] rp_state_q;
+  reg  [    EID_W-1:0] rp_id_q;
+  reg  [NUM_RTAGS-1:0] rp_snap_q;
+  reg                  replay_valid_q;
+  reg  [   RTAG_W-1:0] replay_tag_q;
+  reg                  credit_q;
+  reg  [MISS_ENTRIES-1:0] ent_closed_vec;
+  reg  [NUM_RTAGS-1:0] rp_match;
+
+  always @(*) begin
+    for (e = 0; e < MISS_ENTRIES; e = e + 1) begin
+      ent_closed_vec[e] = ent_state_q[e] == ES_CLOSED;
+    end
+    for (t = 0; t < NUM_RTAGS; t = t + 1) begin
+      rp_match[t] = wt_valid_q[t] && wt_entry_q[t] == rp_id_q;
+    end
+  end
+
+  wire              rp_start = rp_state_q == RP_IDLE && (|ent_closed_vec);
+  wire [ EID_W-1:0] rp_pick = lowest_entry(ent_closed_vec);
+  wire              rp_done = rp_state_q == RP_RUN && !(|rp_snap_q);
+  wire              rp_fire = rp_state_q == RP_RUN && (|rp_snap_q) && !s1_orphan;
+  wire [RTAG_W-1:0] rp_tag = lowest_tag(rp_snap_q);
+
+  // Waiters wait for their entry to close; orphans go straight back
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rp_state_q     <= RP_IDLE;
+      rp_id_q        <= {EID_W{1'b0}};
+      rp_snap_q      <= {NUM_RTAGS{1'b0}};
+      replay_valid_q <= 1'b0;
+      replay_tag_q   <= {RTAG_W{1'b0}};
+      credit_q       <= 1'b0;
+      wt_valid_q     <= {NUM_RTAGS{1'b0}};
+    end else begin
+      credit_q       <= rp_done;
+      replay_valid_q <= s1_orphan || rp_fire;
+      if (s1_orphan) begin
+        replay_tag_q <= s1_rtag_q;
+      end else if (rp_fire) begin
+        replay_tag_q <= rp_tag;
+      end
+
+      case (rp_state_q)
+        RP_IDLE: begin
+          if (rp_start) begin
+            rp_state_q <= RP_SNAP;
+            rp_id_q    <= rp_pick;
+          end
+        end
+        RP_SNAP: begin
+          rp_state_q <= RP_RUN;
+          rp_snap_q  <= rp_match;
+        end
+        default: begin
+          if (rp_done) begin
+            rp_state_q <= RP_IDLE;
+          end
+          if (rp_fire) begin
+            rp_snap_q[rp_tag] <= 1'b0;
+          end
+        end
+      endcase
+
+      if (rp_fire) begin
+        wt_valid_q[rp_tag] <= 1'b0;
+      end
+      if (s1_wait) begin
+        wt_valid_q[s1_rtag_q] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_wait) begin
+      wt_entry_q[s1_rtag_q] <= s1_id_q;
+    end
+  end
+
+  // Mapping requests: entries and read-arounds take turns
+  reg  [MISS_ENTRIES-1:0] ent_map_vec;
+  reg  [MISS_ENTRIES-1:0] ent_nrd_vec;
+  reg  [MISS_ENTRIES-1:0] ent_job_vec;
+  wire [MISS_ENTRIES-1:0] map_grant;
+  wire [MISS_ENTRIES-1:0] nrd_grant;
+  wire [MISS_ENTRIES-1:0] job_grant;
+
+  always @(*) begin
+    for (e = 0; e < MISS_ENTRIES; e = e + 1) begin
+      ent_map_vec[e] = ent_state_q[e] == ES_LOOKUP || ent_state_q[e] == ES_RELEASE ||
+          ent_state_q[e] == ES_STALE;
+      ent_nrd_vec[e] = ent_state_q[e] == ES_READ;
+      ent_job_vec[e] = ent_state_q[e] == ES_JOB;
+    end
+  end
+
+  wire              aro_map_valid;
+  wire              aro_map_take;
+  wire [ MOP_W-1:0] aro_map_code;
+  wire [ LFN_W-1:0] aro_map_lfn;
+  wire [ PFA_W-1:0] aro_map_pfa;
+  wire [ TAG_W-1:0] aro_map_tag;
+  wire              aro_nrd_valid;
+  wire              aro_nrd_take;
+  wire [ PFA_W-1:0] aro_nrd_pfa;
+  wire [NTAG_W-1:0] aro_nrd_tag;
+
+  reg               map_valid_q;
+  reg               map_turn_q;
+  reg  [ MOP_W-1:0] map_code_q;
+  reg  [ LFN_W-1:0] map_lfn_q;
+  reg  [ PFA_W-1:0] map_pfa_q;
+  reg  [ TAG_W-1:0] map_tag_q;
+
+  wire              map_free = !map_valid_q || map_mis_ready;
+  wire              map_ent_req = |ent_map_vec;
+  wire              map_pick_aro = aro_map_valid && (!map_ent_req || map_turn_q);
+  wire              map_take_ent = map_free && map_ent_req && !map_pick_aro;
+  wire [ EID_W-1:0] map_id = lowest_entry(map_grant);
+  wire [  ES_W-1:0] map_id_state = ent_state_q[map_id];
+  wire [INDEX_W-1:0] map_index = {{(INDEX_W - EID_W) {1'b0}}, map_id};
+
+  assign aro_map_take = map_free && map_pick_aro;
+
+  iol_rr_arb #(
+      .N(MISS_ENTRIES)
+  ) u_map_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (ent_map_vec),
+      .advance(map_take_ent),
+      .grant  (map_grant)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_valid_q <= 1'b0;
+      map_turn_q  <= 1'b0;
+    end else begin
+      if (map_take_ent || aro_map_take) begin
+        map_valid_q <= 1'b1;
+        map_turn_q  <= map_take_ent;
+      end else if (map_mis_ready) begin
+        map_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (aro_map_take) begin
+      map_code_q <= aro_map_code;
+      map_lfn_q  <= aro_map_lfn;
+      map_pfa_q  <= aro_map_pfa;
+      map_tag_q  <= aro_map_tag;
+    end else if (map_take_ent) begin
+      map_code_q <= (map_id_state == ES_LOOKUP) ? MOP_LOOKUP_READ : MOP_RELEASE;
+      map_lfn_q  <= ent_lfn_q[map_id];
+      map_pfa_q  <= ent_pfa_q[map_id];
+      map_tag_q  <= (map_id_state == ES_LOOKUP) ? {NCLIENT_FILL, map_index} :
+          {MTAG_RELEASE, map_index};
+    end
+  end
+
+  // NAND read requests: entries and read-arounds take turns
+  reg                nrd_valid_q;
+  reg                nrd_turn_q;
+  reg  [PFA_W-1:0]   nrd_pfa_q;
+  reg  [NTAG_W-1:0]  nrd_tag_q;
+
+  wire               nrd_free = !nrd_valid_q || sch_mis_nrd_ready;
+  wire               nrd_ent_req = |ent_nrd_vec;
+  wire               nrd_pick_aro = aro_nrd_valid && (!nrd_ent_req || nrd_turn_q);
+  wire               nrd_take_ent = nrd_free && nrd_ent_req && !nrd_pick_aro;
+  wire [EID_W-1:0]   nrd_id = lowest_entry(nrd_grant);
+  wire [INDEX_W-1:0] nrd_index = {{(INDEX_W - EID_W) {1'b0}}, nrd_id};
+
+  assign aro_nrd_take = nrd_free && nrd_pick_aro;
+
+  iol_rr_arb #(
+      .N(MISS_ENTRIES)
+  ) u_nrd_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (ent_nrd_vec),
+      .advance(nrd_take_ent),
+      .grant  (nrd_grant)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nrd_valid_q <= 1'b0;
+      nrd_turn_q  <= 1'b0;
+    end else begin
+      if (nrd_take_ent || aro_nrd_take) begin
+        nrd_valid_q <= 1'b1;
+        nrd_turn_q  <= nrd_take_ent;
+      end else if (sch_mis_nrd_ready) begin
+        nrd_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (aro_nrd_take) begin
+      nrd_pfa_q <= aro_nrd_pfa;
+      nrd_tag_q <= aro_nrd_tag;
+    end else if (nrd_take_ent) begin
+      nrd_pfa_q <= ent_pfa_q[nrd_id];
+      nrd_tag_q <= {NCLIENT_FILL, nrd_index};
+    end
+  end
+
+  // Fill jobs
+  wire             fill_job_ready;
+  wire             job_valid = |ent_job_vec;
+  wire             job_take = job_valid && fill_job_ready;
+  wire [EID_W-1:0] job_id = lowest_entry(job_grant);
+
+  iol_rr_arb #(
+      .N(MISS_ENTRIES)
+  ) u_job_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (ent_job_vec),
+      .advance(job_take),
+      .grant  (job_grant)
+  );
+
+  // Map responses and packet outcomes
+  wire [NCLIENT_W-1:0] rsp_client = map_mis_rsp_tag[TAG_W-1:INDEX_W];
+  wire [  INDEX_W-1:0] rsp_index = map_mis_rsp_tag[INDEX_W-1:0];
+  wire [    EID_W-1:0] rsp_id = rsp_index[EID_W-1:0];
+  wire                 rsp_fill = map_mis_rsp_valid && rsp_client == NCLIENT_FILL &&
+      ent_state_q[rsp_id] == ES_LOOKUP_WAIT;
+
+  wire                 rx_done_valid;
+  wire [NCLIENT_W-1:0] rx_done_client;
+  wire [  INDEX_W-1:0] rx_done_index;
+  wire                 rx_done_buf;
+  wire [    RXK_W-1:0] rx_done_kind;
+  wire [    EID_W-1:0] done_id = rx_done_index[EID_W-1:0];
+  wire                 done_fill = rx_done_valid && rx_done_client == NCLIENT_FILL &&
+      ent_state_q[done_id] == ES_NAND_WAIT;
+
+  wire                 fill_commit_valid;
+  wire                 fill_drained_valid;
+  wire                 fill_close_valid;
+  wire [    EID_W-1:0] fill_event_id;
+  wire [    EID_W-1:0] fill_lmask_id;
+
+  // Step the entries
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (e = 0; e < MISS_ENTRIES; e = e + 1) begin
+        ent_state_q[e] <= ES_FREE;
+        ent_lmask_q[e] <= {LINE_MASK_W{1'b0}};
+      end
+    end else begin
+      if (s0_open) begin
+        ent_state_q[s0_free_id] <= ES_LOOKUP;
+        ent_lmask_q[s0_free_id] <= {LINE_MASK_W{1'b0}};
+      end
+      if (s2_part_q) begin
+        ent_lmask_q[s2_addr_q[BM_ADDR_W-1:LINE_W]][s2_addr_q[LINE_W-1:0]] <= 1'b1;
+      end
+      if (map_take_ent) begin
+        case (map_id_state)
+          ES_LOOKUP:  ent_state_q[map_id] <= ES_LOOKUP_WAIT;
+          ES_RELEASE: ent_state_q[map_id] <= ES_JOB;
+          default:    ent_state_q[map_id] <= ES_LOOKUP;
+        endcase
+      end
+      if (rsp_fill) begin
+        ent_state_q[rsp_id] <= map_mis_rsp_mapped ? ES_READ : ES_JOB;
+      end
+      if (nrd_take_ent) begin
+        ent_state_q[nrd_id] <= ES_NAND_WAIT;
+      end
+      if (done_fill) begin
+        ent_state_q[done_id] <= (rx_done_kind == RXK_STALE) ? ES_STALE : ES_RELEASE;
+      end
+      if (job_take) begin
+        ent_state_q[job_id] <= ES_FILL;
+      end
+      if (fill_commit_valid) begin
+        ent_state_q[fill_event_id] <= ES_COMMITTED;
+      end
+      if (fill_drained_valid) begin
+        ent_state_q[fill_event_id] <= ES_WRITING;
+      end
+      if (fill_close_valid) begin
+        ent_state_q[fill_event_id] <= ES_CLOSED;
+      end
+      if (rp_start) begin
+        ent_state_q[rp_pick] <= ES_REPLAY;
+      end
+      if (rp_done) begin
+        ent_state_q[rp_id_q] <= ES_FREE;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s0_open) begin
+      ent_lfn_q[s0_free_id] <= s0_lfn;
+      ent_way_q[s0_free_id] <= s0_way;
+    end
+    if (rsp_fill) begin
+      ent_pfa_q[rsp_id]  <= map_mis_rsp_pfa;
+      ent_kind_q[rsp_id] <= KIND_ZERO;
+    end
+    if (done_fill) begin
+      ent_kind_q[done_id] <= (rx_done_kind == RXK_GOOD) ? KIND_DATA : KIND_POISON;
+      ent_buf_q[done_id]  <= rx_done_buf;
+    end
+  end
+
+  // Packet receiver
+  wire [  INDEX_W-1:0] rx_index;
+  wire [NCLIENT_W-1:0] rx_client;
+  wire [    LFN_W-1:0] aro_rx_lfn;
+  wire [   LINE_W-1:0] aro_rx_line;
+  wire [    LFN_W-1:0] rx_exp_lfn = (rx_client == NCLIENT_AROUND) ? aro_rx_lfn :
+      ent_lfn_q[rx_index[EID_W-1:0]];
+  wire                 fb_rd_en;
+  wire [FB_ADDR_W-1:0] fb_rd_addr;
+  wire [   DATA_W-1:0] fb_rd_data;
+  wire                 fb_free_valid;
+  wire                 fb_free_id;
+  wire [   DATA_W-1:0] rx_capt_beat0;
+  wire [   DATA_W-1:0] rx_capt_beat1;
+  wire                 rx_capt_release;
+
+  iol_miss_rx u_rx (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .sch_mis_rd_valid(sch_mis_rd_valid),
+      .mis_rd_ready    (mis_rd_ready),
+      .sch_mis_rd_data (sch_mis_rd_data),
+      .sch_mis_rd_last (sch_mis_rd_last),
+      .sch_mis_rd_user (sch_mis_rd_user),
+      .rx_index        (rx_index),
+      .rx_client       (rx_client),
+      .rx_exp_lfn      (rx_exp_lfn),
+      .rx_around_line  (aro_rx_line),
+      .rx_done_valid   (rx_done_valid),
+      .rx_done_client  (rx_done_client),
+      .rx_done_index   (rx_done_index),
+      .rx_done_buf     (rx_done_buf),
+      .rx_done_kind    (rx_done_kind),
+      .fb_rd_en        (fb_rd_en),
+      .fb_rd_addr      (fb_rd_addr),
+      .fb_rd_data      (fb_rd_data),
+      .fb_free_valid   (fb_free_valid),
+      .fb_free_id      (fb_free_id),
+      .rx_capt_beat0   (rx_capt_beat0),
+      .rx_capt_beat1   (rx_capt_beat1),
+      .rx_capt_release (rx_capt_release),
+      .mis_err_valid   (mis_err_valid),
+      .mis_err_code    (mis_err_code),
+      .mis_err_info    (mis_err_info)
+  );
+
+  // Read-arounds
+  iol_miss_around u_around (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .aro_open_valid (aro_open),
+      .aro_open_lfn   (s0_lfn),
+      .aro_open_line  (s0_line),
+      .aro_open_rtag  (s0_tag[RTAG_W-1:0]),
+      .aro_free_valid (aro_free_valid),
+      .aro_map_valid  (aro_map_valid),
+      .aro_map_take   (aro_map_take),
+      .aro_map_code   (aro_map_code),
+      .aro_map_lfn    (aro_map_lfn),
+      .aro_map_pfa    (aro_map_pfa),
+      .aro_map_tag    (aro_map_tag),
+      .aro_rsp_valid  (map_mis_rsp_valid && rsp_client == NCLIENT_AROUND),
+      .aro_rsp_index  (rsp_index),
+      .aro_rsp_mapped (map_mis_rsp_mapped),
+      .aro_rsp_pfa    (map_mis_rsp_pfa),
+      .aro_nrd_valid  (aro_nrd_valid),
+      .aro_nrd_take   (aro_nrd_take),
+      .aro_nrd_pfa    (aro_nrd_pfa),
+      .aro_nrd_tag    (aro_nrd_tag),
+      .rx_index       (rx_index),
+      .aro_rx_lfn     (aro_rx_lfn),
+      .aro_rx_line    (aro_rx_line),
+      .rx_done_valid  (rx_done_valid && rx_done_client == NCLIENT_AROUND),
+      .rx_done_index  (rx_done_index),
+      .rx_done_kind   (rx_done_kind),
+      .rx_capt_beat0  (rx_capt_beat0),
+      .rx_capt_beat1  (rx_capt_beat1),
+      .rx_capt_release(rx_capt_release),
+      .mis_hrd_valid  (mis_hrd_valid),
+      .mis_hrd_ready  (mis_hrd_ready),
+      .mis_hrd_tag    (mis_hrd_tag),
+      .mis_hrd_beat   (mis_hrd_beat),
+      .mis_hrd_data   (mis_hrd_data),
+      .mis_hrd_err    (mis_hrd_err)
+  );
+
+  // Fill engine
+  iol_miss_fill #(
+      .MISS_ENTRIES(MISS_ENTRIES),
+      .NUM_SETS    (NUM_SETS)
+  ) u_fill (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .reg_base_cache    (reg_base_cache),
+      .reg_base_poison   (reg_base_poison),
+      .fill_job_valid    (job_valid),
+      .fill_job_ready    (fill_job_ready),
+      .fill_job_id       (job_id),
+      .fill_job_lfn      (ent_lfn_q[job_id]),
+      .fill_job_way      (ent_way_q[job_id]),
+      .fill_job_kind     (ent_kind_q[job_id]),
+      .fill_job_buf      (ent_buf_q[job_id]),
+      .fill_ev_inflight  (ev_inflight),
+      .fill_ev_retire    (s2_valid_q),
+      .fill_commit_valid (fill_commit_valid),
+      .fill_drained_valid(fill_drained_valid),
+      .fill_close_valid  (fill_close_valid),
+      .fill_event_id     (fill_event_id),
+      .fill_lmask_id     (fill_lmask_id),
+      .fill_lmask        (ent_lmask_q[fill_lmask_id]),
+      .fill_bm_req       (fill_bm_req),
+      .fill_bm_grant     (fill_bm_grant),
+      .fill_bm_addr      (fill_bm_addr),
+      .fill_bm_data      (bm_rd_data),
+      .fb_rd_en          (fb_rd_en),
+      .fb_rd_addr        (fb_rd_addr),
+      .fb_rd_data        (fb_rd_data),
+      .fb_free_valid     (fb_free_valid),
+      .fb_free_id        (fb_free_id),
+      .mis_dop_valid     (mis_dop_valid),
+      .mis_dop_ready     (mis_dop_ready),
+      .mis_dop_code      (mis_dop_code),
+      .mis_dop_lfn       (mis_dop_lfn),
+      .mis_dop_way       (mis_dop_way),
+      .mis_dop_mask      (mis_dop_mask),
+      .mis_dop_mask2     (mis_dop_mask2),
+      .mis_dop_flags     (mis_dop_flags),
+      .dir_mis_rsp_valid (dir_mis_rsp_valid),
+      .dir_mis_rsp_code  (dir_mis_rsp_code),
+      .dir_mis_rsp_vmask (dir_mis_rsp_vmask),
+      .mis_dmq_valid     (mis_dmq_valid),
+      .drm_mis_dmq_ready (drm_mis_dmq_ready),
+      .mis_dmq_write     (mis_dmq_write),
+      .mis_dmq_addr      (mis_dmq_addr),
+      .mis_dmq_len       (mis_dmq_len),
+      .mis_dmq_tag       (mis_dmq_tag),
+      .mis_dmw_valid     (mis_dmw_valid),
+      .drm_mis_dmw_ready (drm_mis_dmw_ready),
+      .mis_dmw_data      (mis_dmw_data),
+      .mis_dmw_strb      (mis_dmw_strb),
+      .mis_dmw_last      (mis_dmw_last),
+      .drm_mis_dmb_valid (drm_mis_dmb_valid),
+      .fill_dmb_ctx      (drm_mis_dmb_tag[0])
+  );
+
+  // The fill engine never reads DRAM, and the directory response carries
+  // fields only other requesters use.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_inputs = &{1'b0, drm_mis_dmr_valid, drm_mis_dmr_data, drm_mis_dmr_last,
+      drm_mis_dmr_tag, dir_mis_rsp_way, dir_mis_rsp_lfn, dir_mis_rsp_dmask, dir_mis_rsp_flags,
+      evq_in_ready, s0_tag[TAG_W-1:RTAG_W], map_mis_rsp_ok, drm_mis_dmb_tag[TAG_W-1:1]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign mis_dir_space        = evq_space_q;
+  assign mis_dir_credit       = credit_q;
+  assign mis_hst_replay_valid = replay_valid_q;
+  assign mis_hst_replay_tag   = replay_tag_q;
+
+  assign mis_map_valid        = map_valid_q;
+  assign mis_map_code         = map_code_q;
+  assign mis_map_lfn          = map_lfn_q;
+  assign mis_map_pfa          = map_pfa_q;
+  assign mis_map_old          = {PFA_W{1'b0}};
+  assign mis_map_mapped       = 1'b0;
+  assign mis_map_seq          = {SEQ_W{1'b0}};
+  assign mis_map_tag          = map_tag_q;
+
+  assign mis_nrd_valid        = nrd_valid_q;
+  assign mis_nrd_pfa          = nrd_pfa_q;
+  assign mis_nrd_fmask        = {{(FRAMES_PER_PAIR - 1) {1'b0}}, 1'b1} << nrd_pfa_q[FRAME_IDX_W-1:0];
+  assign mis_nrd_host         = 1'b1;
+  assign mis_nrd_tag          = nrd_tag_q;
+
 endmodule
