@@ -229,6 +229,35 @@ erases blocks whose counts are both zero once they are closed, keeps the free
 pool above the reserves, and answers GC victim requests from its valid-count
 bins.
 
+Garbage collector
+-----------------
+
+The garbage collector is not built yet. It must follow these rules.
+
+1. A frame is relocated by ``MOP_CAS`` on the victim address, and its copy keeps
+   the sequence number of its source.
+2. A merge that sets ``CLEANING`` and then loses its CAS sends ``DOP_CLEAN_DONE``
+   with ``DFLAG_KEEP_DIRTY``, so the dirty lines stay dirty.
+3. A victim block is erased only after every frame dropped or moved from it has
+   its new copy and its journal entry in NAND. A fully dirty frame that is
+   dropped is first cleaned, and that cleaning may use the GC reserve, so the
+   rule cannot deadlock when the free pool is at the reserve.
+
+Power-loss unit
+---------------
+
+The power-loss unit is not built yet. It must follow these rules.
+
+1. Every drain writes a commit record, even when no frame is dirty.
+2. The drain packs the dirty lines of sparse frames, each with a header naming
+   its frame and line, into shared image frames, so that programming time
+   follows the dirty line count as the DRAM read time does.
+3. Recovery replaces a mapping found in the journal only with a copy whose
+   sequence number is strictly greater, and reloads an image frame only when
+   the frame is unmapped or the image is newer than the frame's current home.
+4. The 64-bit sequence counter continues after recovery from the largest
+   sequence number found.
+
 Die scheduler
 -------------
 

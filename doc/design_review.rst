@@ -1,0 +1,168 @@
+Design review
+=============
+
+The plan of the bridge was reviewed before any RTL was written. The reviewers
+worked concrete cases through the plan and recomputed its budgets. Each fault
+they could show is listed below with its fix and the test or run that covers
+it. A second review of the plan added the cases marked R2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 34 12
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - A fill of frame F streams line by line. A full-line host write to a line of
+       F that is still invalid is written and acknowledged, and the fill's later
+       write of that line, issued with full strobes, overwrites it.
+     - high
+     - The fill buffers the whole frame on chip and commits with one directory
+       operation that snapshots line state and byte masks. Host writes to the lines
+       being filled are refused until the closing operation.
+     - not yet covered
+   * - DR-2
+     - A partial write to an invalid line of an absent frame is acknowledged but
+       leaves the line neither valid nor dirty, so a flush skips it and the way can
+       later be replaced with the bytes lost.
+     - high
+     - A frame with a pending byte mask counts as dirty and its lines count against
+       the line budget at once. The closing operation marks those lines dirty, and
+       the flush sweep waits for the fill before it cleans the frame.
+     - not yet covered
+   * - DR-3
+     - GC decides to copy a clean frame from the cache, and a miss replaces the way
+       before the copy reads it. A hit's DRAM read can also race the replacement's
+       write of the same line.
+     - high
+     - GC copies only frames with every line valid and no fill pending, and pins the
+       way until its last read. The DRAM port holds a write behind an in-flight read
+       of the same line, as well as a read behind a write.
+     - not yet covered
+   * - DR-4
+     - A fill takes F's address from L2P, GC then moves F and the old block is erased
+       before the read reaches the die.
+     - high
+     - Every lookup that leads to a NAND read raises the block's reader count, and a
+       block is erased only when its valid and reader counts are both zero. Every
+       read also checks the logical frame number in the spare beats and looks L2P up
+       again on a mismatch or an erased page.
+     - not yet covered
+   * - DR-5
+     - With one operation per die, a host read behind a background read waits for
+       the array time and the whole transfer of every read ahead of it.
+     - high
+     - The channel contract has cache reads, so each read ahead costs exactly tR. The
+       minimum resumed run defaults to 3,000 cycles.
+     - not yet covered
+   * - DR-6
+     - After recovery the host rewrites F and it is cleaned. A later drain with no
+       dirty frames leaves the old image as the newest, and the next recovery
+       reloads old data over new.
+     - high
+     - Every drain writes a commit record, even when empty, and recovery reloads an
+       image frame only when the frame is unmapped or the image is newer than the
+       frame's current home.
+     - not yet covered (power-loss unit not built)
+   * - DR-7
+     - An uncorrectable fill poisons every invalid line, including one that holds
+       the bytes of an acknowledged partial write.
+     - high
+     - Poison is kept per 32-byte beat in a DRAM poison map. Only beats that no
+       valid line and no host byte mask covers are poisoned, and the spare beats
+       carry the poison mask.
+     - not yet covered
+   * - DR-8
+     - With the free pool at the GC reserve and the dirty budget full, host-stream
+       page pairs take every staging slot, so GC never finds staging and no block is
+       freed.
+     - high
+     - Staging is reserved per stream (the host stream holds at most 12 of 16 page
+       pairs), a page pair takes staging only after its page is granted, and the
+       drain bypasses staging.
+     - not yet covered (garbage collector not built)
+   * - DR-9
+     - 4,096 fully dirty frames need 524,288 cycles of DRAM reads against a bound of
+       413,000 cycles at the CI timings.
+     - high
+     - No design meets the bound with 16 MiB of fully dirty data at these timings. A
+       line budget register caps dirty lines, and the specification gives the
+       largest value that fits the bound. The drain streams from the cache with
+       cache program, and the journal tail goes out alongside the last image pages.
+     - not yet covered (power-loss unit not built)
+   * - DR-10
+     - With all 32 miss entries busy, a 33rd miss waits for an entry before its own
+       NAND read and exceeds the miss bound.
+     - high
+     - A miss that finds no free entry becomes a read-around that uses its host
+       request slot as context and returns its line straight from the channel.
+     - not yet covered
+   * - DR-11
+     - Fairness counted in grants lets 16-beat background bursts take most of the
+       read data channel, and a hit that loses one arbitration misses its budget.
+     - high
+     - The DRAM port counts read-data beats. While host reads wait, the others get
+       at most one beat in ten, in bursts of at most 16 beats. Host operations win
+       directory and AR slots whenever they are ready.
+     - not yet covered
+   * - DR-12
+     - Two reads of one cached line from different IDs are serialized, adding a
+       DRAM round trip to the second.
+     - medium
+     - Reads never wait for reads, only for older overlapping writes, and a miss
+       entry keeps several waiters per line.
+     - not yet covered
+   * - R2-1
+     - F has a dirty line and a partial write to an invalid line with its fill
+       pending. The evictor cleans F, the page writer takes the partial line from
+       NAND as a hole, the fill closes during the program, and the completion
+       clears the line's dirty bit. The written bytes are lost on replacement.
+     - high
+     - The directory never starts cleaning a frame whose fill is pending or running.
+       As a second line of defence, a fill close that marks lines dirty in a frame
+       being cleaned sets the redirty flag.
+     - not yet covered
+   * - R2-2
+     - GC reads L2P, the evictor's cleaning of the same frame then completes, and
+       GC merges the frame from the stale address. Its CAS fails, but the
+       completion still clears the dirty lines, so the newest write is only in the
+       cache while the cache calls it clean.
+     - high
+     - A completion whose CAS failed keeps the dirty mask (``DFLAG_KEEP_DIRTY``).
+     - not yet covered (garbage collector not built)
+   * - R2-3
+     - GC's stale copy of F is programmed with a newer sequence number than the
+       cleaned copy, its CAS fails, and after a completed drain the recovery scan
+       of the open GC block takes the stale copy as the newest.
+     - high
+     - A relocated copy keeps the sequence number of its source, and the recovery
+       scan replaces a mapping only with a strictly newer copy.
+     - not yet covered (recovery not built)
+   * - R2-4
+     - With D at 4,096 and the line budget at its largest, sparse frames early in
+       the sweep fill every die's page pairs while DRAM idles, and the full frames
+       that follow miss the drain bound.
+     - high
+     - The drain packs the dirty lines of several sparse frames, with their headers,
+       into each image frame, so NAND time follows the line count like DRAM time.
+     - not yet covered (power-loss unit not built)
+   * - R2-5
+     - A 32-bit sequence number wraps in service, and recovery then takes a drain
+       image for older than the frame's home and drops it.
+     - high
+     - Sequence numbers are 64 bits in the spare beats, journal entries and segment
+       tags, and continue across recovery.
+     - spare and journal layout; no simulation reaches a wrap
+   * - R2-6
+     - After a completed flush, the host rewrites all of F and GC drops F's durable
+       copy and erases the block. A reset without a drain then has no durable copy
+       of F, and a journal entry left in DRAM can make recovery map F to an erased
+       page, so the read repeats forever.
+     - high
+     - A victim block is erased only after every frame dropped or moved from it has
+       its new copy and journal entry in NAND, and the cleaning of dropped frames
+       may use the GC reserve.
+     - not yet covered (garbage collector not built)
