@@ -620,8 +620,11 @@ module iol_dram (
   reg [2:0] pp_state_q;
   reg [1:0] pp_pending_q;
   wire pp_idle = (pp_state_q == PP_IDLE) && (pp_pending_q == 2'd0);
-  wire pp_take_read = pp_idle && hr_valid && hr_poison;
-  wire pp_take_write = pp_idle && !pp_take_read && hw_valid && hw_poison;
+  reg pp_prefer_write_q;
+  wire pp_read_want = hr_valid && hr_poison;
+  wire pp_write_want = hw_valid && hw_poison;
+  wire pp_take_read = pp_idle && pp_read_want && !(pp_prefer_write_q && pp_write_want);
+  wire pp_take_write = pp_idle && pp_write_want && !pp_take_read;
   reg pp_write_q;
   reg [TAG_W-1:0] pp_tag_q;
   reg [DRAM_ADDR_W-1:0] pp_addr_q;
@@ -1205,6 +1208,7 @@ module iol_dram (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pp_state_q <= PP_IDLE;
+      pp_prefer_write_q <= 1'b0;
       pp_write_q <= 1'b0;
       pp_tag_q <= {TAG_W{1'b0}};
       pp_addr_q <= {DRAM_ADDR_W{1'b0}};
@@ -1215,6 +1219,10 @@ module iol_dram (
       pp_err_q <= 1'b0;
       pp_pending_q <= 2'd0;
     end else begin
+      // Alternate reads and writes so that neither starves
+      if (pp_take_read || pp_take_write) begin
+        pp_prefer_write_q <= pp_take_read;
+      end
       pp_pending_q <= pp_pending_q + ((sel_pp) ? 2'd1 : 2'd0) -
           ((pp_b_line || pp_b_map) ? 2'd1 : 2'd0);
       case (pp_state_q)

@@ -1,0 +1,5 @@
++incdir+rtl/include
+-f rtl/common/common.f
+-f dv/macro_models/macro_models.f
+rtl/dram/iol_dram_wdata.v
+rtl/dram/iol_dram.v

@@ -1,0 +1,713 @@
+// DRAM port unit test
+
+module tb_iol_dram;
+
+  `include "iol_defs.vh"
+
+  localparam int DRAM_ID_W = 8;
+  localparam int BASE_W = DRAM_ADDR_W - 12;
+  localparam int NUM_BG = 5;
+  localparam int WATCHDOG = 20000;
+  localparam logic [BASE_W-1:0] CACHE_BASE = 22'h10_0000;
+  localparam logic [BASE_W-1:0] POISON_BASE = 22'h10_8400;
+  localparam int RO_FRAMES = 32;
+  localparam int HW_FRAME0 = 32;
+  localparam int HW_FRAMES = 16;
+  localparam int BG_FRAME0 = 48;
+  localparam int BG_FRAMES = 16;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  always #1 clk = ~clk;
+
+  // DUT ports
+  logic [DRAM_ID_W-1:0] awid, arid, bid, rid;
+  logic [DRAM_ADDR_W-1:0] awaddr, araddr;
+  logic [7:0] awlen, arlen;
+  logic [2:0] awsize, arsize;
+  logic [1:0] awburst, arburst, bresp, rresp;
+  logic awvalid, awready, wlast, wvalid, wready, bvalid, bready;
+  logic arvalid, arready, rlast, rvalid, rready;
+  logic [DATA_W-1:0] wdata, rdata;
+  logic [STRB_W-1:0] wstrb;
+
+  logic drd_valid, drd_ready, drd_poison, dwr_valid, dwr_ready, dwr_poison;
+  logic [FRAME_ID_W-1:0] drd_frame, dwr_frame;
+  logic [LINE_W-1:0] drd_line, dwr_line;
+  logic [RTAG_W-1:0] drd_tag;
+  logic [WTAG_W-1:0] dwr_tag;
+  logic hrd_valid, hrd_beat, hrd_poison, hwr_valid, hwr_err;
+  logic [RTAG_W-1:0] hrd_tag;
+  logic [DATA_W-1:0] hrd_data;
+  logic [WTAG_W-1:0] hwr_tag;
+  logic wbuf_rd_en, wbuf_rd_beat;
+  logic [WTAG_W-1:0] wbuf_rd_tag;
+  logic [DATA_W-1:0] wbuf_rd_data;
+  logic [STRB_W-1:0] wbuf_rd_strb;
+
+  logic [NUM_BG-1:0] q_valid, q_ready, q_write, w_valid, w_ready, w_last;
+  logic [NUM_BG-1:0] r_valid, r_last, b_valid;
+  logic [DRAM_ADDR_W-1:0] q_addr[NUM_BG];
+  logic [DLEN_W-1:0] q_len[NUM_BG];
+  logic [TAG_W-1:0] q_tag[NUM_BG], r_tag[NUM_BG], b_tag[NUM_BG];
+  logic [DATA_W-1:0] w_data[NUM_BG], r_data[NUM_BG];
+  logic [STRB_W-1:0] w_strb[NUM_BG];
+
+  iol_dram dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .m_axi_awid(awid),
+      .m_axi_awaddr(awaddr),
+      .m_axi_awlen(awlen),
+      .m_axi_awsize(awsize),
+      .m_axi_awburst(awburst),
+      .m_axi_awvalid(awvalid),
+      .m_axi_awready(awready),
+      .m_axi_wdata(wdata),
+      .m_axi_wstrb(wstrb),
+      .m_axi_wlast(wlast),
+      .m_axi_wvalid(wvalid),
+      .m_axi_wready(wready),
+      .m_axi_bid(bid),
+      .m_axi_bresp(bresp),
+      .m_axi_bvalid(bvalid),
+      .m_axi_bready(bready),
+      .m_axi_arid(arid),
+      .m_axi_araddr(araddr),
+      .m_axi_arlen(arlen),
+      .m_axi_arsize(arsize),
+      .m_axi_arburst(arburst),
+      .m_axi_arvalid(arvalid),
+      .m_axi_arready(arready),
+      .m_axi_rid(rid),
+      .m_axi_rdata(rdata),
+      .m_axi_rresp(rresp),
+      .m_axi_rlast(rlast),
+      .m_axi_rvalid(rvalid),
+      .m_axi_rready(rready),
+      .reg_base_cache(CACHE_BASE),
+      .reg_base_poison(POISON_BASE),
+      .dir_drd_valid(drd_valid),
+      .drm_drd_ready(drd_ready),
+      .dir_drd_frame(drd_frame),
+      .dir_drd_line(drd_line),
+      .dir_drd_tag(drd_tag),
+      .dir_drd_poison(drd_poison),
+      .dir_dwr_valid(dwr_valid),
+      .drm_dwr_ready(dwr_ready),
+      .dir_dwr_frame(dwr_frame),
+      .dir_dwr_line(dwr_line),
+      .dir_dwr_tag(dwr_tag),
+      .dir_dwr_poison(dwr_poison),
+      .drm_hrd_valid(hrd_valid),
+      .drm_hrd_tag(hrd_tag),
+      .drm_hrd_beat(hrd_beat),
+      .drm_hrd_data(hrd_data),
+      .drm_hrd_poison(hrd_poison),
+      .drm_hwr_valid(hwr_valid),
+      .drm_hwr_tag(hwr_tag),
+      .drm_hwr_err(hwr_err),
+      .drm_wbuf_rd_en(wbuf_rd_en),
+      .drm_wbuf_rd_tag(wbuf_rd_tag),
+      .drm_wbuf_rd_beat(wbuf_rd_beat),
+      .hst_wbuf_rd_data(wbuf_rd_data),
+      .hst_wbuf_rd_strb(wbuf_rd_strb),
+      .mis_dmq_valid(q_valid[0]),
+      .drm_mis_dmq_ready(q_ready[0]),
+      .mis_dmq_write(q_write[0]),
+      .mis_dmq_addr(q_addr[0]),
+      .mis_dmq_len(q_len[0]),
+      .mis_dmq_tag(q_tag[0]),
+      .mis_dmw_valid(w_valid[0]),
+      .drm_mis_dmw_ready(w_ready[0]),
+      .mis_dmw_data(w_data[0]),
+      .mis_dmw_strb(w_strb[0]),
+      .mis_dmw_last(w_last[0]),
+      .drm_mis_dmr_valid(r_valid[0]),
+      .drm_mis_dmr_data(r_data[0]),
+      .drm_mis_dmr_last(r_last[0]),
+      .drm_mis_dmr_tag(r_tag[0]),
+      .drm_mis_dmb_valid(b_valid[0]),
+      .drm_mis_dmb_tag(b_tag[0]),
+      .pgw_dmq_valid(q_valid[1]),
+      .drm_pgw_dmq_ready(q_ready[1]),
+      .pgw_dmq_write(q_write[1]),
+      .pgw_dmq_addr(q_addr[1]),
+      .pgw_dmq_len(q_len[1]),
+      .pgw_dmq_tag(q_tag[1]),
+      .pgw_dmw_valid(w_valid[1]),
+      .drm_pgw_dmw_ready(w_ready[1]),
+      .pgw_dmw_data(w_data[1]),
+      .pgw_dmw_strb(w_strb[1]),
+      .pgw_dmw_last(w_last[1]),
+      .drm_pgw_dmr_valid(r_valid[1]),
+      .drm_pgw_dmr_data(r_data[1]),
+      .drm_pgw_dmr_last(r_last[1]),
+      .drm_pgw_dmr_tag(r_tag[1]),
+      .drm_pgw_dmb_valid(b_valid[1]),
+      .drm_pgw_dmb_tag(b_tag[1]),
+      .map_dmq_valid(q_valid[2]),
+      .drm_map_dmq_ready(q_ready[2]),
+      .map_dmq_write(q_write[2]),
+      .map_dmq_addr(q_addr[2]),
+      .map_dmq_len(q_len[2]),
+      .map_dmq_tag(q_tag[2]),
+      .map_dmw_valid(w_valid[2]),
+      .drm_map_dmw_ready(w_ready[2]),
+      .map_dmw_data(w_data[2]),
+      .map_dmw_strb(w_strb[2]),
+      .map_dmw_last(w_last[2]),
+      .drm_map_dmr_valid(r_valid[2]),
+      .drm_map_dmr_data(r_data[2]),
+      .drm_map_dmr_last(r_last[2]),
+      .drm_map_dmr_tag(r_tag[2]),
+      .drm_map_dmb_valid(b_valid[2]),
+      .drm_map_dmb_tag(b_tag[2]),
+      .gc_dmq_valid(q_valid[3]),
+      .drm_gc_dmq_ready(q_ready[3]),
+      .gc_dmq_write(q_write[3]),
+      .gc_dmq_addr(q_addr[3]),
+      .gc_dmq_len(q_len[3]),
+      .gc_dmq_tag(q_tag[3]),
+      .gc_dmw_valid(w_valid[3]),
+      .drm_gc_dmw_ready(w_ready[3]),
+      .gc_dmw_data(w_data[3]),
+      .gc_dmw_strb(w_strb[3]),
+      .gc_dmw_last(w_last[3]),
+      .drm_gc_dmr_valid(r_valid[3]),
+      .drm_gc_dmr_data(r_data[3]),
+      .drm_gc_dmr_last(r_last[3]),
+      .drm_gc_dmr_tag(r_tag[3]),
+      .drm_gc_dmb_valid(b_valid[3]),
+      .drm_gc_dmb_tag(b_tag[3]),
+      .pwr_dmq_valid(q_valid[4]),
+      .drm_pwr_dmq_ready(q_ready[4]),
+      .pwr_dmq_write(q_write[4]),
+      .pwr_dmq_addr(q_addr[4]),
+      .pwr_dmq_len(q_len[4]),
+      .pwr_dmq_tag(q_tag[4]),
+      .pwr_dmw_valid(w_valid[4]),
+      .drm_pwr_dmw_ready(w_ready[4]),
+      .pwr_dmw_data(w_data[4]),
+      .pwr_dmw_strb(w_strb[4]),
+      .pwr_dmw_last(w_last[4]),
+      .drm_pwr_dmr_valid(r_valid[4]),
+      .drm_pwr_dmr_data(r_data[4]),
+      .drm_pwr_dmr_last(r_last[4]),
+      .drm_pwr_dmr_tag(r_tag[4]),
+      .drm_pwr_dmb_valid(b_valid[4]),
+      .drm_pwr_dmb_tag(b_tag[4])
+  );
+
+  int errors = 0;
+  int cycle = 0;
+  int last_progress = 0;
+  int checks = 0;
+
+  task automatic fail(input string what);
+    errors++;
+    $display("FAIL: %s (cycle %0d)", what, cycle);
+    if (errors > 10) $fatal(1, "FAIL: too many errors");
+  endtask
+
+  // DRAM memory, initial contents derived from the address
+  logic [DATA_W-1:0] mem[longint];
+  function automatic logic [DATA_W-1:0] initial_beat(longint beat);
+    logic [DATA_W-1:0] value;
+    for (int i = 0; i < 8; i++) value[i*32+:32] = 32'(beat * 32'h9E37_79B1 + i * 7 + 13);
+    return value;
+  endfunction
+  function automatic logic [DATA_W-1:0] mem_read(longint beat);
+    return mem.exists(beat) ? mem[beat] : initial_beat(beat);
+  endfunction
+  function automatic logic [DATA_W-1:0] merge(
+      logic [DATA_W-1:0] old_value, logic [DATA_W-1:0] new_value, logic [STRB_W-1:0] strb);
+    for (int i = 0; i < STRB_W; i++) if (strb[i]) old_value[i*8+:8] = new_value[i*8+:8];
+    return old_value;
+  endfunction
+
+  // Slave bursts in flight
+  typedef struct {
+    logic [DRAM_ID_W-1:0] id;
+    longint beat;
+    int len;
+    int done;
+    int due;
+  } burst_t;
+  burst_t reads[$];
+  burst_t writes[$];
+  burst_t sending;
+  bit sending_valid;
+  int send_index;
+
+  function automatic bit overlaps(longint a_beat, int a_len, longint b_beat, int b_len);
+    longint a_first = a_beat >> 1;
+    longint a_last = (a_beat + a_len - 1) >> 1;
+    longint b_first = b_beat >> 1;
+    longint b_last = (b_beat + b_len - 1) >> 1;
+    return !(a_last < b_first || b_last < a_first);
+  endfunction
+
+  assign bready = 1'b1;
+
+  // Slave model
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle - last_progress > WATCHDOG) $fatal(1, "FAIL: watchdog, no progress");
+    if (!rst_n) begin
+      reads.delete();
+      writes.delete();
+      sending_valid = 0;
+      rvalid <= 1'b0;
+      bvalid <= 1'b0;
+    end else begin
+      // Check that a read never passes a write to its line, nor the reverse
+      if (arvalid && arready) begin
+        automatic burst_t burst;
+        burst.id   = arid;
+        burst.beat = longint'(araddr) >> 5;
+        burst.len  = int'(arlen) + 1;
+        burst.done = 0;
+        burst.due  = cycle + 10 + $urandom_range(0, 40);
+        foreach (writes[i])
+        if (overlaps(burst.beat, burst.len, writes[i].beat, writes[i].len))
+          fail($sformatf("read %h issued over a write in flight", araddr));
+        reads.push_back(burst);
+      end
+      if (awvalid && awready) begin
+        automatic burst_t burst;
+        burst.id   = awid;
+        burst.beat = longint'(awaddr) >> 5;
+        burst.len  = int'(awlen) + 1;
+        burst.done = 0;
+        burst.due  = 0;
+        foreach (reads[i])
+        if (overlaps(burst.beat, burst.len, reads[i].beat, reads[i].len))
+          fail($sformatf("write %h issued over a read in flight", awaddr));
+        if (sending_valid && overlaps(burst.beat, burst.len, sending.beat, sending.len))
+          fail($sformatf("write %h issued over a read being returned", awaddr));
+        writes.push_back(burst);
+      end
+      if (wvalid && wready) begin
+        automatic int index = 0;
+        while (index < writes.size() && writes[index].done == writes[index].len) index++;
+        if (index == writes.size()) fail("write data ahead of its address");
+        else begin
+          automatic longint beat = writes[index].beat + writes[index].done;
+          mem[beat] = merge(mem_read(beat), wdata, wstrb);
+          writes[index].done++;
+          if (wlast != (writes[index].done == writes[index].len)) fail("wlast misplaced");
+          if (writes[index].done == writes[index].len)
+            writes[index].due = cycle + 3 + $urandom_range(0, 10);
+        end
+      end
+      // Write responses in order
+      if (bvalid) begin
+        void'(writes.pop_front());
+        bvalid <= 1'b0;
+      end else if (writes.size() > 0 && writes[0].done == writes[0].len &&
+                   writes[0].due <= cycle) begin
+        bvalid <= 1'b1;
+        bid <= writes[0].id;
+        bresp <= 2'b00;
+      end
+      // Read data: whole bursts, any due burst without an older one of its ID
+      if (rvalid && rlast) sending_valid = 0;
+      if (!sending_valid) begin
+        automatic int pick = -1;
+        foreach (reads[i]) begin
+          automatic bit older = 0;
+          for (int j = 0; j < i; j++) if (reads[j].id == reads[i].id) older = 1;
+          if (!older && reads[i].due <= cycle && (pick < 0 || $urandom_range(0, 1) == 1)) pick = i;
+        end
+        if (pick >= 0) begin
+          sending = reads[pick];
+          reads.delete(pick);
+          sending_valid = 1;
+          send_index = 0;
+        end
+      end
+      if (sending_valid) begin
+        rvalid <= 1'b1;
+        rid <= sending.id;
+        rdata <= mem_read(sending.beat + send_index);
+        rlast <= send_index == sending.len - 1;
+        rresp <= 2'b00;
+        send_index++;
+      end else begin
+        rvalid <= 1'b0;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    awready <= $urandom_range(0, 3) != 0;
+    arready <= $urandom_range(0, 3) != 0;
+    wready  <= $urandom_range(0, 3) != 0;
+  end
+
+  // Host write buffer
+  logic [DATA_W-1:0] wbuf_data[64][2];
+  logic [STRB_W-1:0] wbuf_strb[64][2];
+  always @(posedge clk) begin
+    if (wbuf_rd_en) begin
+      wbuf_rd_data <= wbuf_data[wbuf_rd_tag][wbuf_rd_beat];
+      wbuf_rd_strb <= wbuf_strb[wbuf_rd_tag][wbuf_rd_beat];
+    end
+  end
+
+  // Reference: line contents as the testbench expects them
+  function automatic longint cache_beat(int frame, int line, int beat);
+    return ((longint'(CACHE_BASE) + frame) << 7) + line * 2 + beat;
+  endfunction
+  function automatic longint poison_beat(int frame);
+    return ((longint'(POISON_BASE) << 12) + (longint'(frame) << 4)) >> 5;
+  endfunction
+
+  logic [DATA_W-1:0] model[longint];
+  function automatic logic [DATA_W-1:0] model_read(longint beat);
+    return model.exists(beat) ? model[beat] : initial_beat(beat);
+  endfunction
+
+  // Lines busy with a request of the testbench
+  int busy[longint];
+  function automatic bit line_free(longint beat);
+    return !busy.exists(beat >> 1) || busy[beat>>1] == 0;
+  endfunction
+  function automatic void mark(longint beat, int len, int delta);
+    for (longint l = beat >> 1; l <= (beat + len - 1) >> 1; l++) begin
+      if (!busy.exists(l)) busy[l] = 0;
+      busy[l] += delta;
+    end
+  endfunction
+
+  // Host reads in flight by tag
+  bit rtag_busy[128];
+  logic [DATA_W-1:0] rtag_expect[128][2];
+  bit rtag_poison[128][2];
+  longint rtag_beat[128];
+  int rtag_beats[128];
+  bit wtag_busy[64];
+  longint wtag_beat[64];
+  bit wtag_poisoned[64];
+  bit wtag_expect_err[64];
+
+  // Background requests in flight by client and tag
+  bit bg_busy[NUM_BG][16];
+  bit bg_write[NUM_BG][16];
+  longint bg_beat[NUM_BG][16];
+  int bg_len[NUM_BG][16];
+  int bg_got[NUM_BG][16];
+  logic [DATA_W-1:0] bg_wdata[NUM_BG][$];
+  logic [STRB_W-1:0] bg_wstrb[NUM_BG][$];
+  bit bg_wlast[NUM_BG][$];
+
+  // Poison map bits of the read-only frames, set once
+  logic [POISON_W-1:0] poison_map[RO_FRAMES + HW_FRAMES];
+  function automatic bit poisoned_frame(int frame);
+    return frame < 8 || frame == HW_FRAME0 || frame == HW_FRAME0 + 1;
+  endfunction
+  function automatic void store_map(int frame);
+    automatic longint beat = poison_beat(frame);
+    automatic logic [DATA_W-1:0] value = model_read(beat);
+    value[(frame%2)*128+:128] = poison_map[frame];
+    model[beat] = value;
+  endfunction
+
+  int host_reads = 0;
+  int host_writes = 0;
+  int bg_ops = 0;
+  int poison_hits = 0;
+  int dropped_writes = 0;
+  bit stimulus_on;
+
+  // Stimulus
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drd_valid <= 1'b0;
+      dwr_valid <= 1'b0;
+      q_valid   <= '0;
+    end else begin
+      // Host read
+      // Hit requests are pulses, sent only while the port shows room
+      drd_valid <= 1'b0;
+      if (stimulus_on && drd_ready && $urandom_range(0, 2) == 0) begin
+        automatic int tag = $urandom_range(0, 127);
+        automatic int frame = $urandom_range(0, RO_FRAMES + HW_FRAMES - 1);
+        automatic int line = $urandom_range(0, 63);
+        automatic longint beat = cache_beat(frame, line, 0);
+        if (!rtag_busy[tag] && line_free(beat)) begin
+          automatic bit poison = poisoned_frame(frame);
+          drd_valid <= 1'b1;
+          drd_frame <= FRAME_ID_W'(CACHE_BASE * 0 + frame);
+          drd_line <= LINE_W'(line);
+          drd_tag <= RTAG_W'(tag);
+          drd_poison <= poison;
+          rtag_busy[tag]  = 1;
+          rtag_beat[tag]  = beat;
+          rtag_beats[tag] = 0;
+          for (int b = 0; b < 2; b++) begin
+            rtag_expect[tag][b] = model_read(beat + b);
+            rtag_poison[tag][b] = poison && poison_map[frame][line*2+b];
+          end
+          mark(beat, 2, 1);
+        end
+      end
+      // Host write, with poison flag on the first two write frames
+      dwr_valid <= 1'b0;
+      if (stimulus_on && dwr_ready && $urandom_range(0, 3) == 0) begin
+        automatic int tag = $urandom_range(0, 63);
+        automatic int frame = HW_FRAME0 + $urandom_range(0, HW_FRAMES - 1);
+        automatic int line = $urandom_range(0, 63);
+        automatic longint beat = cache_beat(frame, line, 0);
+        if (!wtag_busy[tag] && line_free(beat)) begin
+          for (int b = 0; b < 2; b++) begin
+            wbuf_data[tag][b] = {8{$urandom()}};
+            case ($urandom_range(
+                0, 2
+            ))
+              0: wbuf_strb[tag][b] = '1;
+              1: wbuf_strb[tag][b] = STRB_W'($urandom());
+              default: wbuf_strb[tag][b] = '0;
+            endcase
+          end
+          dwr_valid <= 1'b1;
+          dwr_frame <= FRAME_ID_W'(frame);
+          dwr_line <= LINE_W'(line);
+          dwr_tag <= WTAG_W'(tag);
+          dwr_poison <= poisoned_frame(frame);
+          wtag_busy[tag] = 1;
+          wtag_beat[tag] = beat;
+          wtag_expect_err[tag] = 0;
+          for (int b = 0; b < 2; b++) begin
+            automatic bit hit = poisoned_frame(frame) && poison_map[frame][line*2+b];
+            automatic bit full = wbuf_strb[tag][b] == '1;
+            // Partial writes into poisoned beats are dropped; full beats clear poison
+            if (hit && !full) wtag_expect_err[tag] = 1;
+            else model[beat+b] = merge(model_read(beat + b), wbuf_data[tag][b], wbuf_strb[tag][b]);
+            if (hit && full) poison_map[frame][line*2+b] = 1'b0;
+          end
+          if (poisoned_frame(frame)) store_map(frame);
+          mark(beat, 2, 1);
+        end
+      end
+      // Background clients: miss handler writes, page writer and mapping read and write
+      for (int c = 0; c < 3; c++) begin
+        if (q_valid[c] && q_ready[c]) q_valid[c] <= 1'b0;
+        if (stimulus_on && (!q_valid[c] || q_ready[c]) && $urandom_range(0, 4) == 0) begin
+          automatic int tag = $urandom_range(0, 15);
+          automatic bit write = (c == 0) ? 1'b1 : $urandom_range(0, 1);
+          automatic int frame = BG_FRAME0 + $urandom_range(0, BG_FRAMES - 1);
+          automatic int first = $urandom_range(0, 127);
+          automatic int len = (c == 0) ? 2 : $urandom_range(1, 16);
+          longint beat;
+          automatic bit free = 1;
+          if (first + len > 128) first = 128 - len;
+          if (!write && $urandom_range(0, 1))
+            frame = $urandom_range(RO_FRAMES, RO_FRAMES + HW_FRAMES - 1);
+          beat = cache_beat(frame, 0, 0) + first;
+          for (longint l = beat >> 1; l <= (beat + len - 1) >> 1; l++)
+          if (busy.exists(l) && busy[l] != 0) free = 0;
+          if (!bg_busy[c][tag] && free && (write || bg_wdata[c].size() == 0)) begin
+            q_valid[c] <= 1'b1;
+            q_write[c] <= write;
+            q_addr[c]  <= DRAM_ADDR_W'(beat << 5);
+            q_len[c]   <= DLEN_W'(len - 1);
+            q_tag[c]   <= TAG_W'(tag);
+            bg_busy[c][tag]  = 1;
+            bg_write[c][tag] = write;
+            bg_beat[c][tag]  = beat;
+            bg_len[c][tag]   = len;
+            bg_got[c][tag]   = 0;
+            mark(beat, len, 1);
+            if (write) begin
+              for (int b = 0; b < len; b++) begin
+                automatic logic [DATA_W-1:0] data = {8{$urandom()}};
+                automatic logic [STRB_W-1:0] strb = $urandom_range(0, 1) ? '1 : STRB_W'($urandom());
+                bg_wdata[c].push_back(data);
+                bg_wstrb[c].push_back(strb);
+                bg_wlast[c].push_back(b == len - 1);
+                model[beat+b] = merge(model_read(beat + b), data, strb);
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Background write data, in request order per client
+  for (genvar c = 0; c < NUM_BG; c++) begin : g_wdata
+    assign w_valid[c] = bg_wdata[c].size() > 0;
+    assign w_data[c]  = bg_wdata[c].size() > 0 ? bg_wdata[c][0] : '0;
+    assign w_strb[c]  = bg_wstrb[c].size() > 0 ? bg_wstrb[c][0] : '0;
+    assign w_last[c]  = bg_wlast[c].size() > 0 ? bg_wlast[c][0] : 1'b0;
+    always @(posedge clk) begin
+      if (w_valid[c] && w_ready[c]) begin
+        void'(bg_wdata[c].pop_front());
+        void'(bg_wstrb[c].pop_front());
+        void'(bg_wlast[c].pop_front());
+      end
+    end
+  end
+
+  // Check responses
+  always @(posedge clk)
+    if ($test$plusargs("trace") && rst_n) begin
+      if (dwr_valid && dwr_ready)
+        $display("%0d dwr tag %0d frame %0d line %0d", cycle, dwr_tag, dwr_frame, dwr_line);
+      if (hwr_valid) $display("%0d hwr tag %0d", cycle, hwr_tag);
+      if (awvalid && awready) $display("%0d AW %h len %0d", cycle, awaddr, awlen);
+      if (bvalid) $display("%0d B", cycle);
+      for (int c = 0; c < 3; c++)
+      if (q_valid[c] && q_ready[c])
+        $display(
+            "%0d q%0d w%0d tag %0d addr %h len %0d",
+            cycle,
+            c,
+            q_write[c],
+            q_tag[c],
+            q_addr[c],
+            q_len[c]
+        );
+    end
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (hrd_valid) begin
+        automatic int tag = hrd_tag;
+        automatic int b = hrd_beat;
+        if (!rtag_busy[tag]) fail($sformatf("host read data for idle tag %0d", tag));
+        else begin
+          if (hrd_data !== rtag_expect[tag][b])
+            fail($sformatf("host read tag %0d beat %0d data", tag, b));
+          if (hrd_poison !== rtag_poison[tag][b])
+            fail($sformatf("host read tag %0d beat %0d poison", tag, b));
+          if (hrd_poison) poison_hits++;
+          rtag_beats[tag]++;
+          if (b == 1) begin
+            if (rtag_beats[tag] != 2) fail("host read beats out of order");
+            rtag_busy[tag] = 0;
+            mark(rtag_beat[tag], 2, -1);
+            host_reads++;
+            last_progress = cycle;
+          end
+          checks++;
+        end
+      end
+      if (hwr_valid) begin
+        automatic int tag = hwr_tag;
+        if (!wtag_busy[tag]) fail($sformatf("host write done for idle tag %0d", tag));
+        else begin
+          if (hwr_err !== wtag_expect_err[tag])
+            fail($sformatf("host write tag %0d error flag", tag));
+          if (hwr_err) dropped_writes++;
+          wtag_busy[tag] = 0;
+          mark(wtag_beat[tag], 2, -1);
+          host_writes++;
+          last_progress = cycle;
+        end
+      end
+      for (int c = 0; c < NUM_BG; c++) begin
+        if (r_valid[c]) begin
+          automatic int tag = r_tag[c];
+          if (!bg_busy[c][tag] || bg_write[c][tag])
+            fail($sformatf("client %0d read data for tag %0d", c, tag));
+          else begin
+            if (r_data[c] !== model_read(bg_beat[c][tag] + bg_got[c][tag]))
+              fail($sformatf("client %0d tag %0d beat %0d data", c, tag, bg_got[c][tag]));
+            bg_got[c][tag]++;
+            if (r_last[c] != (bg_got[c][tag] == bg_len[c][tag])) fail("client read last misplaced");
+            if (r_last[c]) begin
+              bg_busy[c][tag] = 0;
+              mark(bg_beat[c][tag], bg_len[c][tag], -1);
+              bg_ops++;
+              last_progress = cycle;
+            end
+            checks++;
+          end
+        end
+        if (b_valid[c]) begin
+          automatic int tag = b_tag[c];
+          if (!bg_busy[c][tag] || !bg_write[c][tag])
+            fail($sformatf("client %0d write done for tag %0d", c, tag));
+          else begin
+            bg_busy[c][tag] = 0;
+            mark(bg_beat[c][tag], bg_len[c][tag], -1);
+            bg_ops++;
+            last_progress = cycle;
+          end
+        end
+      end
+    end
+  end
+
+  // Quiet check: every request answered, memory equals the model
+  task automatic drain_and_compare();
+    stimulus_on = 0;
+    repeat (400) @(posedge clk);
+    foreach (rtag_busy[t]) if (rtag_busy[t]) fail($sformatf("host read tag %0d never answered", t));
+    foreach (wtag_busy[t])
+      if (wtag_busy[t]) fail($sformatf("host write tag %0d never answered", t));
+    for (int c = 0; c < NUM_BG; c++)
+      for (int t = 0; t < 16; t++)
+        if (bg_busy[c][t]) fail($sformatf("client %0d tag %0d never answered", c, t));
+    foreach (model[beat])
+      if (mem_read(beat) !== model[beat]) fail($sformatf("memory beat %0h differs", beat));
+  endtask
+
+  initial begin
+    int cycles;
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+    rst_n = 1'b0;
+    stimulus_on = 0;
+    // Poison map: random bits for the first eight frames
+    for (int f = 0; f < RO_FRAMES + HW_FRAMES; f++) begin
+      poison_map[f] = '0;
+      if (poisoned_frame(f)) poison_map[f] = {4{$urandom()}};
+      begin
+        automatic longint beat = poison_beat(f);
+        automatic logic [DATA_W-1:0] value = mem_read(beat);
+        value[(f%2)*128+:128] = poison_map[f];
+        mem[beat] = value;
+        model[beat] = value;
+      end
+    end
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    $display("tb_iol_dram: random traffic for %0d cycles", cycles);
+    stimulus_on = 1;
+    repeat (cycles) @(posedge clk);
+    drain_and_compare();
+    $display("tb_iol_dram: %0d host reads, %0d host writes, %0d client bursts, %0d poisoned beats",
+             host_reads, host_writes, bg_ops, poison_hits);
+    // Reset in mid-traffic, then traffic again right after
+    stimulus_on = 1;
+    repeat (500) @(posedge clk);
+    rst_n = 1'b0;
+    foreach (rtag_busy[t]) rtag_busy[t] = 0;
+    foreach (wtag_busy[t]) wtag_busy[t] = 0;
+    for (int c = 0; c < NUM_BG; c++) begin
+      for (int t = 0; t < 16; t++) bg_busy[c][t] = 0;
+      bg_wdata[c].delete();
+      bg_wstrb[c].delete();
+      bg_wlast[c].delete();
+    end
+    busy.delete();
+    // Lines written in flight may or may not have landed
+    model = mem;
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+    $display("tb_iol_dram: traffic after a reset in mid-traffic");
+    last_progress = cycle;
+    repeat (3000) @(posedge clk);
+    drain_and_compare();
+    if (host_reads < 100 || host_writes < 50 || bg_ops < 50) fail("too little traffic");
+    if (poison_hits == 0) fail("no poisoned beat seen");
+    if (dropped_writes == 0) fail("no dropped partial write seen");
+    if (errors == 0) $display("PASS tb_iol_dram: %0d checks", checks);
+    else $fatal(1, "FAIL tb_iol_dram: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
