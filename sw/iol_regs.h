@@ -1,0 +1,83 @@
+/* Iolite-FTL register map */
+
+#ifndef IOL_REGS_H
+#define IOL_REGS_H
+
+#include <stdint.h>
+
+#define IOL_REG_ID 0x000u
+#define IOL_REG_VERSION 0x004u
+#define IOL_REG_CTRL 0x008u
+#define IOL_REG_STATUS 0x00Cu
+#define IOL_REG_IRQ_STATUS 0x010u
+#define IOL_REG_IRQ_ENABLE 0x014u
+#define IOL_REG_FRAME_BUDGET 0x020u
+#define IOL_REG_FRAME_HIGH 0x024u
+#define IOL_REG_LINE_BUDGET 0x028u
+#define IOL_REG_LINE_HIGH 0x02Cu
+#define IOL_REG_GC_LOW 0x040u
+#define IOL_REG_GC_HIGH 0x044u
+#define IOL_REG_GC_RESERVE 0x048u
+#define IOL_REG_WEAR_DELTA 0x04Cu
+#define IOL_REG_MIN_RUN 0x050u
+#define IOL_REG_RETRY_LIMIT 0x054u
+#define IOL_REG_CKPT_RATE 0x058u
+#define IOL_REG_BASE_L2P 0x060u
+#define IOL_REG_BASE_P2L 0x064u
+#define IOL_REG_BASE_CACHE 0x068u
+#define IOL_REG_BASE_STAGING 0x06Cu
+#define IOL_REG_BASE_JOURNAL 0x070u
+#define IOL_REG_BASE_POISON 0x074u
+#define IOL_REG_DIRTY_FRAMES 0x080u
+#define IOL_REG_DIRTY_LINES 0x084u
+#define IOL_REG_FREE_BLOCKS 0x088u
+#define IOL_REG_LOGICAL_FRAMES 0x08Cu
+#define IOL_REG_GEOMETRY 0x090u
+#define IOL_REG_CACHE_GEOMETRY 0x094u
+#define IOL_REG_BLOCK_SELECT 0x098u
+#define IOL_REG_BLOCK_INFO 0x09Cu
+#define IOL_REG_ERRLOG_STATUS 0x100u
+#define IOL_REG_ERRLOG_ENTRY 0x104u
+#define IOL_REG_ERRLOG_INFO 0x108u
+#define IOL_REG_ERRLOG_POP 0x10Cu
+#define IOL_REG_HIST_CTRL 0x200u
+#define IOL_REG_HIST_BASE 0x400u
+
+/* Values and fields */
+#define IOL_ID_VALUE 0x494F4C31u
+#define IOL_CTRL_GC_ENABLE (1u << 0)
+#define IOL_CTRL_GC_COST_BENEFIT (1u << 1)
+#define IOL_CTRL_WEAR_LEVEL (1u << 2)
+#define IOL_STATUS_HOST_OPEN (1u << 0)
+#define IOL_STATUS_MAP_READY (1u << 1)
+#define IOL_STATUS_POWER_FAIL (1u << 2)
+#define IOL_STATUS_FLUSH_ACK (1u << 3)
+#define IOL_IRQ_ERRLOG (1u << 0)
+#define IOL_IRQ_ERRLOG_OVERFLOW (1u << 1)
+#define IOL_IRQ_DRAIN_DONE (1u << 2)
+#define IOL_IRQ_BLOCK_RETIRED (1u << 3)
+#define IOL_ERRLOG_COUNT(status) ((status) & 0x1Fu)
+#define IOL_ERRLOG_OVERFLOW(status) (((status) >> 8) & 1u)
+#define IOL_ERRLOG_CODE(entry) ((entry) & 0xFu)
+#define IOL_ERRLOG_SOURCE(entry) (((entry) >> 4) & 0xFu)
+#define IOL_BLOCK_INFO_VALID(info) ((info) & 0xFFFFu)
+#define IOL_BLOCK_INFO_STATE(info) (((info) >> 16) & 0xFu)
+
+/* Error codes */
+enum iol_error_code {
+  IOL_ERR_UNCORRECTABLE = 1,
+  IOL_ERR_RETRY_OK = 2,
+  IOL_ERR_PROGRAM_FAIL = 3,
+  IOL_ERR_ERASE_FAIL = 4,
+  IOL_ERR_CRC = 5,
+  IOL_ERR_STALE = 6,
+  IOL_ERR_HOST_SLVERR = 7,
+  IOL_ERR_HOST_DECERR = 8
+};
+
+/* Largest line budget for a frame budget d and a program time in cycles */
+static inline uint32_t iol_line_budget_max(uint32_t d, uint32_t t_prog) {
+  return (uint32_t)((((uint64_t)d + 127u) / 128u + 1u) * t_prog / 2u);
+}
+
+#endif
