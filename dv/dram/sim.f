@@ -3,3 +3,4 @@
 -f dv/macro_models/macro_models.f
 rtl/dram/iol_dram_wdata.v
 rtl/dram/iol_dram.v
+dv/sva/iol_dram_chk.sv

@@ -130,7 +130,9 @@ module iol_evict (
   localparam [1:0] SRC_BUDGET = 2'd1;
   localparam [1:0] SRC_FLUSH = 2'd2;
 
-  // Demand queue of sets without a replaceable way
+  // Demand queue of sets without a replaceable way. A demand that finds the
+  // queue full is dropped, because the directory raises it again on the next
+  // refusal.
   wire demand_out_valid;
   wire [SET_W-1:0] demand_out_set;
   wire demand_pop;
@@ -143,7 +145,7 @@ module iol_evict (
   ) u_demand (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(dir_evc_demand_valid),
+      .in_valid(dir_evc_demand_valid && demand_in_ready),
       .in_ready(demand_in_ready),
       .in_data(dir_evc_demand_set),
       .out_valid(demand_out_valid),

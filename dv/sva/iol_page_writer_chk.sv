@@ -1,0 +1,54 @@
+// Page writer checker
+
+module iol_page_writer_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic pgw_alloc_valid,
+    input logic blk_pgw_alloc_ready,
+    input logic [1:0] pgw_alloc_stream,
+    input logic [3:0] pgw_alloc_die,
+    input logic pgw_prg_valid,
+    input logic sch_pgw_prg_ready,
+    input logic [28:0] pgw_prg_pfa,
+    input logic pgw_dop_valid,
+    input logic pgw_dop_ready,
+    input logic pgw_map_valid,
+    input logic map_pgw_ready,
+    input logic pgw_wd_valid,
+    input logic sch_pgw_wd_ready,
+    input logic pgw_wd_last,
+    input logic sch_pgw_cpl_valid,
+    input logic [7:0] sch_pgw_cpl_tag,
+    input logic host_open_q,
+    input logic [3:0] host_desc_q,
+    input logic gc_open_q,
+    input logic [3:0] gc_desc_q
+);
+
+  // Requests hold until accepted
+  a_alloc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pgw_alloc_valid && !blk_pgw_alloc_ready |=> pgw_alloc_valid && $stable(pgw_alloc_stream) &&
+      $stable(pgw_alloc_die));
+  a_prg_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pgw_prg_valid && !sch_pgw_prg_ready |=> pgw_prg_valid && $stable(pgw_prg_pfa));
+  a_dop_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pgw_dop_valid && !pgw_dop_ready |=> pgw_dop_valid);
+  a_wd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pgw_wd_valid && !sch_pgw_wd_ready |=> pgw_wd_valid && $stable(pgw_wd_last));
+
+  // Programs are aligned to page pairs
+  a_prg_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) pgw_prg_valid |-> pgw_prg_pfa[2:0] == 3'd0);
+
+  // The host and GC streams never share a descriptor
+  a_open_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_open_q && gc_open_q |-> host_desc_q != gc_desc_q);
+
+endmodule
+
+bind iol_page_writer iol_page_writer_chk u_iol_page_writer_chk (.*);
