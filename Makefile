@@ -1,0 +1,131 @@
+# Iolite-FTL build
+
+SHELL := bash
+
+SIM ?= verilator
+JOBS ?= 3
+SEED ?= 1
+TESTS ?=
+BUILD_ROOT ?= build
+
+VERILATOR ?= verilator
+SLANG ?= slang
+PYTHON ?= python3
+
+COMMON_LIST := rtl/common/common.f
+TOP_LIST := rtl/iol_top.f
+MODEL_LIST := dv/macro_models/macro_models.f
+COMMON_BLOCKS := iol_crc32c_256 iol_fifo iol_ram_1r1w iol_ram_sp iol_ram_sp_mask iol_rr_arb \
+	iol_rst_sync iol_skid iol_sync
+
+# Shipped builds: top module, file list and parameters joined by commas
+# The extra RAM and FIFO builds reach the macro tiling with several rows and padding, and an odd depth.
+LINT_BUILDS := $(foreach block,$(COMMON_BLOCKS),$(block):$(COMMON_LIST):) \
+	iol_ram_sp:$(COMMON_LIST):DEPTH=768,WIDTH=300 iol_ram_1r1w:$(COMMON_LIST):DEPTH=96,WIDTH=90 \
+	iol_fifo:$(COMMON_LIST):DEPTH=5,WIDTH=3
+ifneq ($(wildcard rtl/iol_top.v),)
+LINT_BUILDS += iol_top:$(TOP_LIST):
+ELAB_BUILDS := iol_top:$(TOP_LIST):
+else
+ELAB_BUILDS := $(LINT_BUILDS)
+endif
+
+VERILATOR_LINT := $(VERILATOR) --lint-only -Wall -Irtl/include lint/verilator.vlt
+SLANG_LINT := $(SLANG) -q --std 1364-2005 -Wextra -Wconversion -Irtl/include
+
+# Testbench builds
+# A build whose list holds C++ files brings its own main, so it is built as a harness.
+BUILD_DIR = $(BUILD_ROOT)/$(TEST)
+VERILATOR_OPTIONS := --timing --assert -Wno-fatal --timescale 1ns/1ps -Irtl/include \
+	--x-assign unique --x-initial unique -j 1
+VERILATOR_MAIN = $(if $(HARNESS),--cc --exe --build,--binary)
+VERILATOR_SIM = $(VERILATOR) $(VERILATOR_MAIN) $(VERILATOR_OPTIONS)
+
+# Share compiled simulator runtime objects between tests when ccache is present
+CCACHE := $(shell command -v ccache)
+ifneq ($(CCACHE),)
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
+VERILATOR_OPTIONS += -MAKEFLAGS OBJCACHE=$(CCACHE)
+endif
+SIM_PARAMS = $(addprefix -G,$(PARAMS))
+
+include tools/tools.mk
+
+.PHONY: all lint elab test model synth pnr coverage ci mutants sim-build sim-run
+
+all: ci
+
+# Lint every shipped build with both linters
+lint:
+	@passed=0; failed=0; \
+	for build in $(LINT_BUILDS); do \
+	  IFS=: read -r top list params <<< "$$build"; \
+	  overrides=$${params:+-G$${params//,/ -G}}; \
+	  echo "lint: verilator $$top $$overrides"; \
+	  if $(VERILATOR_LINT) -f $$list -f $(MODEL_LIST) --top-module $$top $$overrides; \
+	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "FAIL verilator $$top"; fi; \
+	  echo "lint: slang $$top $$overrides"; \
+	  if $(SLANG_LINT) -f $$list -f $(MODEL_LIST) --top $$top $$overrides; \
+	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "FAIL slang $$top"; fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; test $$failed -eq 0
+
+# Elaborate the design in synthesis and refuse latches, loops and bad nets
+elab:
+	@passed=0; failed=0; \
+	for build in $(ELAB_BUILDS); do \
+	  IFS=: read -r top list params <<< "$$build"; \
+	  overrides=$${params:+-G$${params//,/ -G}}; \
+	  echo "elab: $$top $$overrides"; \
+	  if $(call ELAB_COMMAND,$$top,$$list) $$overrides; \
+	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "FAIL elab $$top"; fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; test $$failed -eq 0
+
+# Run the test list
+test:
+	@$(PYTHON) scripts/run_tests.py --sim $(SIM) --jobs $(JOBS) --build-root $(BUILD_ROOT) \
+	  $(if $(TESTS),--only $(TESTS))
+
+# Build and run one test, called by the runner
+sim-build: sim-build-$(SIM)
+sim-run: sim-run-$(SIM)
+
+sim-build-verilator:
+	@mkdir -p $(BUILD_DIR)
+	$(VERILATOR_SIM) -Mdir $(BUILD_DIR) --top-module $(TOP) $(SIM_PARAMS) $(SOURCES)
+
+sim-run-verilator:
+	$(BUILD_DIR)/V$(TOP) +verilator+seed+$(SEED) +verilator+rand+reset+2 $(PLUSARGS)
+
+# Planted faults, applied to copies
+mutants:
+	@$(PYTHON) scripts/mutants.py run
+
+model:
+	@if [ -f model/run.sh ]; then bash model/run.sh; \
+	else echo "model: model/run.sh is missing"; exit 1; fi
+
+coverage:
+	@echo "coverage: not built yet"; exit 1
+
+pnr:
+	@echo "pnr: not built yet"; exit 1
+
+# Run the CI steps, go on past a failure, and sum their counts
+CI_STEPS := lint test elab mutants
+
+ci:
+	@mkdir -p build; passed=0; failed=0; \
+	for step in $(CI_STEPS); do \
+	  echo "== ci: $$step"; \
+	  $(MAKE) --no-print-directory $$step 2>&1 | tee build/ci_$$step.log; \
+	  code=$${PIPESTATUS[0]}; \
+	  counts=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' build/ci_$$step.log | tail -n 1); \
+	  if [ -z "$$counts" ]; then echo "ci: $$step printed no counts"; counts="0 passed, 1 failed"; fi; \
+	  step_passed=$${counts%% passed*}; step_failed=$${counts#*, }; step_failed=$${step_failed%% failed}; \
+	  if [ $$code -ne 0 ] && [ $$step_failed -eq 0 ]; then step_failed=1; fi; \
+	  echo "ci: $$step: $$step_passed passed, $$step_failed failed"; \
+	  passed=$$((passed + step_passed)); failed=$$((failed + step_failed)); \
+	done; \
+	echo "$$passed passed, $$failed failed"; test $$failed -eq 0

@@ -1,0 +1,1 @@
+-f dv/sva/common_sva.f

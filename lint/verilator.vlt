@@ -1,0 +1,5 @@
+`verilator_config
+
+// The last macro column is wider than the data, so its top output bits are never read.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/iol_ram_sp.v" -match "*'row_rdata'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/iol_ram_1r1w.v" -match "*'row_rd_data'*"

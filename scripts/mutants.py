@@ -1,0 +1,263 @@
+#!/usr/bin/env python3
+"""Planted faults"""
+
+import argparse
+import concurrent.futures
+import hashlib
+import os
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv/mutants.tsv"
+SEED = ROOT / "scripts/mutants.seed"
+WORK = ROOT / "build/mutants"
+COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
+HEADER = ("# Deliberate test bugs. Each row is applied to a copy of the tree under build/mutants/<id>/,\n"
+          "# never to the design, and the named test must fail on that copy.\n")
+UNIT_FOLDERS = {"page_writer": "rtl/pgw"}
+MAX_WAIVERS = 2
+
+# Lines that hold logic, and the names that mark control logic
+SKIP_LINE = re.compile(r"^\s*(//|`|module\b|input\b|output\b|inout\b|integer\b|localparam\b"
+                       r"|parameter\b|genvar\b|function\b|task\b|for\b|case\b|always\b|initial\b|\.)")
+DECLARATION = re.compile(r"^\s*(wire|reg)\b[^=]*;")
+LOGIC_LINE = re.compile(r"(<=|=|\bif\s*\()")
+CONTROL_NAME = re.compile(r"(valid|ready|state|busy|full|empty|count|ptr|req|grant|ack|stall|pending"
+                          r"|flag|_en\b|enable|sel|last|hit|done|start|stop|lock|credit|push|pop|free"
+                          r"|_ce\b|ren\b|wen\b)", re.I)
+
+
+def load_table():
+    rows = []
+    for line in TABLE.read_text().splitlines():
+        if line.startswith("#") or not line.strip():
+            continue
+        fields = line.split("\t")
+        if fields[0] == "id":
+            continue
+        fields += [""] * (len(COLUMNS) - len(fields))
+        rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def random_source(name):
+    """Write a byte stream derived from the committed seed and a purpose; return its path."""
+    # Stretch the short seed with SHA-256, because shuf reads many bytes of its random source and a
+    # separate stream per purpose keeps one draw from repeating another.
+    WORK.mkdir(parents=True, exist_ok=True)
+    seed = SEED.read_bytes()
+    digest = hashlib.sha256(seed + name.encode()).digest()
+    path = WORK / ("random_" + hashlib.sha256(name.encode()).hexdigest()[:16] + ".bin")
+    blocks = [hashlib.sha256(digest + count.to_bytes(4, "big")).digest() for count in range(2048)]
+    path.write_bytes(b"".join(blocks))
+    return path
+
+
+def shuffle(items, count, purpose):
+    """Draw count items with shuf from a fixed random source."""
+    if not items:
+        return []
+    source = random_source(purpose)
+    result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                            input="\n".join(items) + "\n", capture_output=True, text=True, check=True)
+    return result.stdout.split("\n")[:-1]
+
+
+def assigned_name(text):
+    match = re.match(r"\s*(?:assign\s+)?([A-Za-z_][A-Za-z0-9_]*)", text)
+    return match.group(1) if match else ""
+
+
+def classify(text):
+    if re.search(r"\bif\s*\(|\?", text):
+        return "control"
+    return "control" if CONTROL_NAME.search(assigned_name(text)) else "data"
+
+
+def condition_span(text):
+    """Return the span of the condition of an if on this line, or None."""
+    match = re.search(r"\bif\s*\(", text)
+    if not match:
+        return None
+    depth, start = 0, match.end() - 1
+    for index in range(start, len(text)):
+        depth += {"(": 1, ")": -1}.get(text[index], 0)
+        if depth == 0:
+            return start + 1, index
+    return None
+
+
+def assignment_rhs(text):
+    """Return the span of the right-hand side of an assignment, or None."""
+    match = re.match(r"(\s*(?:assign\s+)?[A-Za-z_][\w\[\]:+\-* ]*?\s*(?:<=|=)\s*)(.+?)(;\s*)$", text)
+    if not match or re.match(r"\s*(if|for|while)\b", text):
+        return None
+    return match.end(1), match.end(2)
+
+
+def operators(line):
+    """Return the applicable faults of a line as (name, new text), leaving its comment alone."""
+    text, mark, comment = line.partition("//")
+    text = text.rstrip() if mark else text
+    tail = line[len(text):]
+    faults = []
+    span = condition_span(text)
+    if span:
+        faults.append(("invert condition", text[:span[0]] + "!(" + text[span[0]:span[1]] + ")" + text[span[1]:]))
+    for name, pattern, replacement in [
+        ("== to !=", r"==", "!="),
+        ("!= to ==", r"!=", "=="),
+        ("&& to ||", r"&&", "||"),
+        ("|| to &&", r"\|\|", "&&"),
+        ("& to |", r"(?<![&|~])&(?![&])", "|"),
+        ("| to &", r"(?<![&|~])\|(?![|])", "&"),
+        ("+ to -", r"(?<![+:])\+(?![:+])", "-"),
+        ("< to <=", r" < ", " <= "),
+        ("off by one", r"(?<![\w'.])(\d+)(?![\w'])", None),
+    ]:
+        match = re.search(pattern, text)
+        if not match:
+            continue
+        new = str(int(match.group(1)) + 1) if replacement is None else replacement
+        faults.append((name, text[:match.start()] + new + text[match.end():]))
+    rhs = assignment_rhs(text)
+    if rhs:
+        faults.append(("stuck at 0", text[:rhs[0]] + "0" + text[rhs[1]:]))
+        faults.append(("stuck at 1", text[:rhs[0]] + "~0" + text[rhs[1]:]))
+    return [(name, new + tail) for name, new in faults if new != text]
+
+
+def candidates(unit):
+    folder = ROOT / UNIT_FOLDERS.get(unit, f"rtl/{unit}")
+    lines = []
+    for path in sorted(folder.glob("*.v")):
+        for number, text in enumerate(path.read_text().splitlines(), 1):
+            code = text.split("//", 1)[0]
+            if "\t" in text or SKIP_LINE.match(code) or DECLARATION.match(code):
+                continue
+            if not LOGIC_LINE.search(code):
+                continue
+            if operators(text):
+                lines.append((f"{path.relative_to(ROOT)}:{number}", text, classify(text)))
+    return lines
+
+
+def draw(args):
+    rows = load_table()
+    used = {(row["file"], row["line"]) for row in rows}
+    pool = [item for item in candidates(args.unit) if tuple(item[0].split(":")) not in used]
+    control = args.control if args.control is not None else (args.count + 1) // 2
+    added = []
+    for kind, count in [("control", control), ("data", args.count - control)]:
+        names = [place for place, _, item_kind in pool if item_kind == kind]
+        if len(names) < count:
+            sys.exit(f"mutants: {args.unit} has only {len(names)} {kind} lines for {count} rows")
+        for place in shuffle(names, count, f"lines:{args.unit}:{kind}:{len(rows)}"):
+            text = next(item[1] for item in pool if item[0] == place)
+            faults = operators(text)
+            choice = shuffle([name for name, _ in faults], 1, f"operator:{place}")[0]
+            new = dict(faults)[choice]
+            file, line = place.split(":")
+            added.append({"unit": args.unit, "file": file, "line": line, "kind": kind,
+                          "old": text, "new": new, "test": args.test, "waiver": ""})
+    next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
+    with TABLE.open("a") as handle:
+        for offset, row in enumerate(added):
+            row["id"] = f"M{next_id + offset:02d}"
+            handle.write("\t".join(row[column] for column in COLUMNS) + "\n")
+            print(f"drew {row['id']} {row['kind']:7} {row['file']}:{row['line']}: {row['new'].strip()}")
+    return 0
+
+
+def run_one(row):
+    """Apply one row to a copy of the tree and run its test; return the outcome."""
+    copy = WORK / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns(".git", "build"))
+    target = copy / row["file"]
+    if not target.exists():
+        return "line gone"
+    lines = target.read_text().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index] != row["old"]:
+        return "line gone"
+    lines[index] = row["new"]
+    target.write_text("\n".join(lines))
+
+    # Keep the shared compiler cache of the main tree
+    environment = dict(os.environ, CCACHE_DIR=str(ROOT / "build/ccache"))
+    log = WORK / f"{row['id']}.log"
+    with open(log, "w") as handle:
+        subprocess.run([sys.executable, "scripts/run_tests.py", "--only", row["test"], "--jobs", "1"],
+                       cwd=copy, env=environment, stdout=handle, stderr=subprocess.STDOUT)
+    results = copy / "build/test_results.tsv"
+    status = results.read_text().split("\t")[1] if results.exists() and results.read_text() else "no result"
+    return {"fail": "killed", "pass": "survived", "build": "not built", "timeout": "timed out"}.get(status, status)
+
+
+def run(args):
+    if not TABLE.exists():
+        print("mutants: dv/mutants.tsv is missing")
+        print("0 passed, 1 failed")
+        return 1
+    rows = load_table()
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
+    print(HEADER, end="")
+    if not rows:
+        print("mutants: the table has no rows yet")
+        print("0 passed, 0 failed")
+        return 0
+
+    # Run the rows, a few at a time
+    waivers = sum(1 for row in rows if row["waiver"])
+    outcomes = {}
+    print(f"mutants: running {len(rows)} rows, {args.jobs} at a time", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run_one, row): row["id"] for row in rows}
+        for future in concurrent.futures.as_completed(futures):
+            outcomes[futures[future]] = future.result()
+            print(f"mutants: {futures[future]} {outcomes[futures[future]]}", flush=True)
+    killed = failed = 0
+    print(f"{'id':4} {'unit':12} {'kind':8} {'test':24} {'outcome':10} place")
+    for row in rows:
+        outcome = outcomes[row["id"]]
+        if outcome == "killed":
+            killed += 1
+        elif outcome == "survived" and row["waiver"]:
+            outcome = "waived"
+        else:
+            failed += 1
+        print(f"{row['id']:4} {row['unit']:12} {row['kind']:8} {row['test']:24} {outcome:10} "
+              f"{row['file']}:{row['line']}")
+        if outcome == "waived":
+            print(f"     waiver: {row['waiver']}")
+    if waivers > MAX_WAIVERS:
+        print(f"mutants: {waivers} waivers, more than the {MAX_WAIVERS} allowed")
+        failed += 1
+    print(f"{killed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    commands = parser.add_subparsers(dest="command", required=True)
+    draw_parser = commands.add_parser("draw", help="append rows for one unit")
+    draw_parser.add_argument("unit")
+    draw_parser.add_argument("count", type=int)
+    draw_parser.add_argument("--test", required=True, help="test that should catch the rows")
+    draw_parser.add_argument("--control", type=int, help="rows in control logic (default: half)")
+    run_parser = commands.add_parser("run", help="apply each row to a copy and run its test")
+    run_parser.add_argument("--ids", nargs="*", default=[])
+    run_parser.add_argument("-j", "--jobs", type=int, default=3)
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

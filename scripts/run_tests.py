@@ -1,0 +1,165 @@
+#!/usr/bin/env python3
+"""Test runner"""
+
+import argparse
+import concurrent.futures
+import pathlib
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+
+
+def read_table(path):
+    """Return the rows of a whitespace table, without comments."""
+    rows = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.split("#", 1)[0].strip()
+        if line:
+            rows.append((number, line.split()))
+    return rows
+
+
+def find_sources(build):
+    """Return the file list arguments of a build, named after its top, and whether it has a C++ main."""
+    lists = sorted(ROOT.glob(f"dv/**/{build}.f"))
+    if lists:
+        return f"-f {lists[0].relative_to(ROOT)}", ".cpp" in lists[0].read_text()
+    benches = sorted(ROOT.glob(f"dv/**/{build}.sv"))
+    if not benches:
+        return None, False
+    bench = benches[0].relative_to(ROOT)
+    shared = bench.parent / "sim.f"
+    if not (ROOT / shared).exists():
+        shared = pathlib.Path("dv/sim.f")
+    return f"-f {shared} {bench}", False
+
+
+def run_make(target, variables, log, timeout):
+    """Run one make recipe into a log; return its exit code or None on time-out."""
+    command = ["make", "--no-print-directory", "-C", str(ROOT), target]
+    command += [f"{name}={value}" for name, value in variables.items()]
+    with open(log, "w") as handle:
+        try:
+            return subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT,
+                                  timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            return None
+
+
+def run_test(test, sim, timeout, build_root):
+    """Build and run one test; return its status and seconds."""
+    start = time.time()
+    folder = ROOT / build_root / test["name"]
+    folder.mkdir(parents=True, exist_ok=True)
+    variables = {
+        "SIM": sim,
+        "BUILD_ROOT": build_root,
+        "TEST": test["name"],
+        "TOP": test["build"],
+        "SOURCES": test["sources"],
+        "PARAMS": " ".join(test["params"]),
+        "PLUSARGS": " ".join(test["plusargs"]),
+        "SEED": test["seed"],
+        "HARNESS": "1" if test["harness"] else "",
+    }
+
+    # Build the testbench
+    code = run_make("sim-build", variables, folder / f"{sim}_build.log", timeout)
+    if code != 0:
+        return ("timeout" if code is None else "build"), time.time() - start
+
+    # Run it, and accept only an exit code of zero with a PASS line
+    log = folder / f"{sim}_run.log"
+    code = run_make("sim-run", variables, log, timeout)
+    if code is None:
+        return "timeout", time.time() - start
+    passed = any(line.startswith("PASS") for line in log.read_text(errors="replace").splitlines())
+    return ("pass" if code == 0 and passed else "fail"), time.time() - start
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--sim", default="verilator")
+    parser.add_argument("-j", "--jobs", type=int, default=3)
+    parser.add_argument("--only", nargs="*", default=[], help="names of tests to run")
+    parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds a step")
+    parser.add_argument("--build-root", default="build", help="folder of the test builds")
+    args = parser.parse_args()
+
+    # Read the lists
+    tests = []
+    broken = []
+    for number, words in read_table(ROOT / "dv/tests.list"):
+        if len(words) < 2:
+            broken.append(f"dv/tests.list line {number}: needs a name and a build")
+            continue
+        name, build, arguments = words[0], words[1], words[2:]
+        plusargs = [word for word in arguments if word.startswith("+")]
+        params = [word for word in arguments if not word.startswith("+")]
+        if any("=" not in word for word in params):
+            broken.append(f"dv/tests.list line {number}: an argument is neither +plusarg nor NAME=VALUE")
+            continue
+        seed = "1"
+        for word in plusargs:
+            if word.startswith("+seed="):
+                seed = word.split("=", 1)[1]
+        sources, harness = find_sources(build)
+        if sources is None:
+            broken.append(f"dv/tests.list line {number}: no sources for build {build}")
+            continue
+        tests.append({"name": name, "build": build, "params": params, "plusargs": plusargs,
+                      "seed": seed, "sources": sources, "harness": harness})
+    known = {}
+    for number, words in read_table(ROOT / "dv/known_issues.list"):
+        known[words[0]] = " ".join(words[1:]) or "no reason given"
+        if len(words) < 2:
+            broken.append(f"dv/known_issues.list line {number}: needs a reason")
+    if args.only:
+        missing = [name for name in args.only if name not in {test["name"] for test in tests}]
+        broken += [f"no test named {name}" for name in missing]
+        tests = [test for test in tests if test["name"] in args.only]
+
+    if not tests:
+        broken.append("no test to run")
+    for problem in broken:
+        print(f"ERROR {problem}", flush=True)
+
+    # Run the tests
+    passed = failed = known_failed = 0
+    results = []
+    print(f"Running {len(tests)} tests on {args.sim}, {args.jobs} at a time", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {pool.submit(run_test, test, args.sim, args.timeout, args.build_root): test
+                   for test in tests}
+        for future in concurrent.futures.as_completed(futures):
+            test = futures[future]
+            status, seconds = future.result()
+            results.append((test["name"], status, seconds))
+            note = ""
+            if status == "pass":
+                passed += 1
+                if test["name"] in known:
+                    note = " (listed as a known issue, now passes)"
+            elif test["name"] in known:
+                known_failed += 1
+                note = f" (known issue: {known[test['name']]})"
+            else:
+                failed += 1
+                note = f" (log: {args.build_root}/{test['name']}/{args.sim}_*.log)"
+            print(f"{status.upper():8} {test['name']:32} {seconds:7.1f} s{note}", flush=True)
+
+    results_path = ROOT / args.build_root / "test_results.tsv"
+    results_path.parent.mkdir(parents=True, exist_ok=True)
+    results_path.write_text("".join(f"{name}\t{status}\t{seconds:.1f}\n"
+                                    for name, status, seconds in sorted(results)))
+    failed += len(broken)
+    if known_failed:
+        print(f"{known_failed} known issues failed as listed", flush=True)
+    print(f"{passed} passed, {failed} failed", flush=True)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
