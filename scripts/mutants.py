@@ -185,7 +185,11 @@ def run_one(row):
     lines = target.read_text().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index] != row["old"]:
-        return "line gone"
+        # Follow a line that moved, as long as its text is still unique in the file
+        matches = [number for number, text in enumerate(lines) if text == row["old"]]
+        if len(matches) != 1:
+            return "line gone"
+        index = matches[0]
     lines[index] = row["new"]
     target.write_text("\n".join(lines))
 

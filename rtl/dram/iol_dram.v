@@ -524,41 +524,49 @@ module iol_dram (
   reg aw_cand_pp_q;
   reg [1:0] aw_cand_bits_q;
 
-  // Check a read range against writes in flight and the write candidate
-  function write_hazard;
-    input [DRAM_ADDR_W-1:5] addr;
-    input [DLEN_W-1:0] len;
-    integer entry;
-    reg hit;
-    begin
-      hit = aw_cand_q && overlap(
-          addr[DRAM_ADDR_W-1:12],
-          addr[11:6],
-          last_line(
-              addr[11:5], len
-          ),
-          aw_cand_addr_q[DRAM_ADDR_W-1:12],
-          aw_cand_addr_q[11:6],
-          last_line(
-              aw_cand_addr_q[11:5], aw_cand_len_q)
+  // Read candidates: poison path, host queue head, host bypass, background heads
+  localparam NUM_RCAND = 3 + NUM_BG;
+  localparam RC_PP = 0;
+  localparam RC_HOST = 1;
+  localparam RC_BYPASS = 2;
+  localparam RC_BG = 3;
+  reg [DRAM_ADDR_W-1:5] rcand_addr[0:NUM_RCAND-1];
+  reg [DLEN_W-1:0] rcand_len[0:NUM_RCAND-1];
+  reg [NUM_RCAND-1:0] rcand_hazard;
+  integer cand;
+  integer bg_cand;
+  integer entry;
+
+  // Check each read candidate against writes in flight and the write candidate
+  always @(*) begin
+    for (cand = 0; cand < NUM_RCAND; cand = cand + 1) begin
+      rcand_hazard[cand] = aw_cand_q && overlap(
+        rcand_addr[cand][DRAM_ADDR_W-1:12],
+        rcand_addr[cand][11:6],
+        last_line(
+          rcand_addr[cand][11:5], rcand_len[cand]
+        ),
+        aw_cand_addr_q[DRAM_ADDR_W-1:12],
+        aw_cand_addr_q[11:6],
+        last_line(
+          aw_cand_addr_q[11:5], aw_cand_len_q)
       );
       for (entry = 0; entry < WCAM_DEPTH; entry = entry + 1) begin
         if (wcam_valid_q[entry] && overlap(
-                addr[DRAM_ADDR_W-1:12],
-                addr[11:6],
+                rcand_addr[cand][DRAM_ADDR_W-1:12],
+                rcand_addr[cand][11:6],
                 last_line(
-                    addr[11:5], len
+                    rcand_addr[cand][11:5], rcand_len[cand]
                 ),
                 wcam_page_q[entry],
                 wcam_first_q[entry],
                 wcam_last_q[entry]
             )) begin
-          hit = 1'b1;
+          rcand_hazard[cand] = 1'b1;
         end
       end
-      write_hazard = hit;
     end
-  endfunction
+  end
 
   // Reads in flight: host reads by tag, background reads by ID
   reg [HOST_TAGS-1:0] rcam_host_valid_q;
@@ -635,6 +643,9 @@ module iol_dram (
   reg [1:0] pp_bits_q;
   reg pp_err_q;
 
+  wire wr_poison_done;
+  wire wr_poison_err;
+  wire [1:0] wr_poison_bits;
   wire [7:0] pp_bit_index = {pp_half_q, pp_line_q, 1'b0};
 
   // AR output register
@@ -669,20 +680,31 @@ module iol_dram (
   wire pp_ar_req = (pp_state_q == PP_MAP_AR) || (pp_state_q == PP_LINE_AR);
   wire [DRAM_ADDR_W-1:0] pp_ar_addr = (pp_state_q == PP_MAP_AR) ? pp_map_addr_q : pp_addr_q;
   wire [DLEN_W-1:0] pp_ar_len = (pp_state_q == PP_MAP_AR) ? BEAT_LEN : LINE_LEN;
-  wire pp_ar_ok = pp_ar_req && !write_hazard(pp_ar_addr[DRAM_ADDR_W-1:5], pp_ar_len);
+  wire pp_ar_ok = pp_ar_req && !rcand_hazard[RC_PP];
+
+  always @(*) begin
+    rcand_addr[RC_PP] = pp_ar_addr[DRAM_ADDR_W-1:5];
+    rcand_len[RC_PP] = pp_ar_len;
+    rcand_addr[RC_HOST] = hr_addr[DRAM_ADDR_W-1:5];
+    rcand_len[RC_HOST] = LINE_LEN;
+    rcand_addr[RC_BYPASS] = drd_addr[DRAM_ADDR_W-1:5];
+    rcand_len[RC_BYPASS] = LINE_LEN;
+    for (bg_cand = 0; bg_cand < NUM_BG; bg_cand = bg_cand + 1) begin
+      rcand_addr[RC_BG+bg_cand] = bh_addr[bg_cand][DRAM_ADDR_W-1:5];
+      rcand_len[RC_BG+bg_cand]  = bh_len[bg_cand];
+    end
+  end
 
   wire hr_plain = hr_valid && !hr_poison;
-  wire hr_ok = hr_plain && !write_hazard(hr_addr[DRAM_ADDR_W-1:5], LINE_LEN);
-  wire bypass_ok = !hr_valid && dir_drd_valid && !dir_drd_poison && !write_hazard(
-      drd_addr[DRAM_ADDR_W-1:5], LINE_LEN
-  );
+  wire hr_ok = hr_plain && !rcand_hazard[RC_HOST];
+  wire bypass_ok = !hr_valid && dir_drd_valid && !dir_drd_poison && !rcand_hazard[RC_BYPASS];
 
   reg [NUM_BG-1:0] bg_rd_req;
   always @(*) begin
     for (idx = 0; idx < NUM_BG; idx = idx + 1) begin
       bg_rd_req[idx] = bh_valid[idx] && !bh_write[idx] && bg_id_avail &&
           (!host_rd_waiting || credit_q > {1'b0, bh_len[idx]}) &&
-          !write_hazard(bh_addr[idx][DRAM_ADDR_W-1:5], bh_len[idx]);
+          !rcand_hazard[RC_BG+idx];
     end
   end
 
@@ -809,6 +831,17 @@ module iol_dram (
   end
 
   assign m_axi_rready = 1'b1;
+
+  // Poison bits of the line being served, two per line
+  wire [1:0] pp_map_pair[0:DATA_W/2-1];
+  genvar pair;
+  generate
+    for (pair = 0; pair < DATA_W / 2; pair = pair + 1) begin : g_pair
+      assign pp_map_pair[pair] = r_data_q[2*pair+:2];
+    end
+  endgenerate
+  wire [DATA_W-1:0] pp_new_mask = {{(DATA_W - 2) {1'b0}}, 2'b11} << pp_bit_index;
+  wire [DATA_W-1:0] pp_new_bits = {{(DATA_W - 2) {1'b0}}, wr_poison_bits} << pp_bit_index;
 
   wire r_host = r_valid_q && !r_id_q[DRAM_ID_W-1];
   wire r_bg = r_valid_q && r_id_q[DRAM_ID_W-1];
@@ -1091,9 +1124,6 @@ module iol_dram (
       .count(wjob_count)
   );
 
-  wire wr_poison_done;
-  wire wr_poison_err;
-  wire [1:0] wr_poison_bits;
   wire [DATA_W-1:0] pmap_data;
   wire [STRB_W-1:0] pmap_strb = pp_half_q ? {{(STRB_W / 2) {1'b1}}, {(STRB_W / 2) {1'b0}}} :
       {{(STRB_W / 2) {1'b0}}, {(STRB_W / 2) {1'b1}}};
@@ -1247,7 +1277,7 @@ module iol_dram (
         PP_MAP_R: begin
           if (r_pmap) begin
             pp_state_q <= pp_write_q ? PP_LINE_AW : PP_LINE_AR;
-            pp_bits_q  <= r_data_q[pp_bit_index+:2];
+            pp_bits_q  <= pp_map_pair[{pp_half_q, pp_line_q}];
           end
         end
         PP_LINE_AR: begin
@@ -1287,7 +1317,7 @@ module iol_dram (
     if (r_pmap && pp_state_q == PP_MAP_R) begin
       pp_map_q <= r_data_q;
     end else if (pp_state_q == PP_LINE_W && wr_poison_done) begin
-      pp_map_q[pp_bit_index+:2] <= wr_poison_bits;
+      pp_map_q <= (pp_map_q & ~pp_new_mask) | pp_new_bits;
     end
   end
 
