@@ -281,8 +281,8 @@ module iol_page_writer (
   localparam REC_W = 1 + SP0_LFN_W + SEQ_W + LINE_MASK_W + FRAME_ID_W;
   localparam POIS_REC_W = 1 + POISON_W;
   localparam CPL_REC_W = LFN_W + WAY_W + 1 + 1 + PFA_W + SEQ_W;
-  localparam IDLE_LIMIT = 512;
-  localparam IDLE_W = 10;
+  localparam IDLE_LIMIT = 2048;
+  localparam IDLE_W = 12;
   localparam CQ_W = 5;
 
   // Descriptor states
@@ -379,7 +379,7 @@ module iol_page_writer (
   wire gc_close = gc_open_q && (dstate_q[gc_desc_q] == D_OPEN) && !take_gc &&
       ((dused_q[gc_desc_q] == FRAMES_PER_PAIR[SLOT_COUNT_W-1:0]) ||
        (gc_idle_q == IDLE_LIMIT[IDLE_W-1:0] && dused_q[gc_desc_q] != 0) ||
-       (gc_job_valid && gc_job_die != gc_die_q && dused_q[gc_desc_q] != 0));
+       (gc_job_valid && gc_job_die != gc_die_q));
 
   // Allocation of destination pages
   reg [1:0] al_state_q;
@@ -559,7 +559,8 @@ module iol_page_writer (
     end
   end
 
-  wire close_write = close_any && !take_job && !fdone_valid;
+  wire close_full = dfill_q[close_desc] == FRAMES_PER_PAIR[SLOT_COUNT_W-1:0];
+  wire close_write = close_any && !close_full && !take_job && !fdone_valid;
   wire [PSLOT_W-1:0] close_slot = dfill_q[close_desc][PSLOT_W-1:0];
 
   // Frame records for the stream and for completion
@@ -638,16 +639,50 @@ module iol_page_writer (
       .wr_data({job_lfn, job_way, take_gc, job_src_valid, job_src_pfa, job_seq})
   );
 
-  // Program requests, lowest descriptor first
+  // Age of each descriptor's page grant: older_q[i][j] is set when i was
+  // granted before j. Programs on one die must go out in grant order, because
+  // grants follow the page order of each block.
+  reg [NUM_DESC-1:0] older_q[0:NUM_DESC-1];
+  reg [NUM_DESC-1:0] prog_ready;
+  reg [NUM_DESC-1:0] prog_blocked;
   reg prog_any;
   reg [DESC_W-1:0] prog_desc;
+  reg prog_hold_q;
+  reg [DESC_W-1:0] prog_hold_desc_q;
+  integer e;
+
+  function pending_program;
+    input [2:0] state;
+    begin
+      pending_program = (state == D_OPEN) || (state == D_CLOSING) || (state == D_WAIT) ||
+          (state == D_PROG_Q) || (state == D_REALLOC);
+    end
+  endfunction
+
   always @(*) begin
-    prog_any  = 1'b0;
-    prog_desc = {DESC_W{1'b0}};
-    for (d = NUM_DESC - 1; d >= 0; d = d - 1) begin
-      if (dstate_q[d] == D_PROG_Q) begin
-        prog_any  = 1'b1;
-        prog_desc = d[DESC_W-1:0];
+    for (d = 0; d < NUM_DESC; d = d + 1) begin
+      prog_blocked[d] = 1'b0;
+      for (e = 0; e < NUM_DESC; e = e + 1) begin
+        if (older_q[e][d] && pending_program(
+                dstate_q[e]
+            ) && (dstream_q[e] == dstream_q[d]) &&
+                (dpfa_q[e][PFA_DIE_LSB+:DIE_W] == dpfa_q[d][PFA_DIE_LSB+:DIE_W])) begin
+          prog_blocked[d] = 1'b1;
+        end
+      end
+      prog_ready[d] = (dstate_q[d] == D_PROG_Q) && !prog_blocked[d];
+    end
+  end
+
+  // Keep offering the same page pair until the scheduler takes it
+  always @(*) begin
+    prog_any  = prog_hold_q || (|prog_ready);
+    prog_desc = prog_hold_desc_q;
+    if (!prog_hold_q) begin
+      for (d = NUM_DESC - 1; d >= 0; d = d - 1) begin
+        if (prog_ready[d]) begin
+          prog_desc = d[DESC_W-1:0];
+        end
       end
     end
   end
@@ -656,6 +691,30 @@ module iol_page_writer (
   assign pgw_prg_pfa   = dpfa_q[prog_desc];
   assign pgw_prg_tag   = {NCLIENT_PROGRAM, {(NTAG_W - NCLIENT_W - DESC_W) {1'b0}}, prog_desc};
   wire prog_issue = prog_any && sch_pgw_prg_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prog_hold_q <= 1'b0;
+      prog_hold_desc_q <= {DESC_W{1'b0}};
+    end else begin
+      prog_hold_q <= prog_any && !sch_pgw_prg_ready;
+      prog_hold_desc_q <= prog_desc;
+    end
+  end
+
+  // A grant makes its descriptor the youngest
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (d = 0; d < NUM_DESC; d = d + 1) begin
+        older_q[d] <= {NUM_DESC{1'b0}};
+      end
+    end else if (al_ok) begin
+      for (d = 0; d < NUM_DESC; d = d + 1) begin
+        older_q[d][al_desc_q] <= d[DESC_W-1:0] != al_desc_q;
+      end
+      older_q[al_desc_q] <= {NUM_DESC{1'b0}};
+    end
+  end
 
   // Program results go to the block manager at once
   wire [DESC_W-1:0] cpl_desc = sch_pgw_cpl_tag[DESC_W-1:0];
@@ -893,7 +952,7 @@ module iol_page_writer (
         dstate_q[gc_desc_q] <= D_CLOSING;
         dfill_q[gc_desc_q] <= dused_q[gc_desc_q];
       end
-      if (close_any && (dfill_q[close_desc] == FRAMES_PER_PAIR[SLOT_COUNT_W-1:0])) begin
+      if (close_any && close_full) begin
         dstate_q[close_desc] <= D_WAIT;
       end else if (close_write) begin
         dfill_q[close_desc] <= dfill_q[close_desc] + 1'b1;

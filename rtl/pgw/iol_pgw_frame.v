@@ -474,7 +474,8 @@ module iol_pgw_frame (
               zero_holes_q[c] <= 1'b0;
               retry_q[c] <= 1'b0;
               if (job_vmask == ALL_LINES) begin
-                state_q[c] <= C_DRAIN;
+                // A relocation hands over a reader count on its source
+                state_q[c] <= job_src_valid ? C_RELEASE : C_DRAIN;
               end else if (job_src_valid) begin
                 state_q[c] <= C_READ;
               end else begin
