@@ -215,8 +215,11 @@ module iol_evict (
   wire inflight_room = inflight_q < INFLIGHT_MAX[INFLIGHT_W-1:0];
   wire can_pick = !pwr_stop && inflight_room && (job_count < JOB_DEPTH[JOB_COUNT_W-1:0] - 1);
   wire flush_sweeping = flush_state_q == FL_SWEEP;
-  wire want_demand = demand_out_valid;
-  wire want_budget = pressure_q;
+  wire want_demand = demand_out_valid && (flush_state_q != FL_DRAIN);
+  // Budget cleaning pauses during a flush, and demands wait while it drains,
+  // so that the flush waits only for a bounded set of jobs.
+  wire flushing = (flush_state_q == FL_SWEEP) || (flush_state_q == FL_DRAIN);
+  wire want_budget = pressure_q && !flushing;
   wire want_flush = flush_sweeping && (sweep_left_q != {(SET_IDX_W + 1) {1'b0}});
   wire rsp_done = dir_evc_rsp_valid && (dir_evc_rsp_code == DRSP_DONE);
   wire rsp_absent = dir_evc_rsp_valid && (dir_evc_rsp_code == DRSP_ABSENT);
