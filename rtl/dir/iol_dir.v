@@ -259,7 +259,8 @@ module iol_dir (
   output [FRAME_ID_W:0] dir_dirty_frames;
   output [FRAME_ID_W+LINE_W:0] dir_dirty_lines;
 
-  // Geometry and way word layout
+  // Geometry and way word layout. A dirty bit on an invalid line marks a line holding bytes of
+  // a partial write that wait for the fill, so it counts as a dirty line.
   localparam SET_BITS = $clog2(NUM_SETS);
   localparam TAG_BITS = LFN_W - SET_BITS;
   localparam FLAG_BITS = 6;
@@ -275,7 +276,8 @@ module iol_dir (
   localparam COUNT_W = LINE_W + 1;
   localparam DELTA_W = LINE_W + 2;
 
-  // Flags that keep a way from replacement and from cleaning
+  // Flags that keep a way from replacement and from cleaning. POISON is left out so that a
+  // poisoned frame can still be cleaned, and replaced once clean.
   localparam [FLAG_BITS-1:0] BUSY_FLAGS = (1 << WFLAG_FILLQ) | (1 << WFLAG_FILLING) |
       (1 << WFLAG_CLEANING) | (1 << WFLAG_REDIRTY) | (1 << WFLAG_PINNED);
 
@@ -301,152 +303,166 @@ module iol_dir (
   localparam [SET_BITS-1:0] LAST_SET = {SET_BITS{1'b1}};
 
   // Initialization sweep
-  reg                             init_busy_q;
-  reg  [            SET_BITS-1:0] init_set_q;
+  reg                           init_busy_q;
+  reg  [          SET_BITS-1:0] init_set_q;
 
   // Arbitration stage
-  wire                            hst_take;
-  wire [              NUM_BG-1:0] bg_valid;
-  wire [              NUM_BG-1:0] bg_ready;
-  wire [              NUM_BG-1:0] bg_take;
-  wire [        NUM_BG*DOP_W-1:0] bg_code;
-  wire [        NUM_BG*LFN_W-1:0] bg_lfn;
-  wire [        NUM_BG*WAY_W-1:0] bg_way;
-  wire [  NUM_BG*LINE_MASK_W-1:0] bg_mask;
-  wire [  NUM_BG*LINE_MASK_W-1:0] bg_mask2;
-  wire [      NUM_BG*DFLAG_W-1:0] bg_flags;
-  wire                            take_s0;
-  reg  [              PORT_W-1:0] port_s0;
-  reg  [               DOP_W-1:0] code_s0;
-  reg  [               LFN_W-1:0] lfn_s0;
-  reg  [               WAY_W-1:0] way_s0;
-  reg  [         LINE_MASK_W-1:0] mask_s0;
-  reg  [         LINE_MASK_W-1:0] mask2_s0;
-  reg  [             DFLAG_W-1:0] flags_s0;
+  wire                          hst_take;
+  wire [            NUM_BG-1:0] bg_valid;
+  wire [            NUM_BG-1:0] bg_ready;
+  wire [            NUM_BG-1:0] bg_take;
+  wire [      NUM_BG*DOP_W-1:0] bg_code;
+  wire [      NUM_BG*LFN_W-1:0] bg_lfn;
+  wire [      NUM_BG*WAY_W-1:0] bg_way;
+  wire [NUM_BG*LINE_MASK_W-1:0] bg_mask;
+  wire [NUM_BG*LINE_MASK_W-1:0] bg_mask2;
+  wire [    NUM_BG*DFLAG_W-1:0] bg_flags;
+  wire                          take_s0;
+  reg  [            PORT_W-1:0] port_s0;
+  reg  [             DOP_W-1:0] code_s0;
+  reg  [             LFN_W-1:0] lfn_s0;
+  reg  [             WAY_W-1:0] way_s0;
+  reg  [       LINE_MASK_W-1:0] mask_s0;
+  reg  [       LINE_MASK_W-1:0] mask2_s0;
+  reg  [           DFLAG_W-1:0] flags_s0;
 
   // RAM read stage
-  reg                             s1_valid_q;
-  reg  [              PORT_W-1:0] s1_port_q;
-  reg  [               DOP_W-1:0] s1_code_q;
-  reg  [               LFN_W-1:0] s1_lfn_q;
-  reg  [              LINE_W-1:0] s1_line_q;
-  reg  [               TAG_W-1:0] s1_tag_q;
-  reg  [               WAY_W-1:0] s1_way_q;
-  reg  [         LINE_MASK_W-1:0] s1_mask_q;
-  reg  [         LINE_MASK_W-1:0] s1_mask2_q;
-  reg  [             DFLAG_W-1:0] s1_flags_q;
-  reg                             s1_drd_ok_q;
-  reg                             s1_dwr_ok_q;
-  reg                             s1_space_ok_q;
-  wire [            SET_BITS-1:0] s1_set;
-  wire [            TAG_BITS-1:0] s1_tag_bits;
-  wire [              PLRU_W-1:0] ram_plru_s1;
-  wire [              PLRU_W-1:0] plru_s1;
-  wire [             COUNT_W-1:0] mask2_count_s1;
-  wire [             NUM_WAYS-1:0] fwd3_s1;
-  wire [             NUM_WAYS-1:0] fwd4_s1;
+  reg                           s1_valid_q;
+  reg  [            PORT_W-1:0] s1_port_q;
+  reg  [             DOP_W-1:0] s1_code_q;
+  reg  [             LFN_W-1:0] s1_lfn_q;
+  reg  [            LINE_W-1:0] s1_line_q;
+  reg  [             TAG_W-1:0] s1_tag_q;
+  reg  [             WAY_W-1:0] s1_way_q;
+  reg  [       LINE_MASK_W-1:0] s1_mask_q;
+  reg  [       LINE_MASK_W-1:0] s1_mask2_q;
+  reg  [           DFLAG_W-1:0] s1_flags_q;
+  reg                           s1_drd_ok_q;
+  reg                           s1_dwr_ok_q;
+  reg                           s1_space_ok_q;
+  wire [          SET_BITS-1:0] s1_set;
+  wire [          TAG_BITS-1:0] s1_tag_bits;
+  wire [            PLRU_W-1:0] ram_plru_s1;
+  wire [            PLRU_W-1:0] plru_s1;
+  wire [           COUNT_W-1:0] mask2_count_s1;
+  wire [          NUM_WAYS-1:0] fwd3_s1;
+  wire [          NUM_WAYS-1:0] fwd4_s1;
 
   // Compare stage
-  reg                             s2_valid_q;
-  reg  [              PORT_W-1:0] s2_port_q;
-  reg  [               DOP_W-1:0] s2_code_q;
-  reg  [               LFN_W-1:0] s2_lfn_q;
-  reg  [              LINE_W-1:0] s2_line_q;
-  reg  [         LINE_MASK_W-1:0] s2_line_bit_q;
-  reg  [               TAG_W-1:0] s2_tag_q;
-  reg  [               WAY_W-1:0] s2_way_q;
-  reg  [         LINE_MASK_W-1:0] s2_mask_q;
-  reg  [         LINE_MASK_W-1:0] s2_mask2_q;
-  reg  [             COUNT_W-1:0] s2_mask2_count_q;
-  reg  [             DFLAG_W-1:0] s2_flags_q;
-  reg                             s2_drd_ok_q;
-  reg                             s2_dwr_ok_q;
-  reg                             s2_space_ok_q;
-  reg  [              PLRU_W-1:0] s2_plru_q;
-  wire [            SET_BITS-1:0] s2_set;
-  wire [            TAG_BITS-1:0] s2_tag_bits;
-  wire [              PLRU_W-1:0] plru_s2;
-  wire [             NUM_WAYS-1:0] fwd3_s2;
-  wire [     NUM_WAYS*WORD_W-1:0] word_s2;
-  wire [             NUM_WAYS-1:0] match_s2;
-  wire [             NUM_WAYS-1:0] present_s2;
-  wire [             NUM_WAYS-1:0] dirty_s2;
-  wire [             NUM_WAYS-1:0] busy_s2;
-  wire [             NUM_WAYS-1:0] free_s2;
-  wire [             NUM_WAYS-1:0] spare_s2;
-  wire [             NUM_WAYS-1:0] cleanable_s2;
-  wire [             NUM_WAYS-1:0] stuck_s2;
-  reg                             hit_s2;
-  reg  [               WAY_W-1:0] hit_way_s2;
-  reg  [              WORD_W-1:0] hit_word_s2;
-  wire [              WORD_W-1:0] op_word_s2;
-  wire [             NUM_WAYS-1:0] candidates_s2;
-  wire [               WAY_W-1:0] victim_s2;
-  reg  [               WAY_W-1:0] touch_way_s2;
-  wire [              PLRU_W-1:0] plru_touched_s2;
-  reg  [         LINE_MASK_W-1:0] count_bits_s2;
-  wire [             COUNT_W-1:0] count_s2;
+  reg                           s2_valid_q;
+  reg  [            PORT_W-1:0] s2_port_q;
+  reg  [             DOP_W-1:0] s2_code_q;
+  reg  [             LFN_W-1:0] s2_lfn_q;
+  reg  [            LINE_W-1:0] s2_line_q;
+  reg  [       LINE_MASK_W-1:0] s2_line_bit_q;
+  reg  [             TAG_W-1:0] s2_tag_q;
+  reg  [             WAY_W-1:0] s2_way_q;
+  reg  [       LINE_MASK_W-1:0] s2_mask_q;
+  reg  [       LINE_MASK_W-1:0] s2_mask2_q;
+  reg  [           COUNT_W-1:0] s2_mask2_count_q;
+  reg  [           DFLAG_W-1:0] s2_flags_q;
+  reg                           s2_drd_ok_q;
+  reg                           s2_dwr_ok_q;
+  reg                           s2_space_ok_q;
+  reg  [            PLRU_W-1:0] s2_plru_q;
+  reg  [          NUM_WAYS-1:0] s2_fwd3_q;
+  reg                           s2_plru_fwd_q;
+  wire                          fwd3_dirty;
+  wire                          fwd3_busy;
+  wire [          SET_BITS-1:0] s2_set;
+  wire [          TAG_BITS-1:0] s2_tag_bits;
+  wire [            PLRU_W-1:0] plru_s2;
+  wire [          NUM_WAYS-1:0] fwd3_s2;
+  wire [   NUM_WAYS*WORD_W-1:0] word_s2;
+  wire [          NUM_WAYS-1:0] match_s2;
+  wire [          NUM_WAYS-1:0] present_s2;
+  wire [          NUM_WAYS-1:0] dirty_s2;
+  wire [          NUM_WAYS-1:0] busy_s2;
+  wire [          NUM_WAYS-1:0] free_s2;
+  wire [          NUM_WAYS-1:0] spare_s2;
+  wire [          NUM_WAYS-1:0] cleanable_s2;
+  wire [          NUM_WAYS-1:0] stuck_s2;
+  reg                           hit_s2;
+  reg  [             WAY_W-1:0] hit_way_s2;
+  reg  [            WORD_W-1:0] hit_word_s2;
+  wire [            WORD_W-1:0] op_word_s2;
+  wire [          NUM_WAYS-1:0] candidates_s2;
+  wire [             WAY_W-1:0] victim_s2;
+  reg  [             WAY_W-1:0] touch_way_s2;
+  wire [            PLRU_W-1:0] plru_touched_s2;
+  reg  [       LINE_MASK_W-1:0] count_bits_s2;
+  wire [           COUNT_W-1:0] count_s2;
 
   // Decision
-  reg  [              DRSP_W-1:0] rsp_code_s2;
-  reg                             report_s2;
-  reg                             way_we_s2;
-  reg  [               WAY_W-1:0] way_s2;
-  reg  [              WORD_W-1:0] word_new_s2;
-  reg                             plru_we_s2;
-  reg                             drd_s2;
-  reg                             dwr_s2;
-  reg                             poison_s2;
-  reg                             event_s2;
-  reg  [               MEV_W-1:0] event_code_s2;
-  reg                             credit_take_s2;
-  reg                             demand_s2;
-  reg  [             DELTA_W-1:0] line_delta_s2;
-  reg                             frame_up_s2;
-  reg                             frame_down_s2;
-  wire                            demand_fire_s2;
+  reg  [            DRSP_W-1:0] rsp_code_s2;
+  reg                           report_s2;
+  reg                           way_we_s2;
+  reg  [             WAY_W-1:0] way_s2;
+  reg  [            WORD_W-1:0] word_new_s2;
+  reg                           plru_we_s2;
+  reg                           drd_s2;
+  reg                           dwr_s2;
+  reg                           poison_s2;
+  reg                           event_s2;
+  reg  [             MEV_W-1:0] event_code_s2;
+  reg                           credit_take_s2;
+  reg                           demand_s2;
+  reg  [           DELTA_W-1:0] line_delta_s2;
+  reg                           frame_up_s2;
+  reg                           frame_down_s2;
+  wire                          demand_fire_s2;
 
   // Write back stage
-  reg                             s3_valid_q;
-  reg  [              PORT_W-1:0] s3_port_q;
-  reg  [              DRSP_W-1:0] s3_rsp_code_q;
-  reg  [               TAG_W-1:0] s3_tag_q;
-  reg  [               WAY_W-1:0] s3_rsp_way_q;
-  reg  [               LFN_W-1:0] s3_rsp_lfn_q;
-  reg  [         LINE_MASK_W-1:0] s3_rsp_vmask_q;
-  reg  [         LINE_MASK_W-1:0] s3_rsp_dmask_q;
-  reg  [             WFLAG_W-1:0] s3_rsp_flags_q;
-  reg                             s3_way_we_q;
-  reg  [               WAY_W-1:0] s3_way_q;
-  reg  [            SET_BITS-1:0] s3_set_q;
-  reg  [              WORD_W-1:0] s3_word_q;
-  reg                             s3_plru_we_q;
-  reg  [              PLRU_W-1:0] s3_plru_q;
-  reg                             s3_drd_q;
-  reg                             s3_dwr_q;
-  reg                             s3_poison_q;
-  reg  [               LFN_W-1:0] s3_lfn_q;
-  reg  [              LINE_W-1:0] s3_line_q;
-  reg                             s3_event_q;
-  reg  [               MEV_W-1:0] s3_event_code_q;
-  reg  [         BYTE_MASK_W-1:0] s3_event_bmask_q;
-  reg                             s3_demand_q;
+  reg                           s3_valid_q;
+  reg  [            PORT_W-1:0] s3_port_q;
+  reg  [            DRSP_W-1:0] s3_rsp_code_q;
+  reg  [             TAG_W-1:0] s3_tag_q;
+  reg  [             WAY_W-1:0] s3_rsp_way_q;
+  reg  [             LFN_W-1:0] s3_rsp_lfn_q;
+  reg  [       LINE_MASK_W-1:0] s3_rsp_vmask_q;
+  reg  [       LINE_MASK_W-1:0] s3_rsp_dmask_q;
+  reg  [           WFLAG_W-1:0] s3_rsp_flags_q;
+  reg                           s3_way_we_q;
+  reg  [             WAY_W-1:0] s3_way_q;
+  reg  [          SET_BITS-1:0] s3_set_q;
+  reg  [            WORD_W-1:0] s3_word_q;
+  reg                           s3_plru_we_q;
+  reg  [            PLRU_W-1:0] s3_plru_q;
+  reg                           s3_drd_q;
+  reg                           s3_dwr_q;
+  reg                           s3_poison_q;
+  reg  [             LFN_W-1:0] s3_lfn_q;
+  reg  [            LINE_W-1:0] s3_line_q;
+  reg                           s3_event_q;
+  reg  [             MEV_W-1:0] s3_event_code_q;
+  reg  [       BYTE_MASK_W-1:0] s3_event_bmask_q;
+  reg                           s3_demand_q;
 
   // Update held one more cycle for the RAM read that missed it
-  reg                             s4_way_we_q;
-  reg  [               WAY_W-1:0] s4_way_q;
-  reg  [            SET_BITS-1:0] s4_set_q;
-  reg  [              WORD_W-1:0] s4_word_q;
-  reg                             s4_plru_we_q;
-  reg  [              PLRU_W-1:0] s4_plru_q;
+  reg                           s4_way_we_q;
+  reg  [             WAY_W-1:0] s4_way_q;
+  reg  [          SET_BITS-1:0] s4_set_q;
+  reg  [            WORD_W-1:0] s4_word_q;
+  reg                           s4_plru_we_q;
+  reg  [            PLRU_W-1:0] s4_plru_q;
 
   // Counters
-  reg  [          MISS_CNT_W-1:0] credits_q;
-  reg                             credit_return_q;
-  reg  [            FRAMES_W-1:0] dirty_frames_q;
-  reg  [             LINES_W-1:0] dirty_lines_q;
-  reg  [            SET_BITS-1:0] demand_set_q;
-  reg  [              HOLD_W-1:0] demand_hold_q;
+  reg  [        MISS_CNT_W-1:0] credits_q;
+  reg                           credit_return_q;
+  reg  [          FRAMES_W-1:0] dirty_frames_q;
+  reg  [                   1:0] frame_pending_q;
+  reg  [            FRAMES_W:0] frame_room_q;
+  wire [          FRAMES_W-1:0] frames_next;
+  wire [            FRAMES_W:0] frame_room_next;
+  wire [            FRAMES_W:0] frame_pending_wide;
+  reg  [           LINES_W-1:0] dirty_lines_q;
+  reg  [           DELTA_W-1:0] line_pending_q;
+  reg  [             LINES_W:0] line_room_q;
+  wire [           LINES_W-1:0] lines_next;
+  wire [             LINES_W:0] line_room_next;
+  wire [             LINES_W:0] line_pending_wide;
+  reg  [          SET_BITS-1:0] demand_set_q;
+  reg  [            HOLD_W-1:0] demand_hold_q;
 
   // Clear every way after reset
   always @(posedge clk or negedge rst_n) begin
@@ -506,8 +522,8 @@ module iol_dir (
     if (!hst_take) begin
       for (port = 0; port < NUM_BG; port = port + 1) begin
         if (bg_take[port]) begin
-          port_s0  = port[PORT_W-1:0];
-          code_s0  = bg_code[port*DOP_W+:DOP_W];
+          port_s0 = port[PORT_W-1:0];
+          code_s0 = bg_code[port*DOP_W+:DOP_W];
           if ((code_s0 == DOP_HREAD) || (code_s0 == DOP_HWRITE)) begin
             code_s0 = DOP_NONE;
           end
@@ -559,41 +575,61 @@ module iol_dir (
 
       assign fwd3_s1[way] = way_write && (s3_set_q == s1_set);
       assign fwd4_s1[way] = s4_way_we_q && (s4_way_q == WAY_ID) && (s4_set_q == s1_set);
-      assign fwd3_s2[way] = way_write && (s3_set_q == s2_set);
+      assign fwd3_s2[way] = s2_fwd3_q[way];
 
       iol_dir_way #(
-          .NUM_SETS(NUM_SETS),
-          .TAG_BITS(TAG_BITS),
-          .WORD_W  (WORD_W)
+          .NUM_SETS  (NUM_SETS),
+          .TAG_BITS  (TAG_BITS),
+          .WORD_W    (WORD_W),
+          .MASK_W    (LINE_MASK_W),
+          .FLAG_LSB  (FLAG_LSB),
+          .FLAG_BITS (FLAG_BITS),
+          .BUSY_FLAGS(BUSY_FLAGS)
       ) u_way (
-          .clk      (clk),
-          .rd_en    (take_s0),
-          .rd_set   (lfn_s0[SET_BITS-1:0]),
-          .wr_en    (init_busy_q || way_write),
-          .wr_set   (init_busy_q ? init_set_q : s3_set_q),
-          .wr_word  (init_busy_q ? {WORD_W{1'b0}} : s3_word_q),
-          .s1_tag   (s1_tag_bits),
-          .s1_fwd3  (fwd3_s1[way]),
-          .s1_fwd4  (fwd4_s1[way]),
-          .s2_tag   (s2_tag_bits),
-          .s2_fwd3  (fwd3_s2[way]),
-          .fwd3_word(s3_word_q),
-          .fwd4_word(s4_word_q),
-          .s2_word  (word_s2[way*WORD_W+:WORD_W]),
-          .s2_match (match_s2[way])
+          .clk       (clk),
+          .rd_en     (take_s0),
+          .rd_set    (lfn_s0[SET_BITS-1:0]),
+          .wr_en     (init_busy_q || way_write),
+          .wr_set    (init_busy_q ? init_set_q : s3_set_q),
+          .wr_word   (init_busy_q ? {WORD_W{1'b0}} : s3_word_q),
+          .s1_tag    (s1_tag_bits),
+          .s1_fwd3   (fwd3_s1[way]),
+          .s1_fwd4   (fwd4_s1[way]),
+          .s2_tag    (s2_tag_bits),
+          .s2_fwd3   (fwd3_s2[way]),
+          .fwd3_word (s3_word_q),
+          .fwd3_dirty(fwd3_dirty),
+          .fwd3_busy (fwd3_busy),
+          .fwd4_word (s4_word_q),
+          .s2_word   (word_s2[way*WORD_W+:WORD_W]),
+          .s2_match  (match_s2[way]),
+          .s2_dirty  (dirty_s2[way]),
+          .s2_busy   (busy_s2[way])
       );
 
       // Summarize the way
       wire [WORD_W-1:0] word = word_s2[way*WORD_W+:WORD_W];
       assign present_s2[way] = word[PRESENT_BIT];
-      assign dirty_s2[way] = |word[DMASK_LSB+:LINE_MASK_W];
-      assign busy_s2[way] = |(word[FLAG_LSB+:FLAG_BITS] & BUSY_FLAGS);
       assign free_s2[way] = !present_s2[way];
       assign spare_s2[way] = !present_s2[way] || (!dirty_s2[way] && !busy_s2[way]);
       assign cleanable_s2[way] = present_s2[way] && dirty_s2[way] && !busy_s2[way];
       assign stuck_s2[way] = present_s2[way] && dirty_s2[way] && busy_s2[way];
     end
   endgenerate
+
+  // Decode the update that the next stage patches in
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_fwd3_q     <= {NUM_WAYS{1'b0}};
+      s2_plru_fwd_q <= 1'b0;
+    end else begin
+      s2_fwd3_q     <= way_we_s2 && (s1_set == s2_set) ? (1 << way_s2) : {NUM_WAYS{1'b0}};
+      s2_plru_fwd_q <= plru_we_s2 && (s1_set == s2_set);
+    end
+  end
+
+  assign fwd3_dirty = |s3_word_q[DMASK_LSB+:LINE_MASK_W];
+  assign fwd3_busy  = |(s3_word_q[FLAG_LSB+:FLAG_BITS] & BUSY_FLAGS);
 
   // Pseudo-LRU state per set
   iol_ram_1r1w #(
@@ -611,7 +647,7 @@ module iol_dir (
 
   assign plru_s1 = (s3_plru_we_q && (s3_set_q == s1_set)) ? s3_plru_q :
       ((s4_plru_we_q && (s4_set_q == s1_set)) ? s4_plru_q : ram_plru_s1);
-  assign plru_s2 = (s3_plru_we_q && (s3_set_q == s2_set)) ? s3_plru_q : s2_plru_q;
+  assign plru_s2 = s2_plru_fwd_q ? s3_plru_q : s2_plru_q;
 
   // Count the reload mask early
   iol_dir_popcount u_mask2_count (
@@ -704,8 +740,8 @@ module iol_dir (
   wire full_line = &s2_mask_q;
   wire partial_new = !full_line && !line_valid;
   wire no_credit = (credits_q == {MISS_CNT_W{1'b0}});
-  wire lines_full = (dirty_lines_q >= reg_line_budget);
-  wire frames_full = (dirty_frames_q >= reg_frame_budget);
+  wire lines_full = ($signed(line_pending_wide) >= $signed(line_room_q));
+  wire frames_full = ($signed(frame_pending_wide) >= $signed(frame_room_q));
   wire [WORD_W-1:0] fresh_word = {1'b1, s2_tag_bits, {(WORD_W - 1 - TAG_BITS) {1'b0}}};
   wire keep_dirty = op_flags[WFLAG_REDIRTY] || s2_flags_q[DFLAG_KEEP_DIRTY];
   wire [DELTA_W-1:0] count_up = {1'b0, count_s2};
@@ -892,7 +928,7 @@ module iol_dir (
           if (!hit_s2) begin
             rsp_code_s2 = DRSP_ABSENT;
           end else begin
-            rsp_code_s2 = DRSP_HIT;
+            rsp_code_s2 = DRSP_DONE;
             report_s2 = 1'b1;
             way_s2 = hit_way_s2;
             word_new_s2 = hit_word_s2;
@@ -946,21 +982,46 @@ module iol_dir (
     end
   end
 
-  // Keep the miss credits and dirty counts
+  // Keep the miss credits
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credits_q       <= CREDITS_START;
       credit_return_q <= 1'b0;
-      dirty_frames_q  <= {FRAMES_W{1'b0}};
-      dirty_lines_q   <= {LINES_W{1'b0}};
     end else begin
       credit_return_q <= mis_dir_credit;
       credits_q <= credits_q - {{(MISS_CNT_W - 1) {1'b0}}, credit_take_s2} +
           {{(MISS_CNT_W - 1) {1'b0}}, credit_return_q};
-      dirty_frames_q <= dirty_frames_q + {{(FRAMES_W - 1) {1'b0}}, frame_up_s2} -
-          {{(FRAMES_W - 1) {1'b0}}, frame_down_s2};
-      dirty_lines_q <= dirty_lines_q +
-          {{(LINES_W - DELTA_W) {line_delta_s2[DELTA_W-1]}}, line_delta_s2};
+    end
+  end
+
+  // The dirty counts take each change a cycle late, so the decision and the population count
+  // stay out of the adders. A budget check compares the pending change with the room left
+  // under the budget, which gives the same answer as the settled count.
+  assign frame_pending_wide = {{(FRAMES_W - 1) {frame_pending_q[1]}}, frame_pending_q};
+  assign frames_next = dirty_frames_q + frame_pending_wide[FRAMES_W-1:0];
+  assign frame_room_next = {1'b0, reg_frame_budget} - {1'b0, frames_next};
+
+  assign line_pending_wide = {
+    {(LINES_W + 1 - DELTA_W) {line_pending_q[DELTA_W-1]}}, line_pending_q
+  };
+  assign lines_next = dirty_lines_q + line_pending_wide[LINES_W-1:0];
+  assign line_room_next = {1'b0, reg_line_budget} - {1'b0, lines_next};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dirty_frames_q  <= {FRAMES_W{1'b0}};
+      frame_pending_q <= 2'b00;
+      frame_room_q    <= {(FRAMES_W + 1) {1'b0}};
+      dirty_lines_q   <= {LINES_W{1'b0}};
+      line_pending_q  <= {DELTA_W{1'b0}};
+      line_room_q     <= {(LINES_W + 1) {1'b0}};
+    end else begin
+      dirty_frames_q  <= frames_next;
+      frame_pending_q <= {frame_down_s2 && !frame_up_s2, frame_up_s2 != frame_down_s2};
+      frame_room_q    <= frame_room_next;
+      dirty_lines_q   <= lines_next;
+      line_pending_q  <= line_delta_s2;
+      line_room_q     <= line_room_next;
     end
   end
 
@@ -990,28 +1051,28 @@ module iol_dir (
   end
 
   always @(posedge clk) begin
-    s3_port_q       <= s2_port_q;
-    s3_rsp_code_q   <= rsp_code_s2;
-    s3_tag_q        <= s2_tag_q;
-    s3_rsp_way_q    <= report_s2 ? way_s2 : s2_way_q;
-    s3_rsp_lfn_q    <= report_s2 ? {word_new_s2[TAG_LSB+:TAG_BITS], s2_set} : s2_lfn_q;
-    s3_rsp_vmask_q  <= report_s2 ? word_new_s2[VMASK_LSB+:LINE_MASK_W] : {LINE_MASK_W{1'b0}};
-    s3_rsp_dmask_q  <= report_s2 ? word_new_s2[DMASK_LSB+:LINE_MASK_W] : {LINE_MASK_W{1'b0}};
-    s3_rsp_flags_q  <= report_s2 ? {1'b0, word_new_s2[FLAG_LSB+:FLAG_BITS]} : {WFLAG_W{1'b0}};
-    s3_way_q        <= way_s2;
-    s3_set_q        <= s2_set;
-    s3_word_q       <= word_new_s2;
-    s3_plru_q       <= plru_touched_s2;
-    s3_poison_q     <= poison_s2;
-    s3_lfn_q        <= s2_lfn_q;
-    s3_line_q       <= s2_line_q;
+    s3_port_q <= s2_port_q;
+    s3_rsp_code_q <= rsp_code_s2;
+    s3_tag_q <= s2_tag_q;
+    s3_rsp_way_q <= report_s2 ? way_s2 : s2_way_q;
+    s3_rsp_lfn_q <= report_s2 ? {word_new_s2[TAG_LSB+:TAG_BITS], s2_set} : s2_lfn_q;
+    s3_rsp_vmask_q <= report_s2 ? word_new_s2[VMASK_LSB+:LINE_MASK_W] : {LINE_MASK_W{1'b0}};
+    s3_rsp_dmask_q <= report_s2 ? word_new_s2[DMASK_LSB+:LINE_MASK_W] : {LINE_MASK_W{1'b0}};
+    s3_rsp_flags_q <= report_s2 ? {1'b0, word_new_s2[FLAG_LSB+:FLAG_BITS]} : {WFLAG_W{1'b0}};
+    s3_way_q <= way_s2;
+    s3_set_q <= s2_set;
+    s3_word_q <= word_new_s2;
+    s3_plru_q <= plru_touched_s2;
+    s3_poison_q <= poison_s2;
+    s3_lfn_q <= s2_lfn_q;
+    s3_line_q <= s2_line_q;
     s3_event_code_q <= event_code_s2;
     s3_event_bmask_q <= ((event_code_s2 == MEV_PART_NEW) || (event_code_s2 == MEV_PART_MERGE)) ?
         s2_mask_q : {BYTE_MASK_W{1'b0}};
-    s4_way_q        <= s3_way_q;
-    s4_set_q        <= s3_set_q;
-    s4_word_q       <= s3_word_q;
-    s4_plru_q       <= s3_plru_q;
+    s4_way_q <= s3_way_q;
+    s4_set_q <= s3_set_q;
+    s4_word_q <= s3_word_q;
+    s4_plru_q <= s3_plru_q;
   end
 
   // Responses
