@@ -108,6 +108,29 @@ Code                From     Action and response
                              dirty ways have ``FILLQ`` or ``FILLING`` set, so the sweep waits and retries.
 =================== ======== ============================================================================
 
+The following details complete the table.
+
+* A dirty bit on an invalid line marks the bytes of a partial write that wait
+  for their fill. It counts as a dirty line, makes the frame dirty, survives
+  ``DOP_CLEAN_DONE``, and is reported in ``dmask``.
+* ``POISON`` blocks neither replacement nor cleaning. The other five flags
+  block both, and ``DFLAG_PIN`` pins only a way with no flag at all.
+* ``DOP_FLUSH_SCAN`` answers ``DRSP_DECLINED`` whenever the set has dirty ways
+  but each of them carries a blocking flag, so that a flush also waits for a
+  cleaning or merge in progress.
+* ``DOP_CLEAN_START`` answers ``DRSP_ABSENT`` for an absent or clean frame and
+  ``DRSP_REFUSED`` for a flagged one. ``DOP_PROBE`` answers ``DRSP_DONE`` with the
+  flags after the operation, or ``DRSP_ABSENT``. ``DOP_RELOAD`` writes the given
+  way with valid mask ``mask | mask2`` and dirty mask ``mask2``.
+* Host codes on a background port are refused. A read with no miss credit goes
+  around even when its set is full, and its event carries way 0.
+* A credit pulse counts for operations taken in the same cycle or later. A
+  demand for one set is raised at most once every 32 cycles.
+* The dirty counters settle one cycle after the response. Budget checks are
+  exact, because they compare the pending change with a registered margin.
+* Every response comes exactly three cycles after its handshake. After reset
+  the directory clears its ways over ``NUM_SETS`` cycles with every ready low.
+
 Cleaning never starts on a frame with ``FILLQ`` or ``FILLING`` set. The fill
 would otherwise mark a byte-mask line dirty after the page writer had taken
 that line from NAND as a hole, and the completion would then clear it.

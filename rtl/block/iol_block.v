@@ -180,7 +180,6 @@ module iol_block (
   localparam TW_LIST_LSB = VCOUNT_W + 2;
   localparam TW_STATE_LSB = TW_LIST_LSB + LIST_W;
   localparam ECOUNT_W = 16;
-  localparam NEXT_W = BLK_IDX_W + STAMP_W;
 
   // Pipeline operations
   localparam OPC_W = 4;
@@ -196,14 +195,14 @@ module iol_block (
   localparam [OPC_W-1:0] OPC_QUERY = 4'd9;
 
   // Input queues
-  localparam VC_DEPTH = 16;
-  localparam PRES_DEPTH = 8;
   localparam VC_W = BLOCK_ID_W + VCOUNT_W + 1;
   localparam PRES_W = PFA_W + 1;
   localparam CPL_W = NTAG_W + 1;
   localparam ALLOC_W = STREAM_W + DIE_W;
   localparam VIC_W = DIE_W + 1;
   localparam ERS_W = PFA_W + NTAG_W;
+  localparam QUERY_AGE_W = 3;
+  localparam [QUERY_AGE_W-1:0] QUERY_PERIOD = 3'd7;
 
   // Valid-count bin of a closed block
   function [LIST_W-1:0] bin_of;
@@ -236,7 +235,7 @@ module iol_block (
   // Table initialization
   reg init_busy_q;
   reg [TBL_ADDR_W-1:0] init_addr_q;
-  reg ready_q;
+  wire ready_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -266,190 +265,116 @@ module iol_block (
     end
   end
 
-  // Valid-count events and program results, which have no ready
+  // Input queues
   wire vc_valid;
   wire [VC_W-1:0] vc_data;
   wire vc_pop;
   wire unused_vc_in_ready;
-  wire [$clog2(VC_DEPTH+1)-1:0] unused_vc_count;
-
-  iol_fifo #(
-      .WIDTH(VC_W),
-      .DEPTH(VC_DEPTH)
-  ) u_vc_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(map_blk_vc_valid),
-      .in_ready(unused_vc_in_ready),
-      .in_data({map_blk_vc_block, map_blk_vc_count, map_blk_vc_idle}),
-      .out_valid(vc_valid),
-      .out_ready(vc_pop),
-      .out_data(vc_data),
-      .count(unused_vc_count)
-  );
-
   wire pres_pgw_valid;
   wire [PRES_W-1:0] pres_pgw_data;
   wire pres_pgw_pop;
   wire unused_pres_pgw_in_ready;
-  wire [$clog2(PRES_DEPTH+1)-1:0] unused_pres_pgw_count;
-
-  iol_fifo #(
-      .WIDTH(PRES_W),
-      .DEPTH(PRES_DEPTH)
-  ) u_pres_pgw_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(pgw_pres_valid),
-      .in_ready(unused_pres_pgw_in_ready),
-      .in_data({pgw_pres_pfa, pgw_pres_pass}),
-      .out_valid(pres_pgw_valid),
-      .out_ready(pres_pgw_pop),
-      .out_data(pres_pgw_data),
-      .count(unused_pres_pgw_count)
-  );
-
   wire pres_pwr_valid;
   wire [PRES_W-1:0] pres_pwr_data;
   wire pres_pwr_pop;
   wire unused_pres_pwr_in_ready;
-  wire [$clog2(PRES_DEPTH+1)-1:0] unused_pres_pwr_count;
-
-  iol_fifo #(
-      .WIDTH(PRES_W),
-      .DEPTH(PRES_DEPTH)
-  ) u_pres_pwr_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(pwr_pres_valid),
-      .in_ready(unused_pres_pwr_in_ready),
-      .in_data({pwr_pres_pfa, pwr_pres_pass}),
-      .out_valid(pres_pwr_valid),
-      .out_ready(pres_pwr_pop),
-      .out_data(pres_pwr_data),
-      .count(unused_pres_pwr_count)
-  );
-
   wire cpl_valid;
   wire [CPL_W-1:0] cpl_data;
   wire cpl_pop;
   wire unused_cpl_in_ready;
-  wire [$clog2(NUM_DIES+1)-1:0] unused_cpl_count;
-
-  iol_fifo #(
-      .WIDTH(CPL_W),
-      .DEPTH(NUM_DIES)
-  ) u_cpl_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(sch_blk_cpl_valid),
-      .in_ready(unused_cpl_in_ready),
-      .in_data({sch_blk_cpl_tag, sch_blk_cpl_pass}),
-      .out_valid(cpl_valid),
-      .out_ready(cpl_pop),
-      .out_data(cpl_data),
-      .count(unused_cpl_count)
-  );
-
   wire vdone_valid;
   wire [PFA_W-1:0] vdone_data;
   wire vdone_pop;
   wire unused_vdone_in_ready;
-  wire [$clog2(NUM_DIES+1)-1:0] unused_vdone_count;
-
-  iol_fifo #(
-      .WIDTH(PFA_W),
-      .DEPTH(NUM_DIES)
-  ) u_vdone_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(gc_vic_done_valid),
-      .in_ready(unused_vdone_in_ready),
-      .in_data(gc_vic_done_pfa),
-      .out_valid(vdone_valid),
-      .out_ready(vdone_pop),
-      .out_data(vdone_data),
-      .count(unused_vdone_count)
-  );
-
-  // Allocation and victim requests
-  wire alloc_pgw_in_ready;
   wire alloc_pgw_valid;
   wire [ALLOC_W-1:0] alloc_pgw_data;
   wire alloc_pgw_pop;
-
-  iol_skid #(
-      .WIDTH(ALLOC_W)
-  ) u_alloc_pgw_skid (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(pgw_alloc_valid && ready_q),
-      .in_ready(alloc_pgw_in_ready),
-      .in_data({pgw_alloc_stream, pgw_alloc_die}),
-      .out_valid(alloc_pgw_valid),
-      .out_ready(alloc_pgw_pop),
-      .out_data(alloc_pgw_data)
-  );
-
-  assign blk_pgw_alloc_ready = alloc_pgw_in_ready && ready_q;
-
-  wire alloc_pwr_in_ready;
   wire alloc_pwr_valid;
   wire [ALLOC_W-1:0] alloc_pwr_data;
   wire alloc_pwr_pop;
-
-  iol_skid #(
-      .WIDTH(ALLOC_W)
-  ) u_alloc_pwr_skid (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(pwr_alloc_valid && ready_q),
-      .in_ready(alloc_pwr_in_ready),
-      .in_data({pwr_alloc_stream, pwr_alloc_die}),
-      .out_valid(alloc_pwr_valid),
-      .out_ready(alloc_pwr_pop),
-      .out_data(alloc_pwr_data)
-  );
-
-  assign blk_pwr_alloc_ready = alloc_pwr_in_ready && ready_q;
-
-  wire vic_in_ready;
   wire vic_valid;
   wire [VIC_W-1:0] vic_data;
   wire vic_pop;
 
-  iol_skid #(
-      .WIDTH(VIC_W)
-  ) u_vic_skid (
+  iol_block_inputs #(
+      .NUM_DIES(NUM_DIES),
+      .PAGES   (PAGES)
+  ) u_inputs (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(gc_vic_valid && ready_q),
-      .in_ready(vic_in_ready),
-      .in_data({gc_vic_die, gc_vic_policy}),
-      .out_valid(vic_valid),
-      .out_ready(vic_pop),
-      .out_data(vic_data)
+      .ready(ready_q),
+      .map_blk_vc_valid(map_blk_vc_valid),
+      .map_blk_vc_block(map_blk_vc_block),
+      .map_blk_vc_count(map_blk_vc_count),
+      .map_blk_vc_idle(map_blk_vc_idle),
+      .pgw_pres_valid(pgw_pres_valid),
+      .pgw_pres_pfa(pgw_pres_pfa),
+      .pgw_pres_pass(pgw_pres_pass),
+      .pwr_pres_valid(pwr_pres_valid),
+      .pwr_pres_pfa(pwr_pres_pfa),
+      .pwr_pres_pass(pwr_pres_pass),
+      .sch_blk_cpl_valid(sch_blk_cpl_valid),
+      .sch_blk_cpl_tag(sch_blk_cpl_tag),
+      .sch_blk_cpl_pass(sch_blk_cpl_pass),
+      .gc_vic_done_valid(gc_vic_done_valid),
+      .gc_vic_done_pfa(gc_vic_done_pfa),
+      .pgw_alloc_valid(pgw_alloc_valid),
+      .blk_pgw_alloc_ready(blk_pgw_alloc_ready),
+      .pgw_alloc_stream(pgw_alloc_stream),
+      .pgw_alloc_die(pgw_alloc_die),
+      .pwr_alloc_valid(pwr_alloc_valid),
+      .blk_pwr_alloc_ready(blk_pwr_alloc_ready),
+      .pwr_alloc_stream(pwr_alloc_stream),
+      .pwr_alloc_die(pwr_alloc_die),
+      .gc_vic_valid(gc_vic_valid),
+      .blk_gc_vic_ready(blk_gc_vic_ready),
+      .gc_vic_die(gc_vic_die),
+      .gc_vic_policy(gc_vic_policy),
+      .vc_valid(vc_valid),
+      .vc_data(vc_data),
+      .vc_pop(vc_pop),
+      .vc_room(unused_vc_in_ready),
+      .pres_pgw_valid(pres_pgw_valid),
+      .pres_pgw_data(pres_pgw_data),
+      .pres_pgw_pop(pres_pgw_pop),
+      .pres_pgw_room(unused_pres_pgw_in_ready),
+      .pres_pwr_valid(pres_pwr_valid),
+      .pres_pwr_data(pres_pwr_data),
+      .pres_pwr_pop(pres_pwr_pop),
+      .pres_pwr_room(unused_pres_pwr_in_ready),
+      .cpl_valid(cpl_valid),
+      .cpl_data(cpl_data),
+      .cpl_pop(cpl_pop),
+      .cpl_room(unused_cpl_in_ready),
+      .vdone_valid(vdone_valid),
+      .vdone_data(vdone_data),
+      .vdone_pop(vdone_pop),
+      .vdone_room(unused_vdone_in_ready),
+      .alloc_pgw_valid(alloc_pgw_valid),
+      .alloc_pgw_data(alloc_pgw_data),
+      .alloc_pgw_pop(alloc_pgw_pop),
+      .alloc_pwr_valid(alloc_pwr_valid),
+      .alloc_pwr_data(alloc_pwr_data),
+      .alloc_pwr_pop(alloc_pwr_pop),
+      .vic_valid(vic_valid),
+      .vic_data(vic_data),
+      .vic_pop(vic_pop)
   );
 
-  assign blk_gc_vic_ready = vic_in_ready && ready_q;
-
   // Per-die state
-  reg [BLK_IDX_W-1:0] free_head_q[0:NUM_DIES-1];
-  reg [BLK_IDX_W-1:0] free_tail_q[0:NUM_DIES-1];
-  reg [FREE_CNT_W-1:0] free_count_q[0:NUM_DIES-1];
-  reg [BLOCK_ID_W:0] free_total_q;
   reg [NUM_DIES-1:0] erasing_q;
   reg [BLK_IDX_W-1:0] erasing_blk_q[0:NUM_DIES-1];
   reg [FREE_CNT_W-1:0] init_ptr_q[0:NUM_DIES-1];
-  reg [NUM_DIES-1:0] reserve_valid_q;
-  reg [BLK_IDX_W-1:0] reserve_blk_q[0:NUM_DIES-1];
   reg [NUM_DIES*NSTREAMS-1:0] open_valid_q;
   reg [BLK_IDX_W-1:0] open_blk_q[0:NUM_DIES*NSTREAMS-1];
   reg [PAGE_IDX_W-1:0] open_page_q[0:NUM_DIES*NSTREAMS-1];
-  reg [NUM_DIES*NLISTS-1:0] list_nonempty_q;
-  reg [BLK_IDX_W-1:0] list_head_q[0:NUM_DIES*NLISTS-1];
-  reg [BLK_IDX_W-1:0] list_tail_q[0:NUM_DIES*NLISTS-1];
-  reg [NUM_DIES*NLISTS*STAMP_W-1:0] list_stamp_q;
+  wire [NUM_DIES*NLISTS-1:0] list_nonempty;
+  wire [NUM_DIES*NLISTS*STAMP_W-1:0] list_stamp;
+  wire [BLK_IDX_W-1:0] pick_head;
+  wire [BLK_IDX_W-1:0] erase_head;
+  wire erase_nonempty;
+  wire [BLK_IDX_W-1:0] sel_head;
+  wire check_nonempty;
 
   // Victim choice
   localparam VIC_IDLE = 2'd0;
@@ -473,8 +398,8 @@ module iol_block (
       .start(vic_pop),
       .start_die(vic_data[VIC_W-1:1]),
       .start_policy(vic_data[0]),
-      .list_nonempty(list_nonempty_q),
-      .list_stamp(list_stamp_q),
+      .list_nonempty(list_nonempty),
+      .list_stamp(list_stamp),
       .now(now_q),
       .done(chooser_done),
       .done_die(chooser_die),
@@ -498,14 +423,21 @@ module iol_block (
   reg [BLK_IDX_W-1:0] reinsert_blk_q;
   reg [LIST_W-1:0] reinsert_list_q;
 
-  function busy_die;
+  // Same-die operations may follow each other except on one block or on the list heads and free pool
+  function conflict;
     input [DIE_W-1:0] die;
-    input p1_valid;
-    input [DIE_W-1:0] p1_die;
+    input [BLK_IDX_W-1:0] blk;
+    input serial;
+    input busy;
+    input [DIE_W-1:0] busy_die;
+    input [BLK_IDX_W-1:0] busy_blk;
     begin
-      busy_die = p1_valid && (p1_die == die);
+      conflict = busy && (busy_die == die) && (serial || (busy_blk == blk));
     end
   endfunction
+
+  // Queries only read, so they hold no die
+  wire p1_busy = p1_valid_q && (p1_code_q != OPC_QUERY);
 
   // Rotating candidates for erases and drain reserves
   reg [DIE_W-1:0] erase_die_q;
@@ -517,39 +449,71 @@ module iol_block (
   wire [DIE_W-1:0] cpl_die = cpl_data[DIE_W:1];
   wire [DIE_W-1:0] vdone_die = vdone_data[PFA_W-1:PFA_DIE_LSB];
   wire [DIE_W-1:0] alloc_pgw_die = alloc_pgw_data[DIE_W-1:0];
+  wire [BLK_IDX_W-1:0] vc_blk = vc_data[VCOUNT_W+1+:BLK_IDX_W];
+  wire [BLK_IDX_W-1:0] pres_pgw_blk = pres_pgw_data[PFA_BLK_LSB+1+:BLK_IDX_W];
+  wire [BLK_IDX_W-1:0] pres_pwr_blk = pres_pwr_data[PFA_BLK_LSB+1+:BLK_IDX_W];
+  wire [BLK_IDX_W-1:0] vdone_blk = vdone_data[PFA_BLK_LSB+:BLK_IDX_W];
   wire [DIE_W-1:0] alloc_pwr_die = alloc_pwr_data[DIE_W-1:0];
 
   wire erase_from_init = (init_ptr_q[erase_die_q] != ALL_BLOCKS);
   wire erase_candidate = !init_busy_q && !erasing_q[erase_die_q] &&
-      (erase_from_init || list_nonempty_q[erase_die_q*NLISTS+LIST_ERASE]);
-  wire reserve_candidate = !init_busy_q && !reserve_valid_q[reserve_die_q] &&
-      (free_count_q[reserve_die_q] != {FREE_CNT_W{1'b0}});
+      (erase_from_init || erase_nonempty);
+  wire reserve_needed;
+  wire reserve_candidate = !init_busy_q && reserve_needed;
 
-  wire run = !init_busy_q;
+  // A query slot is forced every QUERY_PERIOD cycles, so BLOCK_INFO follows BLOCK_SELECT in time
+  reg [QUERY_AGE_W-1:0] query_age_q;
+  wire force_query = (query_age_q == QUERY_PERIOD);
+  wire run = !init_busy_q && !force_query;
   wire take_reinsert = reinsert_q;
-  wire take_cpl = run && !take_reinsert && cpl_valid && !busy_die(cpl_die, p1_valid_q, p1_die_q);
-  wire take_vc = run && !take_reinsert && !take_cpl && vc_valid &&
-      !busy_die(vc_die, p1_valid_q, p1_die_q);
+  wire take_cpl = run && !take_reinsert && cpl_valid && !conflict(
+      cpl_die, erasing_blk_q[cpl_die], 1'b0, p1_busy, p1_die_q, p1_blk_q
+  );
+  wire take_vc = run && !take_reinsert && !take_cpl && vc_valid && !conflict(
+      vc_die, vc_blk, 1'b0, p1_busy, p1_die_q, p1_blk_q
+  );
   wire slot_after_vc = run && !take_reinsert && !take_cpl && !take_vc;
-  wire take_pres_pgw = slot_after_vc && pres_pgw_valid &&
-      !busy_die(pres_pgw_die, p1_valid_q, p1_die_q);
-  wire take_pres_pwr = slot_after_vc && !take_pres_pgw && pres_pwr_valid &&
-      !busy_die(pres_pwr_die, p1_valid_q, p1_die_q);
+  wire take_pres_pgw = slot_after_vc && pres_pgw_valid && !conflict(
+      pres_pgw_die, pres_pgw_blk, 1'b0, p1_busy, p1_die_q, p1_blk_q
+  );
+  wire take_pres_pwr = slot_after_vc && !take_pres_pgw && pres_pwr_valid && !conflict(
+      pres_pwr_die, pres_pwr_blk, 1'b0, p1_busy, p1_die_q, p1_blk_q
+  );
   wire slot_after_pres = slot_after_vc && !take_pres_pgw && !take_pres_pwr;
-  wire take_vdone = slot_after_pres && vdone_valid &&
-      !busy_die(vdone_die, p1_valid_q, p1_die_q);
-  wire take_alloc_pwr = slot_after_pres && !take_vdone && alloc_pwr_valid &&
-      !busy_die(alloc_pwr_die, p1_valid_q, p1_die_q);
+  wire take_vdone = slot_after_pres && vdone_valid && !conflict(
+      vdone_die, vdone_blk, 1'b0, p1_busy, p1_die_q, p1_blk_q
+  );
+  wire take_alloc_pwr = slot_after_pres && !take_vdone && alloc_pwr_valid && !conflict(
+      alloc_pwr_die, p1_blk_q, 1'b1, p1_busy, p1_die_q, p1_blk_q
+  );
   wire take_alloc_pgw = slot_after_pres && !take_vdone && !take_alloc_pwr && alloc_pgw_valid &&
-      !busy_die(alloc_pgw_die, p1_valid_q, p1_die_q);
+      !conflict(
+      alloc_pgw_die, p1_blk_q, 1'b1, p1_busy, p1_die_q, p1_blk_q
+  );
   wire slot_after_alloc = slot_after_pres && !take_vdone && !take_alloc_pwr && !take_alloc_pgw;
-  wire take_vpick = slot_after_alloc && (vic_state_q == VIC_PICK) &&
-      !busy_die(vic_die_q, p1_valid_q, p1_die_q);
-  wire take_erase = slot_after_alloc && !take_vpick && erase_candidate &&
-      !busy_die(erase_die_q, p1_valid_q, p1_die_q);
+  wire vic_list_valid = (vic_list_q != LIST_NONE);
+  wire take_vpick = slot_after_alloc && (vic_state_q == VIC_PICK) && !conflict(
+      vic_die_q, p1_blk_q, 1'b1, p1_busy, p1_die_q, p1_blk_q
+  );
+  wire take_erase = slot_after_alloc && !take_vpick && erase_candidate && !conflict(
+      erase_die_q, p1_blk_q, 1'b1, p1_busy, p1_die_q, p1_blk_q
+  );
   wire take_reserve = slot_after_alloc && !take_vpick && !take_erase && reserve_candidate &&
-      !busy_die(reserve_die_q, p1_valid_q, p1_die_q);
-  wire take_query = slot_after_alloc && !take_vpick && !take_erase && !take_reserve;
+      !conflict(
+      reserve_die_q, p1_blk_q, 1'b1, p1_busy, p1_die_q, p1_blk_q
+  );
+  wire take_query = (force_query && !take_reinsert) ||
+      (slot_after_alloc && !take_vpick && !take_erase && !take_reserve);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      query_age_q <= {QUERY_AGE_W{1'b0}};
+    end else if (take_query) begin
+      query_age_q <= {QUERY_AGE_W{1'b0}};
+    end else if (!force_query) begin
+      query_age_q <= query_age_q + 1'b1;
+    end
+  end
 
   assign cpl_pop = take_cpl;
   assign vc_pop = take_vc;
@@ -621,13 +585,12 @@ module iol_block (
       p0_code = OPC_VIC_PICK;
       p0_die  = vic_die_q;
       p0_list = vic_list_q;
-      p0_blk  = list_head_q[vic_die_q*NLISTS+vic_list_q];
+      p0_blk  = vic_list_valid ? pick_head : {BLK_IDX_W{1'b0}};
     end else if (take_erase) begin
       p0_code = OPC_ERASE_START;
       p0_die  = erase_die_q;
       p0_flag = erase_from_init;
-      p0_blk  = erase_from_init ? init_ptr_q[erase_die_q][BLK_IDX_W-1:0] :
-          list_head_q[erase_die_q*NLISTS+LIST_ERASE];
+      p0_blk  = erase_from_init ? init_ptr_q[erase_die_q][BLK_IDX_W-1:0] : erase_head;
     end else if (take_reserve) begin
       p0_code = OPC_RESERVE;
       p0_die  = reserve_die_q;
@@ -638,22 +601,13 @@ module iol_block (
 
   // Block storage
   wire [TBL_ADDR_W-1:0] rd_addr = {p0_die[DIE_IDX_W-1:0], p0_blk};
-  wire [TBL_ADDR_W-1:0] free_rd_addr = {p0_die[DIE_IDX_W-1:0], free_head_q[p0_die]};
   wire [TW_W-1:0] tbl_rd;
-  wire [NEXT_W-1:0] next_rd;
-  wire [BLK_IDX_W-1:0] prev_rd;
   wire [BLK_IDX_W-1:0] free_rd;
   wire [ECOUNT_W-1:0] ecount_rd;
 
   reg tbl_we;
   reg [TBL_ADDR_W-1:0] tbl_wa;
   reg [TW_W-1:0] tbl_wd;
-  reg next_we;
-  reg [TBL_ADDR_W-1:0] next_wa;
-  reg [NEXT_W-1:0] next_wd;
-  reg prev_we;
-  reg [TBL_ADDR_W-1:0] prev_wa;
-  reg [BLK_IDX_W-1:0] prev_wd;
   reg free_we;
   reg ecount_we;
 
@@ -674,49 +628,10 @@ module iol_block (
 
   iol_ram_1r1w #(
       .DEPTH(TBL_DEPTH),
-      .WIDTH(NEXT_W)
-  ) u_next_ram (
-      .clk(clk),
-      .rd_en(p0_valid),
-      .rd_addr(rd_addr),
-      .rd_data(next_rd),
-      .wr_en(next_we),
-      .wr_addr(next_wa),
-      .wr_data(next_wd)
-  );
-
-  iol_ram_1r1w #(
-      .DEPTH(TBL_DEPTH),
-      .WIDTH(BLK_IDX_W)
-  ) u_prev_ram (
-      .clk(clk),
-      .rd_en(p0_valid),
-      .rd_addr(rd_addr),
-      .rd_data(prev_rd),
-      .wr_en(prev_we),
-      .wr_addr(prev_wa),
-      .wr_data(prev_wd)
-  );
-
-  iol_ram_1r1w #(
-      .DEPTH(TBL_DEPTH),
-      .WIDTH(BLK_IDX_W)
-  ) u_free_ram (
-      .clk(clk),
-      .rd_en(p0_valid),
-      .rd_addr(free_rd_addr),
-      .rd_data(free_rd),
-      .wr_en(free_we),
-      .wr_addr({p1_die_q[DIE_IDX_W-1:0], free_tail_q[p1_die_q]}),
-      .wr_data(p1_blk_q)
-  );
-
-  iol_ram_1r1w #(
-      .DEPTH(TBL_DEPTH),
       .WIDTH(ECOUNT_W)
   ) u_ecount_ram (
       .clk(clk),
-      .rd_en(p0_valid),
+      .rd_en(take_cpl),
       .rd_addr(rd_addr),
       .rd_data(ecount_rd),
       .wr_en(ecount_we || init_busy_q),
@@ -749,8 +664,6 @@ module iol_block (
   wire t_held = tbl_rd[TW_HELD_BIT];
   wire t_idle = tbl_rd[TW_IDLE_BIT];
   wire [VCOUNT_W-1:0] t_vcount = tbl_rd[TW_VCOUNT_LSB+:VCOUNT_W];
-  wire [BLK_IDX_W-1:0] next_blk = next_rd[NEXT_W-1:STAMP_W];
-  wire [STAMP_W-1:0] next_stamp = next_rd[STAMP_W-1:0];
   wire [STREAM_W-1:0] p1_stream = p1_stream_q;
   wire [DIE_W-1:0] d1 = p1_die_q;
   wire [BLK_IDX_W-1:0] b1 = p1_blk_q;
@@ -784,11 +697,13 @@ module iol_block (
   reg [LIST_W-1:0] target;
   reg [ST_W-1:0] new_state;
 
-  wire [DIE_W+STREAM_W-1:0] stream_slot = {d1[DIE_IDX_W-1:0], p1_stream};
+  wire [DIE_W+STREAM_W-1:0] stream_slot = {d1, p1_stream};
   wire open_index_valid = open_valid_q[stream_slot];
   wire [BLK_IDX_W-1:0] open_blk = open_blk_q[stream_slot];
   wire [PAGE_IDX_W-1:0] open_page = open_page_q[stream_slot];
-  wire [FREE_CNT_W-1:0] die_free = free_count_q[d1];
+  wire [FREE_CNT_W-1:0] die_free;
+  wire die_reserve_valid;
+  wire [BLK_IDX_W-1:0] die_reserve_blk;
   wire [BLK_W:0] die_free_wide = {{(BLK_W + 1 - FREE_CNT_W) {1'b0}}, die_free};
   wire pool_allowed = (p1_stream == STREAM_HOST) ? (die_free_wide > reg_gc_reserve) :
       (die_free != {FREE_CNT_W{1'b0}});
@@ -849,10 +764,8 @@ module iol_block (
             end else if (p1_page_q == LAST_PAGE) begin
               new_state = ST_CLOSED;
             end
-            target = list_for(new_state, t_idle, t_vcount);
-            if (new_state == ST_RETIRING) begin
-              target = LIST_RETIRE;
-            end
+            // Close into a bin even when idle, because count events of the last page can trail the result
+            target = (new_state == ST_RETIRING) ? LIST_RETIRE : bin_of(t_vcount);
             tbl_we = (new_state != t_state);
             tbl_wd = {new_state, target, 1'b0, t_idle, t_vcount};
             list_insert = (new_state != t_state);
@@ -876,11 +789,11 @@ module iol_block (
         end
         OPC_VIC_PICK: begin
           vic_rsp = 1'b1;
-          if ((p1_list_q != LIST_NONE) && list_nonempty_q[d1*NLISTS+p1_list_q]) begin
-            vic_ok = 1'b1;
+          if ((p1_list_q != LIST_NONE) && check_nonempty) begin
+            vic_ok   = 1'b1;
             list_pop = 1'b1;
-            tbl_we = 1'b1;
-            tbl_wd = {t_state, LIST_NONE, 1'b1, t_idle, t_vcount};
+            tbl_we   = 1'b1;
+            tbl_wd   = {t_state, LIST_NONE, 1'b1, t_idle, t_vcount};
           end
         end
         OPC_ERASE_START: begin
@@ -903,11 +816,11 @@ module iol_block (
           if (open_index_valid) begin
             alloc_ok = 1'b1;
             alloc_advance = 1'b1;
-          end else if ((p1_stream == STREAM_DRAIN) && reserve_valid_q[d1]) begin
+          end else if ((p1_stream == STREAM_DRAIN) && die_reserve_valid) begin
             alloc_ok = 1'b1;
             alloc_open = 1'b1;
             alloc_from_reserve = 1'b1;
-            alloc_blk = reserve_blk_q[d1];
+            alloc_blk = die_reserve_blk;
           end else if (pool_allowed) begin
             alloc_ok = 1'b1;
             alloc_open = 1'b1;
@@ -922,7 +835,7 @@ module iol_block (
           end
         end
         OPC_RESERVE: begin
-          reserve_fill = !reserve_valid_q[d1] && (die_free != {FREE_CNT_W{1'b0}});
+          reserve_fill = !die_reserve_valid && (die_free != {FREE_CNT_W{1'b0}});
         end
         default: begin
         end
@@ -930,34 +843,36 @@ module iol_block (
     end
   end
 
-  // Link writes of the list edit
-  wire [LIST_W-1:0] sel = list_sel;
-  wire [BLK_IDX_W-1:0] sel_head = list_head_q[d1*NLISTS+sel];
-  wire [BLK_IDX_W-1:0] sel_tail = list_tail_q[d1*NLISTS+sel];
-  wire sel_nonempty = list_nonempty_q[d1*NLISTS+sel];
-  wire is_head = (sel_head == list_blk);
-  wire is_tail = (sel_tail == list_blk);
+  // Keep the block lists
 
-  always @(*) begin
-    next_we = 1'b0;
-    next_wa = {d1[DIE_IDX_W-1:0], prev_rd};
-    next_wd = next_rd;
-    prev_we = 1'b0;
-    prev_wa = {d1[DIE_IDX_W-1:0], next_blk};
-    prev_wd = prev_rd;
-    if (list_remove && !is_head && !is_tail) begin
-      next_we = 1'b1;
-      prev_we = 1'b1;
-    end
-    if (list_insert && sel_nonempty) begin
-      next_we = 1'b1;
-      next_wa = {d1[DIE_IDX_W-1:0], sel_tail};
-      next_wd = {list_blk, now_q};
-      prev_we = 1'b1;
-      prev_wa = {d1[DIE_IDX_W-1:0], list_blk};
-      prev_wd = sel_tail;
-    end
-  end
+  iol_block_lists #(
+      .NUM_DIES(NUM_DIES),
+      .BLOCKS  (BLOCKS)
+  ) u_lists (
+      .clk(clk),
+      .rst_n(rst_n),
+      .now(now_q),
+      .read_en(p0_valid),
+      .read_addr(rd_addr),
+      .pick_die(vic_die_q),
+      .pick_list(vic_list_q),
+      .pick_head(pick_head),
+      .erase_die(erase_die_q),
+      .erase_head(erase_head),
+      .erase_nonempty(erase_nonempty),
+      .check_die(d1),
+      .check_list(p1_list_q),
+      .check_nonempty(check_nonempty),
+      .edit_die(d1),
+      .edit_list(list_sel),
+      .edit_blk(list_blk),
+      .edit_remove(list_remove),
+      .edit_insert(list_insert),
+      .edit_pop(list_pop),
+      .edit_head(sel_head),
+      .list_nonempty(list_nonempty),
+      .list_stamp(list_stamp)
+  );
 
   // Update lists, streams and pools
   integer die_index;
@@ -966,34 +881,18 @@ module iol_block (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      list_nonempty_q <= {NUM_DIES * NLISTS{1'b0}};
       open_valid_q <= {NUM_DIES * NSTREAMS{1'b0}};
       erasing_q <= {NUM_DIES{1'b0}};
-      reserve_valid_q <= {NUM_DIES{1'b0}};
-      free_total_q <= {(BLOCK_ID_W + 1) {1'b0}};
       reinsert_q <= 1'b0;
       erase_die_q <= {DIE_W{1'b0}};
       reserve_die_q <= {DIE_W{1'b0}};
       for (die_index = 0; die_index < NUM_DIES; die_index = die_index + 1) begin
-        free_head_q[die_index]  <= {BLK_IDX_W{1'b0}};
-        free_tail_q[die_index]  <= {BLK_IDX_W{1'b0}};
-        free_count_q[die_index] <= {FREE_CNT_W{1'b0}};
-        init_ptr_q[die_index]   <= {FREE_CNT_W{1'b0}};
+        init_ptr_q[die_index] <= {FREE_CNT_W{1'b0}};
       end
     end else begin
       reinsert_q <= reinsert_set;
       erase_die_q <= (erase_die_q == LAST_DIE) ? {DIE_W{1'b0}} : erase_die_q + 1'b1;
       reserve_die_q <= (reserve_die_q == LAST_DIE) ? {DIE_W{1'b0}} : reserve_die_q + 1'b1;
-
-      // Edit one list
-      if (list_remove || list_pop) begin
-        if (is_tail) begin
-          list_nonempty_q[d1*NLISTS+sel] <= 1'b0;
-        end
-      end
-      if (list_insert && !sel_nonempty) begin
-        list_nonempty_q[d1*NLISTS+sel] <= 1'b1;
-      end
 
       // Stream pointers
       if (alloc_advance) begin
@@ -1006,28 +905,10 @@ module iol_block (
       end
       if (retire_streams) begin
         for (stream_index = 0; stream_index < NSTREAMS; stream_index = stream_index + 1) begin
-          if (open_blk_q[d1*NSTREAMS+stream_index] == b1) begin
-            open_valid_q[d1*NSTREAMS+stream_index] <= 1'b0;
+          if (open_blk_q[{d1, stream_index[STREAM_W-1:0]}] == b1) begin
+            open_valid_q[{d1, stream_index[STREAM_W-1:0]}] <= 1'b0;
           end
         end
-      end
-
-      // Free pool and drain reserve
-      if (alloc_from_pool || reserve_fill) begin
-        free_head_q[d1]  <= free_head_q[d1] + 1'b1;
-        free_count_q[d1] <= free_count_q[d1] - 1'b1;
-        free_total_q     <= free_total_q - 1'b1;
-      end
-      if (free_we) begin
-        free_tail_q[d1]  <= free_tail_q[d1] + 1'b1;
-        free_count_q[d1] <= free_count_q[d1] + 1'b1;
-        free_total_q     <= free_total_q + 1'b1;
-      end
-      if (reserve_fill) begin
-        reserve_valid_q[d1] <= 1'b1;
-      end
-      if (alloc_from_reserve) begin
-        reserve_valid_q[d1] <= 1'b0;
       end
 
       // Erases
@@ -1049,30 +930,12 @@ module iol_block (
       reinsert_blk_q  <= b1;
       reinsert_list_q <= reinsert_list;
     end
-    if (list_remove || list_pop) begin
-      if (is_head && !is_tail) begin
-        list_head_q[d1*NLISTS+sel] <= next_blk;
-        list_stamp_q[(d1*NLISTS+sel)*STAMP_W+:STAMP_W] <= next_stamp;
-      end else if (!is_head && is_tail) begin
-        list_tail_q[d1*NLISTS+sel] <= prev_rd;
-      end
-    end
-    if (list_insert) begin
-      list_tail_q[d1*NLISTS+sel] <= list_blk;
-      if (!sel_nonempty) begin
-        list_head_q[d1*NLISTS+sel] <= list_blk;
-        list_stamp_q[(d1*NLISTS+sel)*STAMP_W+:STAMP_W] <= now_q;
-      end
-    end
     if (alloc_advance) begin
       open_page_q[stream_slot] <= open_page + 1'b1;
     end
     if (alloc_open) begin
       open_blk_q[stream_slot]  <= alloc_blk;
       open_page_q[stream_slot] <= {{(PAGE_IDX_W - 1) {1'b0}}, 1'b1};
-    end
-    if (reserve_fill) begin
-      reserve_blk_q[d1] <= free_rd;
     end
     if (erase_issue) begin
       erasing_blk_q[d1] <= p1_erase_blk;
@@ -1183,7 +1046,6 @@ module iol_block (
   assign blk_err_code = ERR_ERASE_FAIL;
   assign blk_err_info = err_info_q;
   assign blk_query_state = {1'b0, query_state_q};
-  assign blk_free_blocks = free_total_q;
 
   // Erase commands to the scheduler, at most one per die in flight
   wire unused_ers_in_ready;
@@ -1219,37 +1081,35 @@ module iol_block (
     vdone_data[PFA_BLK_LSB-1:0]
   };
 
-  // Readiness and GC demand
-  reg [NUM_DIES-1:0] die_stocked;
-  reg [NUM_DIES-1:0] gc_need_q;
-  wire [BLK_W+1:0] stock_level = {1'b0, reg_gc_reserve} + {{BLK_W{1'b0}}, 2'd2};
+  // Free pools, drain reserves, readiness and GC demand
+  iol_block_pool #(
+      .NUM_DIES(NUM_DIES),
+      .BLOCKS  (BLOCKS)
+  ) u_pool (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_gc_low(reg_gc_low),
+      .reg_gc_high(reg_gc_high),
+      .reg_gc_reserve(reg_gc_reserve),
+      .read_en(take_alloc_pgw || take_alloc_pwr || take_reserve),
+      .read_die(p0_die),
+      .die(d1),
+      .pop(alloc_from_pool || reserve_fill),
+      .push(free_we),
+      .push_blk(b1),
+      .reserve_fill(reserve_fill),
+      .reserve_take(alloc_from_reserve),
+      .pop_blk(free_rd),
+      .die_free(die_free),
+      .die_reserve_valid(die_reserve_valid),
+      .die_reserve_blk(die_reserve_blk),
+      .candidate_die(reserve_die_q),
+      .candidate_needs_reserve(reserve_needed),
+      .blk_free_blocks(blk_free_blocks),
+      .blk_ready(ready_q),
+      .blk_gc_need(blk_gc_need)
+  );
 
-  always @(*) begin
-    for (die_index = 0; die_index < NUM_DIES; die_index = die_index + 1) begin
-      die_stocked[die_index] = reserve_valid_q[die_index] &&
-          ({{(BLK_W + 2 - FREE_CNT_W) {1'b0}}, free_count_q[die_index]} >= stock_level);
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ready_q   <= 1'b0;
-      gc_need_q <= {NUM_DIES{1'b0}};
-    end else begin
-      if (&die_stocked) begin
-        ready_q <= 1'b1;
-      end
-      for (die_index = 0; die_index < NUM_DIES; die_index = die_index + 1) begin
-        if ({{(BLK_W + 1 - FREE_CNT_W) {1'b0}}, free_count_q[die_index]} < reg_gc_low) begin
-          gc_need_q[die_index] <= ready_q;
-        end else if ({{(BLK_W + 1 - FREE_CNT_W) {1'b0}}, free_count_q[die_index]} >= reg_gc_high) begin
-          gc_need_q[die_index] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  assign blk_ready   = ready_q;
-  assign blk_gc_need = gc_need_q;
+  assign blk_ready = ready_q;
 
 endmodule

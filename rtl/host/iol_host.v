@@ -436,7 +436,7 @@ module iol_host (
   end
 
   assign hst_err_valid = err_out_valid_q;
-  assign hst_err_code = err_out_q[ERR_CODE_W+ERR_INFO_W-1:ERR_INFO_W];
-  assign hst_err_info = err_out_q[ERR_INFO_W-1:0];
+  assign hst_err_code  = err_out_q[ERR_CODE_W+ERR_INFO_W-1:ERR_INFO_W];
+  assign hst_err_info  = err_out_q[ERR_INFO_W-1:0];
 
 endmodule

@@ -749,6 +749,7 @@ module iol_map (
   // Park misses and release them once their line is installed
   wire s2_install = s2_valid_q && (s2_kind_q == KIND_INSTALL);
   integer park_index;
+  integer store_index;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -771,9 +772,9 @@ module iol_map (
   end
 
   always @(posedge clk) begin
-    for (park_index = 0; park_index < NCLIENT; park_index = park_index + 1) begin
-      if (s2_park && (s2_client_q == park_index[CLIENT_W-1:0])) begin
-        parked_op_q[park_index*OP_W+:OP_W] <= s2_op_q;
+    for (store_index = 0; store_index < NCLIENT; store_index = store_index + 1) begin
+      if (s2_park && (s2_client_q == store_index[CLIENT_W-1:0])) begin
+        parked_op_q[store_index*OP_W+:OP_W] <= s2_op_q;
       end
     end
   end

@@ -193,7 +193,6 @@ module iol_miss (
   // Unit sizes
   localparam EID_W = $clog2(MISS_ENTRIES);
   localparam INDEX_W = NTAG_W - NCLIENT_W;
-  localparam NUM_RTAGS = 1 << RTAG_W;
   localparam BM_DEPTH = MISS_ENTRIES * LINES_PER_FRAME;
   localparam BM_ADDR_W = EID_W + LINE_W;
   localparam FB_ADDR_W = 8;
@@ -205,6 +204,7 @@ module iol_miss (
   localparam EVQ_CNT_W = 4;
   localparam EVQ_SPACE = 5;
   localparam EV_W = MEV_W + LFN_W + WAY_W + LINE_W + TAG_W + BYTE_MASK_W;
+  localparam AR_W = LFN_W + LINE_W + RTAG_W;
 
   // Entry states
   localparam ES_W = 4;
@@ -233,27 +233,16 @@ module iol_miss (
   localparam [RXK_W-1:0] RXK_GOOD = 2'd0;
   localparam [RXK_W-1:0] RXK_STALE = 2'd2;
 
-  // Replay states
-  localparam RP_W = 2;
-  localparam [RP_W-1:0] RP_IDLE = 2'd0;
-  localparam [RP_W-1:0] RP_SNAP = 2'd1;
-  localparam [RP_W-1:0] RP_RUN = 2'd2;
-
   // Entry table
-  reg  [       ES_W-1:0] ent_state_q                                                [0:MISS_ENTRIES-1];
-  reg  [      LFN_W-1:0] ent_lfn_q                                                  [0:MISS_ENTRIES-1];
-  reg  [      WAY_W-1:0] ent_way_q                                                  [0:MISS_ENTRIES-1];
-  reg  [      PFA_W-1:0] ent_pfa_q                                                  [0:MISS_ENTRIES-1];
-  reg  [     KIND_W-1:0] ent_kind_q                                                 [0:MISS_ENTRIES-1];
-  reg                    ent_buf_q                                                  [0:MISS_ENTRIES-1];
-  reg  [LINE_MASK_W-1:0] ent_lmask_q                                                [0:MISS_ENTRIES-1];
+  reg     [       ES_W-1:0] ent_state_q[0:MISS_ENTRIES-1];
+  reg     [      LFN_W-1:0] ent_lfn_q  [0:MISS_ENTRIES-1];
+  reg     [      WAY_W-1:0] ent_way_q  [0:MISS_ENTRIES-1];
+  reg     [      PFA_W-1:0] ent_pfa_q  [0:MISS_ENTRIES-1];
+  reg     [     KIND_W-1:0] ent_kind_q [0:MISS_ENTRIES-1];
+  reg                       ent_buf_q  [0:MISS_ENTRIES-1];
+  reg     [LINE_MASK_W-1:0] ent_lmask_q[0:MISS_ENTRIES-1];
 
-  // Waiters by read tag
-  reg  [  NUM_RTAGS-1:0] wt_valid_q;
-  reg  [      EID_W-1:0] wt_entry_q                                                 [0:NUM_RTAGS-1];
-
-  integer e;
-  integer t;
+  integer                   e;
 
   // Find the lowest set bit of an entry vector
   function [EID_W-1:0] lowest_entry;
@@ -269,26 +258,19 @@ module iol_miss (
     end
   endfunction
 
-  // Find the lowest set bit of a tag vector
-  function [RTAG_W-1:0] lowest_tag;
-    input [NUM_RTAGS-1:0] vec;
-    integer i;
-    begin
-      lowest_tag = {RTAG_W{1'b0}};
-      for (i = NUM_RTAGS - 1; i >= 0; i = i - 1) begin
-        if (vec[i]) begin
-          lowest_tag = i[RTAG_W-1:0];
-        end
-      end
-    end
-  endfunction
 
-  // Event queue
+  // Event queues: read-arounds wait for a slot apart from entry events
+  wire                 ev_around = dir_mis_code == MEV_READ_AROUND;
   wire                 evq_in_ready;
   wire                 evq_valid;
   wire [     EV_W-1:0] evq_data;
   wire [EVQ_CNT_W-1:0] evq_count;
   wire                 evq_pop;
+  wire                 arq_in_ready;
+  wire                 arq_valid;
+  wire [     AR_W-1:0] arq_data;
+  wire [EVQ_CNT_W-1:0] arq_count;
+  wire                 arq_pop;
   reg                  evq_space_q;
   reg                  init_q;
 
@@ -296,18 +278,34 @@ module iol_miss (
       .WIDTH(EV_W),
       .DEPTH(EVQ_DEPTH)
   ) u_event_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (dir_mis_valid),
-      .in_ready (evq_in_ready),
-      .in_data  ({dir_mis_code, dir_mis_lfn, dir_mis_way, dir_mis_line, dir_mis_tag, dir_mis_bmask}),
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(dir_mis_valid && !ev_around),
+      .in_ready(evq_in_ready),
+      .in_data({dir_mis_code, dir_mis_lfn, dir_mis_way, dir_mis_line, dir_mis_tag, dir_mis_bmask}),
       .out_valid(evq_valid),
       .out_ready(evq_pop),
-      .out_data (evq_data),
-      .count    (evq_count)
+      .out_data(evq_data),
+      .count(evq_count)
+  );
+
+  iol_fifo #(
+      .WIDTH(AR_W),
+      .DEPTH(EVQ_DEPTH)
+  ) u_around_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (dir_mis_valid && ev_around),
+      .in_ready (arq_in_ready),
+      .in_data  ({dir_mis_lfn, dir_mis_line, dir_mis_tag[RTAG_W-1:0]}),
+      .out_valid(arq_valid),
+      .out_ready(arq_pop),
+      .out_data (arq_data),
+      .count    (arq_count)
   );
 
   wire [EVQ_CNT_W-1:0] evq_taken = evq_count + {{(EVQ_CNT_W - 1) {1'b0}}, dir_mis_valid};
+  wire [EVQ_CNT_W-1:0] arq_taken = arq_count + {{(EVQ_CNT_W - 1) {1'b0}}, dir_mis_valid};
 
   // Report space one cycle late, so count the event arriving now
   always @(posedge clk or negedge rst_n) begin
@@ -315,22 +313,23 @@ module iol_miss (
       init_q      <= 1'b0;
       evq_space_q <= 1'b0;
     end else begin
-      init_q      <= 1'b1;
-      evq_space_q <= init_q && (EVQ_DEPTH - evq_taken >= EVQ_SPACE);
+      init_q <= 1'b1;
+      evq_space_q <= init_q && (EVQ_DEPTH - evq_taken >= EVQ_SPACE) &&
+          (EVQ_DEPTH - arq_taken >= EVQ_SPACE);
     end
   end
 
   // Stage 0: match the frame, open entries and read-arounds
-  wire [        MEV_W-1:0] s0_code;
-  wire [        LFN_W-1:0] s0_lfn;
-  wire [        WAY_W-1:0] s0_way;
-  wire [       LINE_W-1:0] s0_line;
-  wire [        TAG_W-1:0] s0_tag;
-  wire [  BYTE_MASK_W-1:0] s0_bmask;
-  reg  [ MISS_ENTRIES-1:0] s0_match;
-  reg  [ MISS_ENTRIES-1:0] ent_free_vec;
-  reg  [ MISS_ENTRIES-1:0] ent_open_vec;
-  wire                     aro_free_valid;
+  wire [       MEV_W-1:0] s0_code;
+  wire [       LFN_W-1:0] s0_lfn;
+  wire [       WAY_W-1:0] s0_way;
+  wire [      LINE_W-1:0] s0_line;
+  wire [       TAG_W-1:0] s0_tag;
+  wire [ BYTE_MASK_W-1:0] s0_bmask;
+  reg  [MISS_ENTRIES-1:0] s0_match;
+  reg  [MISS_ENTRIES-1:0] ent_free_vec;
+  reg  [MISS_ENTRIES-1:0] ent_open_vec;
+  wire                    aro_free_valid;
 
   assign {s0_code, s0_lfn, s0_way, s0_line, s0_tag, s0_bmask} = evq_data;
 
@@ -344,15 +343,22 @@ module iol_miss (
   end
 
   wire             s0_new = s0_code == MEV_READ_NEW || s0_code == MEV_PART_NEW;
-  wire             s0_around = s0_code == MEV_READ_AROUND;
   wire             s0_hit = |s0_match;
   wire [EID_W-1:0] s0_hit_id = lowest_entry(s0_match);
   wire [EID_W-1:0] s0_free_id = lowest_entry(ent_free_vec);
-  wire             s0_stall = s0_around && !aro_free_valid;
   wire             s0_open = evq_pop && s0_new && (|ent_free_vec);
-  wire             aro_open = evq_pop && s0_around;
 
-  assign evq_pop = evq_valid && !s0_stall;
+  // Entry events never stall
+  assign evq_pop = evq_valid;
+
+  // Read-arounds take a free slot
+  wire [ LFN_W-1:0] arq_lfn;
+  wire [LINE_W-1:0] arq_line;
+  wire [RTAG_W-1:0] arq_rtag;
+  wire              aro_open = arq_valid && aro_free_valid;
+
+  assign {arq_lfn, arq_line, arq_rtag} = arq_data;
+  assign arq_pop = aro_open;
 
   // Stage 1: record waiters, read the byte mask
   reg                   s1_valid_q;
@@ -384,19 +390,19 @@ module iol_miss (
 
   wire                 s1_wait = s1_valid_q && s1_hit_q &&
       (s1_code_q == MEV_READ_NEW || s1_code_q == MEV_READ_WAIT);
-  wire                 s1_orphan = s1_valid_q && !s1_hit_q && s1_code_q == MEV_READ_WAIT;
+  wire s1_orphan = s1_valid_q && !s1_hit_q && s1_code_q == MEV_READ_WAIT;
   wire                 s1_part = s1_valid_q && s1_hit_q && (|s1_bmask_q) &&
       (s1_code_q == MEV_PART_NEW || s1_code_q == MEV_PART_MERGE);
   wire [BM_ADDR_W-1:0] s1_bm_addr = {s1_id_q, s1_line_q};
   wire [LINE_MASK_W-1:0] s1_lmask = ent_lmask_q[s1_id_q];
 
   // Stage 2: merge and write the byte mask
-  reg                   s2_valid_q;
-  reg                   s2_part_q;
-  reg [  BM_ADDR_W-1:0] s2_addr_q;
+  reg s2_valid_q;
+  reg s2_part_q;
+  reg [BM_ADDR_W-1:0] s2_addr_q;
   reg [BYTE_MASK_W-1:0] s2_bmask_q;
-  reg                   s2_lm_q;
-  reg                   s2_bypass_q;
+  reg s2_lm_q;
+  reg s2_bypass_q;
   reg [BYTE_MASK_W-1:0] s3_wdata_q;
 
   wire [BYTE_MASK_W-1:0] bm_rd_data;
@@ -445,88 +451,41 @@ module iol_miss (
   );
 
   // Events still to be applied, for the fill drain
-  wire [INFLIGHT_W-1:0] ev_inflight = {1'b0, evq_count} + {4'b0000, dir_mis_valid} +
+  wire [INFLIGHT_W-1:0] ev_inflight = {1'b0, evq_count} + {4'b0000, dir_mis_valid && !ev_around} +
       {4'b0000, s1_valid_q} + {4'b0000, s2_valid_q};
 
-  // Replay engine
-  reg  [     RP_W-1:0] rp_state_q;
-  reg  [    EID_W-1:0] rp_id_q;
-  reg  [NUM_RTAGS-1:0] rp_snap_q;
-  reg                  replay_valid_q;
-  reg  [   RTAG_W-1:0] replay_tag_q;
-  reg                  credit_q;
-  reg  [MISS_ENTRIES-1:0] ent_closed_vec;
-  reg  [NUM_RTAGS-1:0] rp_match;
+  // Waiters and replay
+  reg [MISS_ENTRIES-1:0] ent_closed_vec;
+  wire rp_start;
+  wire [EID_W-1:0] rp_pick;
+  wire rp_done;
+  wire [EID_W-1:0] rp_id;
 
   always @(*) begin
     for (e = 0; e < MISS_ENTRIES; e = e + 1) begin
       ent_closed_vec[e] = ent_state_q[e] == ES_CLOSED;
     end
-    for (t = 0; t < NUM_RTAGS; t = t + 1) begin
-      rp_match[t] = wt_valid_q[t] && wt_entry_q[t] == rp_id_q;
-    end
   end
 
-  wire              rp_start = rp_state_q == RP_IDLE && (|ent_closed_vec);
-  wire [ EID_W-1:0] rp_pick = lowest_entry(ent_closed_vec);
-  wire              rp_done = rp_state_q == RP_RUN && !(|rp_snap_q);
-  wire              rp_fire = rp_state_q == RP_RUN && (|rp_snap_q) && !s1_orphan;
-  wire [RTAG_W-1:0] rp_tag = lowest_tag(rp_snap_q);
-
-  // Waiters wait for their entry to close; orphans go straight back
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rp_state_q     <= RP_IDLE;
-      rp_id_q        <= {EID_W{1'b0}};
-      rp_snap_q      <= {NUM_RTAGS{1'b0}};
-      replay_valid_q <= 1'b0;
-      replay_tag_q   <= {RTAG_W{1'b0}};
-      credit_q       <= 1'b0;
-      wt_valid_q     <= {NUM_RTAGS{1'b0}};
-    end else begin
-      credit_q       <= rp_done;
-      replay_valid_q <= s1_orphan || rp_fire;
-      if (s1_orphan) begin
-        replay_tag_q <= s1_rtag_q;
-      end else if (rp_fire) begin
-        replay_tag_q <= rp_tag;
-      end
-
-      case (rp_state_q)
-        RP_IDLE: begin
-          if (rp_start) begin
-            rp_state_q <= RP_SNAP;
-            rp_id_q    <= rp_pick;
-          end
-        end
-        RP_SNAP: begin
-          rp_state_q <= RP_RUN;
-          rp_snap_q  <= rp_match;
-        end
-        default: begin
-          if (rp_done) begin
-            rp_state_q <= RP_IDLE;
-          end
-          if (rp_fire) begin
-            rp_snap_q[rp_tag] <= 1'b0;
-          end
-        end
-      endcase
-
-      if (rp_fire) begin
-        wt_valid_q[rp_tag] <= 1'b0;
-      end
-      if (s1_wait) begin
-        wt_valid_q[s1_rtag_q] <= 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (s1_wait) begin
-      wt_entry_q[s1_rtag_q] <= s1_id_q;
-    end
-  end
+  iol_miss_replay #(
+      .MISS_ENTRIES(MISS_ENTRIES)
+  ) u_replay (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .rp_wait_valid       (s1_wait),
+      .rp_wait_tag         (s1_rtag_q),
+      .rp_wait_entry       (s1_id_q),
+      .rp_orphan_valid     (s1_orphan),
+      .rp_orphan_tag       (s1_rtag_q),
+      .rp_closed           (ent_closed_vec),
+      .rp_start            (rp_start),
+      .rp_pick             (rp_pick),
+      .rp_done             (rp_done),
+      .rp_id               (rp_id),
+      .mis_hst_replay_valid(mis_hst_replay_valid),
+      .mis_hst_replay_tag  (mis_hst_replay_tag),
+      .mis_dir_credit      (mis_dir_credit)
+  );
 
   // Mapping requests: entries and read-arounds take turns
   reg  [MISS_ENTRIES-1:0] ent_map_vec;
@@ -545,30 +504,30 @@ module iol_miss (
     end
   end
 
-  wire              aro_map_valid;
-  wire              aro_map_take;
-  wire [ MOP_W-1:0] aro_map_code;
-  wire [ LFN_W-1:0] aro_map_lfn;
-  wire [ PFA_W-1:0] aro_map_pfa;
-  wire [ TAG_W-1:0] aro_map_tag;
-  wire              aro_nrd_valid;
-  wire              aro_nrd_take;
-  wire [ PFA_W-1:0] aro_nrd_pfa;
-  wire [NTAG_W-1:0] aro_nrd_tag;
+  wire               aro_map_valid;
+  wire               aro_map_take;
+  wire [  MOP_W-1:0] aro_map_code;
+  wire [  LFN_W-1:0] aro_map_lfn;
+  wire [  PFA_W-1:0] aro_map_pfa;
+  wire [  TAG_W-1:0] aro_map_tag;
+  wire               aro_nrd_valid;
+  wire               aro_nrd_take;
+  wire [  PFA_W-1:0] aro_nrd_pfa;
+  wire [ NTAG_W-1:0] aro_nrd_tag;
 
-  reg               map_valid_q;
-  reg               map_turn_q;
-  reg  [ MOP_W-1:0] map_code_q;
-  reg  [ LFN_W-1:0] map_lfn_q;
-  reg  [ PFA_W-1:0] map_pfa_q;
-  reg  [ TAG_W-1:0] map_tag_q;
+  reg                map_valid_q;
+  reg                map_turn_q;
+  reg  [  MOP_W-1:0] map_code_q;
+  reg  [  LFN_W-1:0] map_lfn_q;
+  reg  [  PFA_W-1:0] map_pfa_q;
+  reg  [  TAG_W-1:0] map_tag_q;
 
-  wire              map_free = !map_valid_q || map_mis_ready;
-  wire              map_ent_req = |ent_map_vec;
-  wire              map_pick_aro = aro_map_valid && (!map_ent_req || map_turn_q);
-  wire              map_take_ent = map_free && map_ent_req && !map_pick_aro;
-  wire [ EID_W-1:0] map_id = lowest_entry(map_grant);
-  wire [  ES_W-1:0] map_id_state = ent_state_q[map_id];
+  wire               map_free = !map_valid_q || map_mis_ready;
+  wire               map_ent_req = |ent_map_vec;
+  wire               map_pick_aro = aro_map_valid && (!map_ent_req || map_turn_q);
+  wire               map_take_ent = map_free && map_ent_req && !map_pick_aro;
+  wire [  EID_W-1:0] map_id = lowest_entry(map_grant);
+  wire [   ES_W-1:0] map_id_state = ent_state_q[map_id];
   wire [INDEX_W-1:0] map_index = {{(INDEX_W - EID_W) {1'b0}}, map_id};
 
   assign aro_map_take = map_free && map_pick_aro;
@@ -605,8 +564,8 @@ module iol_miss (
       map_tag_q  <= aro_map_tag;
     end else if (map_take_ent) begin
       map_code_q <= (map_id_state == ES_LOOKUP) ? MOP_LOOKUP_READ : MOP_RELEASE;
-      map_lfn_q  <= ent_lfn_q[map_id];
-      map_pfa_q  <= ent_pfa_q[map_id];
+      map_lfn_q <= ent_lfn_q[map_id];
+      map_pfa_q <= ent_pfa_q[map_id];
       map_tag_q  <= (map_id_state == ES_LOOKUP) ? {NCLIENT_FILL, map_index} :
           {MTAG_RELEASE, map_index};
     end
@@ -615,14 +574,14 @@ module iol_miss (
   // NAND read requests: entries and read-arounds take turns
   reg                nrd_valid_q;
   reg                nrd_turn_q;
-  reg  [PFA_W-1:0]   nrd_pfa_q;
-  reg  [NTAG_W-1:0]  nrd_tag_q;
+  reg  [  PFA_W-1:0] nrd_pfa_q;
+  reg  [ NTAG_W-1:0] nrd_tag_q;
 
   wire               nrd_free = !nrd_valid_q || sch_mis_nrd_ready;
   wire               nrd_ent_req = |ent_nrd_vec;
   wire               nrd_pick_aro = aro_nrd_valid && (!nrd_ent_req || nrd_turn_q);
   wire               nrd_take_ent = nrd_free && nrd_ent_req && !nrd_pick_aro;
-  wire [EID_W-1:0]   nrd_id = lowest_entry(nrd_grant);
+  wire [  EID_W-1:0] nrd_id = lowest_entry(nrd_grant);
   wire [INDEX_W-1:0] nrd_index = {{(INDEX_W - EID_W) {1'b0}}, nrd_id};
 
   assign aro_nrd_take = nrd_free && nrd_pick_aro;
@@ -679,25 +638,25 @@ module iol_miss (
 
   // Map responses and packet outcomes
   wire [NCLIENT_W-1:0] rsp_client = map_mis_rsp_tag[TAG_W-1:INDEX_W];
-  wire [  INDEX_W-1:0] rsp_index = map_mis_rsp_tag[INDEX_W-1:0];
-  wire [    EID_W-1:0] rsp_id = rsp_index[EID_W-1:0];
+  wire [INDEX_W-1:0] rsp_index = map_mis_rsp_tag[INDEX_W-1:0];
+  wire [EID_W-1:0] rsp_id = rsp_index[EID_W-1:0];
   wire                 rsp_fill = map_mis_rsp_valid && rsp_client == NCLIENT_FILL &&
       ent_state_q[rsp_id] == ES_LOOKUP_WAIT;
 
-  wire                 rx_done_valid;
+  wire rx_done_valid;
   wire [NCLIENT_W-1:0] rx_done_client;
-  wire [  INDEX_W-1:0] rx_done_index;
-  wire                 rx_done_buf;
-  wire [    RXK_W-1:0] rx_done_kind;
-  wire [    EID_W-1:0] done_id = rx_done_index[EID_W-1:0];
+  wire [INDEX_W-1:0] rx_done_index;
+  wire rx_done_buf;
+  wire [RXK_W-1:0] rx_done_kind;
+  wire [EID_W-1:0] done_id = rx_done_index[EID_W-1:0];
   wire                 done_fill = rx_done_valid && rx_done_client == NCLIENT_FILL &&
       ent_state_q[done_id] == ES_NAND_WAIT;
 
-  wire                 fill_commit_valid;
-  wire                 fill_drained_valid;
-  wire                 fill_close_valid;
-  wire [    EID_W-1:0] fill_event_id;
-  wire [    EID_W-1:0] fill_lmask_id;
+  wire fill_commit_valid;
+  wire fill_drained_valid;
+  wire fill_close_valid;
+  wire [EID_W-1:0] fill_event_id;
+  wire [EID_W-1:0] fill_lmask_id;
 
   // Step the entries
   always @(posedge clk or negedge rst_n) begin
@@ -746,7 +705,7 @@ module iol_miss (
         ent_state_q[rp_pick] <= ES_REPLAY;
       end
       if (rp_done) begin
-        ent_state_q[rp_id_q] <= ES_FREE;
+        ent_state_q[rp_id] <= ES_FREE;
       end
     end
   end
@@ -767,20 +726,20 @@ module iol_miss (
   end
 
   // Packet receiver
-  wire [  INDEX_W-1:0] rx_index;
+  wire [INDEX_W-1:0] rx_index;
   wire [NCLIENT_W-1:0] rx_client;
-  wire [    LFN_W-1:0] aro_rx_lfn;
-  wire [   LINE_W-1:0] aro_rx_line;
+  wire [LFN_W-1:0] aro_rx_lfn;
+  wire [LINE_W-1:0] aro_rx_line;
   wire [    LFN_W-1:0] rx_exp_lfn = (rx_client == NCLIENT_AROUND) ? aro_rx_lfn :
       ent_lfn_q[rx_index[EID_W-1:0]];
-  wire                 fb_rd_en;
+  wire fb_rd_en;
   wire [FB_ADDR_W-1:0] fb_rd_addr;
-  wire [   DATA_W-1:0] fb_rd_data;
-  wire                 fb_free_valid;
-  wire                 fb_free_id;
-  wire [   DATA_W-1:0] rx_capt_beat0;
-  wire [   DATA_W-1:0] rx_capt_beat1;
-  wire                 rx_capt_release;
+  wire [DATA_W-1:0] fb_rd_data;
+  wire fb_free_valid;
+  wire fb_free_id;
+  wire [DATA_W-1:0] rx_capt_beat0;
+  wire [DATA_W-1:0] rx_capt_beat1;
+  wire rx_capt_release;
 
   iol_miss_rx u_rx (
       .clk             (clk),
@@ -817,9 +776,9 @@ module iol_miss (
       .clk            (clk),
       .rst_n          (rst_n),
       .aro_open_valid (aro_open),
-      .aro_open_lfn   (s0_lfn),
-      .aro_open_line  (s0_line),
-      .aro_open_rtag  (s0_tag[RTAG_W-1:0]),
+      .aro_open_lfn   (arq_lfn),
+      .aro_open_line  (arq_line),
+      .aro_open_rtag  (arq_rtag),
       .aro_free_valid (aro_free_valid),
       .aro_map_valid  (aro_map_valid),
       .aro_map_take   (aro_map_take),
@@ -916,27 +875,24 @@ module iol_miss (
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_inputs = &{1'b0, drm_mis_dmr_valid, drm_mis_dmr_data, drm_mis_dmr_last,
       drm_mis_dmr_tag, dir_mis_rsp_way, dir_mis_rsp_lfn, dir_mis_rsp_dmask, dir_mis_rsp_flags,
-      evq_in_ready, s0_tag[TAG_W-1:RTAG_W], map_mis_rsp_ok, drm_mis_dmb_tag[TAG_W-1:1]};
+      evq_in_ready, arq_in_ready, s0_tag[TAG_W-1:RTAG_W], map_mis_rsp_ok, drm_mis_dmb_tag[TAG_W-1:1]};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign mis_dir_space        = evq_space_q;
-  assign mis_dir_credit       = credit_q;
-  assign mis_hst_replay_valid = replay_valid_q;
-  assign mis_hst_replay_tag   = replay_tag_q;
+  assign mis_dir_space = evq_space_q;
 
-  assign mis_map_valid        = map_valid_q;
-  assign mis_map_code         = map_code_q;
-  assign mis_map_lfn          = map_lfn_q;
-  assign mis_map_pfa          = map_pfa_q;
-  assign mis_map_old          = {PFA_W{1'b0}};
-  assign mis_map_mapped       = 1'b0;
-  assign mis_map_seq          = {SEQ_W{1'b0}};
-  assign mis_map_tag          = map_tag_q;
+  assign mis_map_valid = map_valid_q;
+  assign mis_map_code = map_code_q;
+  assign mis_map_lfn = map_lfn_q;
+  assign mis_map_pfa = map_pfa_q;
+  assign mis_map_old = {PFA_W{1'b0}};
+  assign mis_map_mapped = 1'b0;
+  assign mis_map_seq = {SEQ_W{1'b0}};
+  assign mis_map_tag = map_tag_q;
 
-  assign mis_nrd_valid        = nrd_valid_q;
-  assign mis_nrd_pfa          = nrd_pfa_q;
-  assign mis_nrd_fmask        = {{(FRAMES_PER_PAIR - 1) {1'b0}}, 1'b1} << nrd_pfa_q[FRAME_IDX_W-1:0];
-  assign mis_nrd_host         = 1'b1;
-  assign mis_nrd_tag          = nrd_tag_q;
+  assign mis_nrd_valid = nrd_valid_q;
+  assign mis_nrd_pfa = nrd_pfa_q;
+  assign mis_nrd_fmask = {{(FRAMES_PER_PAIR - 1) {1'b0}}, 1'b1} << nrd_pfa_q[FRAME_IDX_W-1:0];
+  assign mis_nrd_host = 1'b1;
+  assign mis_nrd_tag = nrd_tag_q;
 
 endmodule

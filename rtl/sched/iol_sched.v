@@ -403,11 +403,7 @@ module iol_sched (
     endcase
   end
   wire [ENTRY_W-1:0] enq_entry = {
-    enq_source == SRC_PWR_PRG,
-    enq_tag,
-    enq_fmask,
-    enq_page,
-    enq_block
+    enq_source == SRC_PWR_PRG, enq_tag, enq_fmask, enq_page, enq_block
   };
 
   // Issue stage registers
@@ -428,6 +424,7 @@ module iol_sched (
 
   // Queues per die and class
   wire [NUM_DIES*4-1:0] list_nonempty;
+  wire [NUM_DIES*POOL_COUNT_W-1:0] host_count;
   wire [ENTRY_W-1:0] pop_entry;
   iol_sched_pool #(
       .NUM_DIES(NUM_DIES),
@@ -445,6 +442,7 @@ module iol_sched (
       .pop_class(s1_class),
       .pop_data(pop_entry),
       .list_nonempty(list_nonempty),
+      .host_count(host_count),
       .free_count(pool_free)
   );
 
@@ -480,6 +478,7 @@ module iol_sched (
   wire [NUM_DIES-1:0] die_drop_slot;
   wire [NUM_DIES*FRAME_IDX_W-1:0] die_drop_frame;
   wire [NUM_DIES-1:0] die_data_done;
+  wire [NUM_DIES-1:0] die_start_seen;
   wire [NUM_DIES-1:0] die_program_source;
   wire [NUM_DIES*NTAG_W-1:0] die_program_tag;
   wire [NUM_DIES*NTAG_W-1:0] die_erase_tag;
@@ -487,12 +486,15 @@ module iol_sched (
 
   generate
     for (g = 0; g < NUM_DIES; g = g + 1) begin : g_die
-      iol_sched_die u_die (
+      iol_sched_die #(
+          .COUNT_W(POOL_COUNT_W)
+      ) u_die (
           .clk(clk),
           .rst_n(rst_n),
           .reg_min_run(reg_min_run),
           .pwr_stop(pwr_stop),
           .queue_host(list_nonempty[g*4+LIST_HREAD]),
+          .queue_host_count(host_count[g*POOL_COUNT_W+:POOL_COUNT_W]),
           .queue_background(list_nonempty[g*4+LIST_BREAD]),
           .queue_program(list_nonempty[g*4+LIST_PROGRAM]),
           .queue_erase(list_nonempty[g*4+LIST_ERASE]),
@@ -525,6 +527,7 @@ module iol_sched (
           .cpl_tag(c1_tag),
           .cpl_suspended(c1_word_q[NCPL_SUSPENDED_BIT]),
           .data_done(die_data_done[g]),
+          .start_seen(die_start_seen[g]),
           .program_source(die_program_source[g]),
           .program_tag(die_program_tag[g*NTAG_W+:NTAG_W]),
           .erase_tag(die_erase_tag[g*NTAG_W+:NTAG_W]),
@@ -560,6 +563,30 @@ module iol_sched (
       assign cmd_push[g] = s1_valid_q && (s1_die_q[CH_W-1:0] == g);
     end
   endgenerate
+
+  // Note erases and resumes as the channels take them
+  reg [NUM_DIES-1:0] start_seen_q;
+  reg [NUM_DIES-1:0] start_seen_c;
+  integer t;
+  always @(*) begin
+    start_seen_c = {NUM_DIES{1'b0}};
+    for (t = 0; t < NUM_CH; t = t + 1) begin
+      if (nand_cmd_valid[t] && nand_cmd_ready[t] &&
+          ((nand_cmd_data[t*NCMD_W+NCMD_OP_LSB+:NCMD_OP_W] == NOP_ERASE) ||
+           (nand_cmd_data[t*NCMD_W+NCMD_OP_LSB+:NCMD_OP_W] == NOP_RESUME))) begin
+        start_seen_c[nand_cmd_data[t*NCMD_W+NCMD_DIE_LSB+:DIE_W]] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_seen_q <= {NUM_DIES{1'b0}};
+    end else begin
+      start_seen_q <= start_seen_c;
+    end
+  end
+  assign die_start_seen = start_seen_q;
 
   // Room per channel, counting the command in the issue stage
   reg [NUM_CH-1:0] cmd_room;
@@ -815,14 +842,14 @@ module iol_sched (
   end
 
   assign sch_pgw_cpl_valid = pgw_cpl_valid_q;
-  assign sch_pgw_cpl_tag = prg_cpl_tag_q;
-  assign sch_pgw_cpl_pass = prg_cpl_pass_q;
+  assign sch_pgw_cpl_tag   = prg_cpl_tag_q;
+  assign sch_pgw_cpl_pass  = prg_cpl_pass_q;
   assign sch_pwr_cpl_valid = pwr_cpl_valid_q;
-  assign sch_pwr_cpl_tag = prg_cpl_tag_q;
-  assign sch_pwr_cpl_pass = prg_cpl_pass_q;
+  assign sch_pwr_cpl_tag   = prg_cpl_tag_q;
+  assign sch_pwr_cpl_pass  = prg_cpl_pass_q;
   assign sch_blk_cpl_valid = blk_cpl_valid_q;
-  assign sch_blk_cpl_tag = blk_cpl_tag_q;
-  assign sch_blk_cpl_pass = blk_cpl_pass_q;
+  assign sch_blk_cpl_tag   = blk_cpl_tag_q;
+  assign sch_blk_cpl_pass  = blk_cpl_pass_q;
 
   // Read streams per channel
   wire [NUM_CH-1:0] rd_out_valid;
@@ -897,95 +924,32 @@ module iol_sched (
     end
   endgenerate
 
-  // Route packets to their clients, one channel per client at a time
-  wire [CLIENTS-1:0] client_in_ready;
-  wire [CLIENTS-1:0] client_in_valid;
-  wire [CLIENTS*RD_BEAT_W-1:0] client_in_beat;
+  // Route packets to their clients and log errors
   wire [CLIENTS-1:0] client_out_valid;
   wire [CLIENTS-1:0] client_out_ready;
   wire [CLIENTS*RD_BEAT_W-1:0] client_out_beat;
-  wire [CLIENTS*NUM_CH-1:0] client_owns;
 
-  generate
-    for (g = 0; g < CLIENTS; g = g + 1) begin : g_client
-      reg busy_q;
-      reg [CH_W-1:0] owner_q;
-      wire [NUM_CH-1:0] start;
-      wire [NUM_CH-1:0] start_grant;
-      for (k = 0; k < NUM_CH; k = k + 1) begin : g_start
-        assign start[k] = !busy_q && rd_out_valid[k] && rd_out_first[k] &&
-            (rd_out_client[k*CLIENT_W+:CLIENT_W] == g);
-        assign client_owns[g*NUM_CH+k] = busy_q && (owner_q == k) &&
-            (rd_out_client[k*CLIENT_W+:CLIENT_W] == g);
-      end
-      iol_rr_arb #(
-          .N(NUM_CH)
-      ) u_arb (
-          .clk(clk),
-          .rst_n(rst_n),
-          .req(start),
-          .advance(1'b1),
-          .grant(start_grant)
-      );
-
-      reg [CH_W-1:0] start_index;
-      integer i;
-      always @(*) begin
-        start_index = {CH_W{1'b0}};
-        for (i = 0; i < NUM_CH; i = i + 1) begin
-          if (start_grant[i]) begin
-            start_index = start_index | i[CH_W-1:0];
-          end
-        end
-      end
-
-      wire [RD_BEAT_W-1:0] owner_beat = rd_out_beat[owner_q*RD_BEAT_W+:RD_BEAT_W];
-      assign client_in_valid[g] = |(client_owns[g*NUM_CH+:NUM_CH] & rd_out_valid);
-      assign client_in_beat[g*RD_BEAT_W+:RD_BEAT_W] = owner_beat;
-      wire end_packet = client_in_valid[g] && client_in_ready[g] && owner_beat[DATA_W];
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          busy_q  <= 1'b0;
-          owner_q <= {CH_W{1'b0}};
-        end else if (!busy_q) begin
-          if (|start) begin
-            busy_q  <= 1'b1;
-            owner_q <= start_index;
-          end
-        end else if (end_packet) begin
-          busy_q <= 1'b0;
-        end
-      end
-
-      iol_skid #(
-          .WIDTH(RD_BEAT_W)
-      ) u_out (
-          .clk(clk),
-          .rst_n(rst_n),
-          .in_valid(client_in_valid[g]),
-          .in_ready(client_in_ready[g]),
-          .in_data(client_in_beat[g*RD_BEAT_W+:RD_BEAT_W]),
-          .out_valid(client_out_valid[g]),
-          .out_ready(client_out_ready[g]),
-          .out_data(client_out_beat[g*RD_BEAT_W+:RD_BEAT_W])
-      );
-    end
-
-    for (k = 0; k < NUM_CH; k = k + 1) begin : g_ready
-      reg ready_c;
-      integer i;
-      always @(*) begin
-        ready_c = 1'b0;
-        for (i = 0; i < CLIENTS; i = i + 1) begin
-          if (client_owns[i*NUM_CH+k] && client_in_ready[i]) begin
-            ready_c = 1'b1;
-          end
-        end
-      end
-      assign rd_out_ready[k] = ready_c;
-    end
-  endgenerate
+  iol_sched_route #(
+      .NUM_CH(NUM_CH)
+  ) u_route (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(rd_out_valid),
+      .in_ready(rd_out_ready),
+      .in_first(rd_out_first),
+      .in_client(rd_out_client),
+      .in_beat(rd_out_beat),
+      .out_valid(client_out_valid),
+      .out_ready(client_out_ready),
+      .out_beat(client_out_beat),
+      .err_in_valid(rd_err_valid),
+      .err_in_ready(rd_err_grant),
+      .err_in_code(rd_err_code),
+      .err_in_info(rd_err_info),
+      .err_valid(sch_err_valid),
+      .err_code(sch_err_code),
+      .err_info(sch_err_info)
+  );
 
   assign client_out_ready = {pwr_rd_ready, gc_rd_ready, pgw_rd_ready, mis_rd_ready};
   assign {sch_pwr_rd_valid, sch_gc_rd_valid, sch_pgw_rd_valid, sch_mis_rd_valid} = client_out_valid;
@@ -1001,49 +965,5 @@ module iol_sched (
   assign sch_pwr_rd_data = client_out_beat[3*RD_BEAT_W+:DATA_W];
   assign sch_pwr_rd_last = client_out_beat[3*RD_BEAT_W+DATA_W];
   assign sch_pwr_rd_user = client_out_beat[3*RD_BEAT_W+DATA_W+1+:NRD_USER_W];
-
-  // Error log, one entry per cycle
-  iol_rr_arb #(
-      .N(NUM_CH)
-  ) u_err_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(rd_err_valid),
-      .advance(1'b1),
-      .grant(rd_err_grant)
-  );
-
-  reg [ERR_CODE_W-1:0] err_code_pick;
-  reg [ERR_INFO_W-1:0] err_info_pick;
-  always @(*) begin
-    err_code_pick = {ERR_CODE_W{1'b0}};
-    err_info_pick = {ERR_INFO_W{1'b0}};
-    for (p = 0; p < NUM_CH; p = p + 1) begin
-      if (rd_err_grant[p]) begin
-        err_code_pick = err_code_pick | rd_err_code[p*ERR_CODE_W+:ERR_CODE_W];
-        err_info_pick = err_info_pick | rd_err_info[p*ERR_INFO_W+:ERR_INFO_W];
-      end
-    end
-  end
-
-  reg err_valid_q;
-  reg [ERR_CODE_W-1:0] err_code_q;
-  reg [ERR_INFO_W-1:0] err_info_q;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      err_valid_q <= 1'b0;
-    end else begin
-      err_valid_q <= |rd_err_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    err_code_q <= err_code_pick;
-    err_info_q <= err_info_pick;
-  end
-
-  assign sch_err_valid = err_valid_q;
-  assign sch_err_code = err_code_q;
-  assign sch_err_info = err_info_q;
 
 endmodule
