@@ -259,7 +259,8 @@ module iol_miss (
   endfunction
 
 
-  // Event queues: read-arounds wait for a slot apart from entry events
+  // Queue read-arounds apart, so a full read-around table never holds up
+  // the entry events that a fill drain waits for.
   wire                 ev_around = dir_mis_code == MEV_READ_AROUND;
   wire                 evq_in_ready;
   wire                 evq_valid;
@@ -319,7 +320,7 @@ module iol_miss (
     end
   end
 
-  // Stage 0: match the frame, open entries and read-arounds
+  // Stage 0: match the frame, open entries
   wire [       MEV_W-1:0] s0_code;
   wire [       LFN_W-1:0] s0_lfn;
   wire [       WAY_W-1:0] s0_way;
