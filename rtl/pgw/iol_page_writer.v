@@ -716,21 +716,37 @@ module iol_page_writer (
     end
   end
 
-  // Program results go to the block manager at once
+  // Program results go to the block manager: a failure at once, a success only
+  // after the mapping has answered every update of the page pair, so that the
+  // block is never seen idle while its new frames are still being counted.
   wire [DESC_W-1:0] cpl_desc = sch_pgw_cpl_tag[DESC_W-1:0];
+  wire cq_valid;
+  wire [DESC_W-1:0] cq_desc;
+  wire cq_pop;
+  wire cpl_fail = sch_pgw_cpl_valid && !sch_pgw_cpl_pass;
   reg pres_valid_q;
   reg [PFA_W-1:0] pres_pfa_q;
   reg pres_pass_q;
+  reg pass_pending_q;
+  reg [PFA_W-1:0] pass_pfa_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pres_valid_q <= 1'b0;
-      pres_pfa_q   <= {PFA_W{1'b0}};
-      pres_pass_q  <= 1'b0;
+      pres_valid_q   <= 1'b0;
+      pres_pfa_q     <= {PFA_W{1'b0}};
+      pres_pass_q    <= 1'b0;
+      pass_pending_q <= 1'b0;
+      pass_pfa_q     <= {PFA_W{1'b0}};
     end else begin
-      pres_valid_q <= sch_pgw_cpl_valid;
-      pres_pfa_q   <= dpfa_q[cpl_desc];
-      pres_pass_q  <= sch_pgw_cpl_pass;
+      pres_valid_q <= cpl_fail || pass_pending_q;
+      pres_pass_q  <= !cpl_fail;
+      pres_pfa_q   <= cpl_fail ? dpfa_q[cpl_desc] : pass_pfa_q;
+      if (cq_pop) begin
+        pass_pending_q <= 1'b1;
+        pass_pfa_q     <= dpfa_q[cq_desc];
+      end else if (pass_pending_q && !cpl_fail) begin
+        pass_pending_q <= 1'b0;
+      end
     end
   end
 
@@ -739,9 +755,6 @@ module iol_page_writer (
   assign pgw_pres_pass  = pres_pass_q;
 
   // Completion queue of programmed descriptors
-  wire cq_valid;
-  wire [DESC_W-1:0] cq_desc;
-  wire cq_pop;
   wire cq_in_ready;
   wire [CQ_W-1:0] cq_count;
 
