@@ -194,7 +194,7 @@ module iol_block (
   localparam [OPC_W-1:0] OPC_RESERVE = 4'd8;
   localparam [OPC_W-1:0] OPC_QUERY = 4'd9;
 
-  // Input queues
+  // Queue entry widths
   localparam VC_W = BLOCK_ID_W + VCOUNT_W + 1;
   localparam PRES_W = PFA_W + 1;
   localparam CPL_W = NTAG_W + 1;
@@ -1014,7 +1014,11 @@ module iol_block (
       vic_rsp_valid_q <= 1'b0;
       err_valid_q <= 1'b0;
       query_state_q <= ST_UNKNOWN;
+      alloc_ok_q <= 1'b0;
+      vic_ok_q <= 1'b0;
     end else begin
+      alloc_ok_q <= alloc_ok;
+      vic_ok_q <= vic_ok;
       pgw_rsp_valid_q <= alloc_rsp && !p1_flag_q;
       pwr_rsp_valid_q <= alloc_rsp && p1_flag_q;
       vic_rsp_valid_q <= vic_rsp;
@@ -1026,9 +1030,7 @@ module iol_block (
   end
 
   always @(posedge clk) begin
-    alloc_ok_q  <= alloc_ok;
     alloc_pfa_q <= block_pfa(d1, alloc_blk, alloc_page);
-    vic_ok_q    <= vic_ok;
     vic_pfa_q   <= block_pfa(d1, sel_head, {PAGE_IDX_W{1'b0}});
     err_info_q  <= {{(ERR_INFO_W - PFA_W) {1'b0}}, block_pfa(d1, b1, {PAGE_IDX_W{1'b0}})};
   end

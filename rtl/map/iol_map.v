@@ -103,7 +103,7 @@ module iol_map (
   parameter NUM_DIES = 16;
   parameter BLOCKS = 2048;
   /* verilator lint_off UNUSEDPARAM */
-  // Kept for the common parameter set of the top level; the mapping does not depend on it.
+  // The top level passes PAGES to every unit, and the mapping does not use it.
   parameter PAGES = 2048;
   /* verilator lint_on UNUSEDPARAM */
   parameter MAP_LINES = 1024;
@@ -712,17 +712,21 @@ module iol_map (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rsp_valid_q <= {NCLIENT{1'b0}};
+      rsp_valid_q  <= {NCLIENT{1'b0}};
+      rsp_mapped_q <= 1'b0;
+      rsp_ok_q     <= 1'b0;
     end else begin
       rsp_valid_q <= {NCLIENT{s2_do}} & ({{(NCLIENT - 1) {1'b0}}, 1'b1} << s2_client_q);
+      if (s2_do) begin
+        rsp_mapped_q <= s2_old_mapped;
+        rsp_ok_q     <= (s2_code != MOP_CAS) || s2_cas_ok;
+      end
     end
   end
 
   always @(posedge clk) begin
-    rsp_tag_q    <= s2_tag_field;
-    rsp_mapped_q <= s2_old_mapped;
-    rsp_pfa_q    <= s2_old_pfa;
-    rsp_ok_q     <= (s2_code != MOP_CAS) || s2_cas_ok;
+    rsp_tag_q <= s2_tag_field;
+    rsp_pfa_q <= s2_old_pfa;
   end
 
   assign map_mis_rsp_valid  = rsp_valid_q[CLIENT_MIS];

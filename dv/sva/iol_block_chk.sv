@@ -1,0 +1,171 @@
+// Block manager checker
+
+module iol_block_chk #(
+    parameter int NUM_DIES = 16,
+    parameter int BLOCKS = 2048,
+    parameter int BLK_IDX_W = 11
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic blk_ready,
+    input logic blk_pgw_alloc_ready,
+    input logic blk_pwr_alloc_ready,
+    input logic blk_gc_vic_ready,
+    input logic blk_pgw_alloc_rsp_valid,
+    input logic blk_pwr_alloc_rsp_valid,
+    // queues without ready
+    input logic map_blk_vc_valid,
+    input logic unused_vc_in_ready,
+    input logic pgw_pres_valid,
+    input logic unused_pres_pgw_in_ready,
+    input logic pwr_pres_valid,
+    input logic unused_pres_pwr_in_ready,
+    input logic sch_blk_cpl_valid,
+    input logic unused_cpl_in_ready,
+    input logic gc_vic_done_valid,
+    input logic unused_vdone_in_ready,
+    // erase port
+    input logic blk_ers_valid,
+    input logic sch_ers_ready,
+    input logic [28:0] blk_ers_pfa,
+    input logic [7:0] blk_ers_tag,
+    // pipeline stage 1
+    input logic p1_valid_q,
+    input logic [3:0] p1_code_q,
+    input logic [3:0] d1,
+    input logic [BLK_IDX_W-1:0] p1_blk_q,
+    input logic p1_flag_q,
+    input logic [2:0] t_state,
+    input logic t_idle,
+    input logic t_held,
+    input logic tbl_we,
+    input logic [2:0] new_state,
+    input logic erase_issue,
+    input logic [BLK_IDX_W-1:0] p1_erase_blk,
+    input logic [NUM_DIES-1:0] erasing_q,
+    input logic free_we,
+    input logic alloc_open,
+    input logic [BLK_IDX_W-1:0] alloc_blk,
+    input logic alloc_rsp,
+    input logic alloc_ok,
+    input logic vic_ok,
+    input logic init_busy_q
+);
+
+  localparam logic [2:0] ST_OPEN = 3'd1;
+  localparam logic [2:0] ST_CLOSED = 3'd2;
+  localparam logic [2:0] ST_RETIRING = 3'd4;
+  localparam logic [3:0] OPC_PRES = 4'd1;
+  localparam logic [3:0] OPC_ERASE_DONE = 4'd4;
+
+  // Shadow of which blocks are erased and unused, and which are open
+  bit free_shadow [NUM_DIES*BLOCKS];
+  bit open_shadow [NUM_DIES*BLOCKS];
+  int p1_index;
+  int open_index;
+  int erase_index;
+
+  assign p1_index = int'(d1) * BLOCKS + int'(p1_blk_q);
+  assign open_index = int'(d1) * BLOCKS + int'(alloc_blk);
+  assign erase_index = int'(d1) * BLOCKS + int'(p1_erase_blk);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (free_shadow[i]) begin
+        free_shadow[i] <= 1'b0;
+        open_shadow[i] <= 1'b0;
+      end
+    end else begin
+      if (free_we) free_shadow[p1_index] <= 1'b1;
+      if (alloc_open) begin
+        free_shadow[open_index] <= 1'b0;
+        open_shadow[open_index] <= 1'b1;
+      end
+      if (p1_valid_q && p1_code_q == OPC_PRES && tbl_we) open_shadow[p1_index] <= 1'b0;
+    end
+  end
+
+  // No block is ever both free and open
+  a_open_from_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_open |-> free_shadow[open_index] && !open_shadow[open_index]);
+  a_free_not_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_we |-> !open_shadow[p1_index] && !free_shadow[p1_index]);
+  a_erase_not_free_or_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      erase_issue |-> !open_shadow[erase_index] && !free_shadow[erase_index]);
+
+  // Erases: one per die, only of idle closed blocks once started
+  a_one_erase_per_die :
+  assert property (@(posedge clk) disable iff (!rst_n) erase_issue |-> !erasing_q[d1]);
+  a_erase_idle_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      erase_issue && !p1_flag_q |-> t_state == ST_CLOSED && t_idle && !t_held);
+  a_erase_done_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p1_valid_q && p1_code_q == OPC_ERASE_DONE |-> erasing_q[d1]);
+
+  // Victims are closed or retiring, never open or held
+  a_victim_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vic_ok |-> (t_state == ST_CLOSED || t_state == ST_RETIRING) && !t_held);
+
+  // A program result leaves an open block only by closing or retiring it
+  a_result_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p1_valid_q && p1_code_q == OPC_PRES && tbl_we |->
+      t_state == ST_OPEN && (new_state == ST_CLOSED || new_state == ST_RETIRING));
+
+  // Queues without ready never overflow
+  a_vc_room :
+  assert property (@(posedge clk) disable iff (!rst_n) map_blk_vc_valid |-> unused_vc_in_ready);
+  a_pres_pgw_room :
+  assert property (@(posedge clk) disable iff (!rst_n) pgw_pres_valid |-> unused_pres_pgw_in_ready);
+  a_pres_pwr_room :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_pres_valid |-> unused_pres_pwr_in_ready);
+  a_cpl_room :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_blk_cpl_valid |-> unused_cpl_in_ready);
+  a_vdone_room :
+  assert property (@(posedge clk) disable iff (!rst_n) gc_vic_done_valid |-> unused_vdone_in_ready);
+
+  // Ports stay closed until the block manager is ready
+  a_quiet_until_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !blk_ready |-> !blk_pgw_alloc_ready && !blk_pwr_alloc_ready && !blk_gc_vic_ready);
+  a_ready_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) init_busy_q |-> !blk_ready);
+  a_one_alloc_response :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(blk_pgw_alloc_rsp_valid && blk_pwr_alloc_rsp_valid));
+
+  // Erase commands hold while stalled and carry the erase client tag
+  a_ers_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blk_ers_valid && !sch_ers_ready |=> blk_ers_valid && $stable(
+      {blk_ers_pfa, blk_ers_tag}
+  ));
+  a_ers_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blk_ers_valid |-> blk_ers_tag[7:5] == 3'd6 && blk_ers_tag[3:0] == blk_ers_pfa[28:25] &&
+      blk_ers_pfa[13:0] == 14'd0);
+
+  // Controls are known
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {blk_ready, blk_ers_valid, blk_pgw_alloc_rsp_valid, blk_pwr_alloc_rsp_valid}
+  ));
+
+  c_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) alloc_rsp && !alloc_ok);
+  c_erase_failed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      p1_valid_q && p1_code_q == OPC_ERASE_DONE && !p1_flag_q);
+
+endmodule
+
+bind iol_block iol_block_chk #(
+    .NUM_DIES (NUM_DIES),
+    .BLOCKS   (BLOCKS),
+    .BLK_IDX_W(BLK_IDX_W)
+) u_iol_block_chk (.*);

@@ -1,0 +1,172 @@
+// Block manager free pools
+
+module iol_block_pool (
+    clk,
+    rst_n,
+    // watermarks
+    reg_gc_low,
+    reg_gc_high,
+    reg_gc_reserve,
+    // pool read in stage 0
+    read_en,
+    read_die,
+    // pool change in stage 1
+    die,
+    pop,
+    push,
+    push_blk,
+    reserve_fill,
+    reserve_take,
+    pop_blk,
+    die_free,
+    die_reserve_valid,
+    die_reserve_blk,
+    // drain reserve candidate
+    candidate_die,
+    candidate_needs_reserve,
+    // status
+    blk_free_blocks,
+    blk_ready,
+    blk_gc_need
+);
+
+  parameter NUM_DIES = 16;
+  parameter BLOCKS = 2048;
+
+  `include "iol_defs.vh"
+
+  localparam BLK_IDX_W = $clog2(BLOCKS);
+  localparam DIE_IDX_W = (NUM_DIES > 1) ? $clog2(NUM_DIES) : 1;
+  localparam FREE_CNT_W = BLK_IDX_W + 1;
+
+  input clk;
+  input rst_n;
+
+  input [BLK_W:0] reg_gc_low;
+  input [BLK_W:0] reg_gc_high;
+  input [BLK_W:0] reg_gc_reserve;
+
+  input read_en;
+  input [DIE_W-1:0] read_die;
+
+  input [DIE_W-1:0] die;
+  input pop;
+  input push;
+  input [BLK_IDX_W-1:0] push_blk;
+  input reserve_fill;
+  input reserve_take;
+  output [BLK_IDX_W-1:0] pop_blk;
+  output [FREE_CNT_W-1:0] die_free;
+  output die_reserve_valid;
+  output [BLK_IDX_W-1:0] die_reserve_blk;
+
+  input [DIE_W-1:0] candidate_die;
+  output candidate_needs_reserve;
+
+  output [BLOCK_ID_W:0] blk_free_blocks;
+  output blk_ready;
+  output [NUM_DIES-1:0] blk_gc_need;
+
+  // Free FIFO per die, in one RAM
+  reg [BLK_IDX_W-1:0] head_q[0:NUM_DIES-1];
+  reg [BLK_IDX_W-1:0] tail_q[0:NUM_DIES-1];
+  reg [FREE_CNT_W-1:0] count_q[0:NUM_DIES-1];
+  reg [BLOCK_ID_W:0] total_q;
+  reg [NUM_DIES-1:0] reserve_valid_q;
+  reg [BLK_IDX_W-1:0] reserve_blk_q[0:NUM_DIES-1];
+
+  iol_ram_1r1w #(
+      .DEPTH(NUM_DIES * BLOCKS),
+      .WIDTH(BLK_IDX_W)
+  ) u_free_ram (
+      .clk(clk),
+      .rd_en(read_en),
+      .rd_addr({read_die[DIE_IDX_W-1:0], head_q[read_die]}),
+      .rd_data(pop_blk),
+      .wr_en(push),
+      .wr_addr({die[DIE_IDX_W-1:0], tail_q[die]}),
+      .wr_data(push_blk)
+  );
+
+  assign die_free = count_q[die];
+  assign die_reserve_valid = reserve_valid_q[die];
+  assign die_reserve_blk = reserve_blk_q[die];
+  assign candidate_needs_reserve = !reserve_valid_q[candidate_die] &&
+      (count_q[candidate_die] != {FREE_CNT_W{1'b0}});
+  assign blk_free_blocks = total_q;
+
+  // Pop, push and the drain reserve
+  integer die_index;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserve_valid_q <= {NUM_DIES{1'b0}};
+      total_q <= {(BLOCK_ID_W + 1) {1'b0}};
+      for (die_index = 0; die_index < NUM_DIES; die_index = die_index + 1) begin
+        head_q[die_index]  <= {BLK_IDX_W{1'b0}};
+        tail_q[die_index]  <= {BLK_IDX_W{1'b0}};
+        count_q[die_index] <= {FREE_CNT_W{1'b0}};
+      end
+    end else begin
+      if (pop) begin
+        head_q[die]  <= head_q[die] + 1'b1;
+        count_q[die] <= count_q[die] - 1'b1;
+        total_q      <= total_q - 1'b1;
+      end
+      if (push) begin
+        tail_q[die]  <= tail_q[die] + 1'b1;
+        count_q[die] <= count_q[die] + 1'b1;
+        total_q      <= total_q + 1'b1;
+      end
+      if (reserve_fill) begin
+        reserve_valid_q[die] <= 1'b1;
+      end
+      if (reserve_take) begin
+        reserve_valid_q[die] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (reserve_fill) begin
+      reserve_blk_q[die] <= pop_blk;
+    end
+  end
+
+  // Raise ready once every die holds its reserves, and GC demand between the watermarks
+  reg [NUM_DIES-1:0] die_stocked;
+  reg [NUM_DIES-1:0] gc_need_q;
+  reg ready_q;
+  integer stock_index;
+  integer need_index;
+  wire [BLK_W+1:0] stock_level = {1'b0, reg_gc_reserve} + {{BLK_W{1'b0}}, 2'd2};
+
+  always @(*) begin
+    for (stock_index = 0; stock_index < NUM_DIES; stock_index = stock_index + 1) begin
+      die_stocked[stock_index] = reserve_valid_q[stock_index] &&
+          ({{(BLK_W + 2 - FREE_CNT_W) {1'b0}}, count_q[stock_index]} >= stock_level);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q   <= 1'b0;
+      gc_need_q <= {NUM_DIES{1'b0}};
+    end else begin
+      if (&die_stocked) begin
+        ready_q <= 1'b1;
+      end
+      for (need_index = 0; need_index < NUM_DIES; need_index = need_index + 1) begin
+        if ({{(BLK_W + 1 - FREE_CNT_W) {1'b0}}, count_q[need_index]} < reg_gc_low) begin
+          gc_need_q[need_index] <= ready_q;
+        end else if ({{(BLK_W + 1 - FREE_CNT_W) {1'b0}}, count_q[need_index]} >= reg_gc_high) begin
+          gc_need_q[need_index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign blk_ready   = ready_q;
+  assign blk_gc_need = gc_need_q;
+
+endmodule
