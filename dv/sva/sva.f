@@ -1,1 +1,8 @@
 -f dv/sva/common_sva.f
+dv/sva/iol_dir_chk.sv
+dv/sva/iol_dram_chk.sv
+dv/sva/iol_evict_chk.sv
+dv/sva/iol_page_writer_chk.sv
+dv/sva/iol_regs_chk.sv
+dv/sva/iol_map_chk.sv
+dv/sva/iol_block_chk.sv
