@@ -23,7 +23,7 @@ it. A second review of the plan added the cases marked R2.
      - The fill buffers the whole frame on chip and commits with one directory
        operation that snapshots line state and byte masks. Host writes to the lines
        being filled are refused until the closing operation.
-     - not yet covered
+     - ``make model`` (host_line, case d)
    * - DR-2
      - A partial write to an invalid line of an absent frame is acknowledged but
        leaves the line neither valid nor dirty, so a flush skips it and the way can
@@ -124,7 +124,7 @@ it. A second review of the plan added the cases marked R2.
      - The directory never starts cleaning a frame whose fill is pending or running.
        As a second line of defence, a fill close that marks lines dirty in a frame
        being cleaned sets the redirty flag.
-     - not yet covered
+     - ``make model`` (host_line, case a)
    * - R2-2
      - GC reads L2P, the evictor's cleaning of the same frame then completes, and
        GC merges the frame from the stale address. Its CAS fails, but the
@@ -132,7 +132,7 @@ it. A second review of the plan added the cases marked R2.
        cache while the cache calls it clean.
      - high
      - A completion whose CAS failed keeps the dirty mask (``DFLAG_KEEP_DIRTY``).
-     - not yet covered (garbage collector not built)
+     - ``make model`` (host_line, case b); the GC is not built
    * - R2-3
      - GC's stale copy of F is programmed with a newer sequence number than the
        cleaned copy, its CAS fails, and after a completed drain the recovery scan
@@ -165,4 +165,4 @@ it. A second review of the plan added the cases marked R2.
      - A victim block is erased only after every frame dropped or moved from it has
        its new copy and journal entry in NAND, and the cleaning of dropped frames
        may use the GC reserve.
-     - not yet covered (garbage collector not built)
+     - ``make model`` (host_line, case c); the GC is not built

@@ -261,10 +261,13 @@ The garbage collector is not built yet. It must follow these rules.
    the sequence number of its source.
 2. A merge that sets ``CLEANING`` and then loses its CAS sends ``DOP_CLEAN_DONE``
    with ``DFLAG_KEEP_DIRTY``, so the dirty lines stay dirty.
-3. A victim block is erased only after every frame dropped or moved from it has
-   its new copy and its journal entry in NAND. A fully dirty frame that is
-   dropped is first cleaned, and that cleaning may use the GC reserve, so the
-   rule cannot deadlock when the free pool is at the reserve.
+3. A fully dirty frame is not copied, and its mapping is not dropped either.
+   Its old copy keeps its valid count until the evictor has cleaned the frame,
+   so the victim block stays unerasable until the frame's new copy and journal
+   entry are in NAND. That cleaning may use the GC reserve, so the rule cannot
+   deadlock when the free pool is at the reserve.
+4. The GC's mapping check raises the victim block's reader count until its CAS
+   or its decision to leave the frame.
 
 Power-loss unit
 ---------------

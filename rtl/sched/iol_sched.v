@@ -375,15 +375,12 @@ module iol_sched (
 
   // Build the pool entry
   reg [REQ_W-1:0] enq_req_data;
-  reg [2:0] enq_source;
   integer e;
   always @(*) begin
     enq_req_data = {REQ_W{1'b0}};
-    enq_source   = 3'd0;
     for (e = 0; e < SOURCES; e = e + 1) begin
       if (enq_grant[e]) begin
         enq_req_data = enq_req_data | req_data[e*REQ_W+:REQ_W];
-        enq_source   = enq_source | e[2:0];
       end
     end
   end
@@ -396,15 +393,15 @@ module iol_sched (
   wire enq_host = enq_req_data[REQ_W-1];
   reg [CLASS_W-1:0] enq_class;
   always @(*) begin
-    case (enq_source)
-      SRC_PGW_PRG, SRC_PWR_PRG: enq_class = CLASS_PROGRAM;
-      SRC_ERASE: enq_class = CLASS_ERASE;
-      default: enq_class = enq_host ? CLASS_HREAD : CLASS_BREAD;
-    endcase
+    if (enq_grant[SRC_PGW_PRG] || enq_grant[SRC_PWR_PRG]) begin
+      enq_class = CLASS_PROGRAM;
+    end else if (enq_grant[SRC_ERASE]) begin
+      enq_class = CLASS_ERASE;
+    end else begin
+      enq_class = enq_host ? CLASS_HREAD : CLASS_BREAD;
+    end
   end
-  wire [ENTRY_W-1:0] enq_entry = {
-    enq_source == SRC_PWR_PRG, enq_tag, enq_fmask, enq_page, enq_block
-  };
+  wire [ENTRY_W-1:0] enq_entry = {enq_grant[SRC_PWR_PRG], enq_tag, enq_fmask, enq_page, enq_block};
 
   // Issue stage registers
   reg s1_valid_q;
