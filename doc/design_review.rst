@@ -162,7 +162,7 @@ it. A second review of the plan added the cases marked R2.
        of F, and a journal entry left in DRAM can make recovery map F to an erased
        page, so the read repeats forever.
      - high
-     - A victim block is erased only after every frame dropped or moved from it has
-       its new copy and journal entry in NAND, and the cleaning of dropped frames
-       may use the GC reserve.
+     - The GC never drops a fully dirty frame. Its old copy keeps its valid count,
+       so the victim cannot be erased, until the evictor has cleaned the frame, and
+       that cleaning may use the GC reserve.
      - ``make model`` (host_line, case c); the GC is not built
