@@ -1,0 +1,207 @@
+// Die scheduler checker
+
+module iol_sched_chk #(
+    parameter int NUM_DIES = 16,
+    parameter int NUM_CH   = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic pwr_stop,
+    input logic [2:0] reg_retry_limit,
+
+    input logic sch_mis_nrd_ready,
+    input logic sch_pgw_nrd_ready,
+    input logic sch_gc_nrd_ready,
+    input logic sch_pwr_nrd_ready,
+    input logic sch_pgw_prg_ready,
+    input logic sch_pwr_prg_ready,
+    input logic sch_ers_ready,
+
+    input logic sch_mis_rd_valid,
+    input logic mis_rd_ready,
+    input logic [255:0] sch_mis_rd_data,
+    input logic sch_mis_rd_last,
+    input logic [11:0] sch_mis_rd_user,
+    input logic sch_gc_rd_valid,
+    input logic gc_rd_ready,
+    input logic [255:0] sch_gc_rd_data,
+    input logic [11:0] sch_gc_rd_user,
+
+    input logic sch_pgw_pull_valid,
+    input logic [7:0] sch_pgw_pull_tag,
+    input logic pgw_pull_ready,
+    input logic sch_pwr_pull_valid,
+    input logic [7:0] sch_pwr_pull_tag,
+    input logic pwr_pull_ready,
+    input logic sch_pgw_wd_ready,
+    input logic sch_pwr_wd_ready,
+    input logic sch_pgw_cpl_valid,
+    input logic sch_pwr_cpl_valid,
+    input logic sch_blk_cpl_valid,
+    input logic sch_err_valid,
+
+    input logic [NUM_CH-1:0] nand_cmd_valid,
+    input logic [NUM_CH-1:0] nand_cmd_ready,
+    input logic [NUM_CH*64-1:0] nand_cmd_data,
+    input logic [NUM_CH-1:0] nand_cpl_ready,
+    input logic [NUM_CH-1:0] nand_wr_tvalid,
+    input logic [NUM_CH-1:0] nand_wr_tready,
+    input logic [NUM_CH*256-1:0] nand_wr_tdata,
+    input logic [NUM_CH-1:0] nand_wr_tlast,
+    input logic [NUM_CH*8-1:0] nand_wr_tuser,
+    input logic [NUM_CH-1:0] nand_rd_tready,
+
+    input logic s1_valid_q,
+    input logic [2:0] s1_kind_q,
+    input logic [3:0] s1_die_q,
+    input logic [NUM_CH-1:0] cmd_push,
+    input logic [NUM_CH-1:0] cmd_in_ready,
+    input logic [6:0] pool_free,
+    input logic [NUM_DIES-1:0] die_eligible,
+    input logic [NUM_DIES-1:0] die_grant
+);
+
+  localparam logic [2:0] KIND_SUSPEND = 3'd0;
+  localparam logic [2:0] KIND_RESUME = 3'd1;
+  localparam logic [2:0] KIND_RETRY = 3'd2;
+  localparam logic [2:0] KIND_HREAD = 3'd3;
+  localparam logic [2:0] KIND_BREAD = 3'd4;
+  localparam logic [2:0] KIND_PROGRAM = 3'd5;
+  localparam logic [2:0] KIND_ERASE = 3'd6;
+  localparam int POOL_ENTRIES = 64;
+
+  // Nothing is accepted or offered in reset
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !sch_mis_nrd_ready && !sch_pgw_nrd_ready &&
+      !sch_gc_nrd_ready && !sch_pwr_nrd_ready && !sch_pgw_prg_ready && !sch_pwr_prg_ready &&
+      !sch_ers_ready && !sch_mis_rd_valid && !sch_gc_rd_valid && !sch_pgw_pull_valid &&
+      !sch_pwr_pull_valid && !sch_pgw_wd_ready && !sch_pwr_wd_ready && !sch_pgw_cpl_valid &&
+      !sch_pwr_cpl_valid && !sch_blk_cpl_valid && !sch_err_valid && nand_cmd_valid == '0 &&
+      nand_cpl_ready == '0 && nand_wr_tvalid == '0 && nand_rd_tready == '0);
+
+  // Client read streams hold while stalled
+  a_mis_rd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_mis_rd_valid && !mis_rd_ready |=> sch_mis_rd_valid && $stable(
+      sch_mis_rd_data
+  ) && $stable(
+      sch_mis_rd_last
+  ) && $stable(
+      sch_mis_rd_user
+  ));
+  a_gc_rd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_gc_rd_valid && !gc_rd_ready |=> sch_gc_rd_valid && $stable(
+      sch_gc_rd_data
+  ) && $stable(
+      sch_gc_rd_user
+  ));
+
+  // Pull requests hold until taken
+  a_pgw_pull_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_pgw_pull_valid && !pgw_pull_ready |=> sch_pgw_pull_valid && $stable(
+      sch_pgw_pull_tag
+  ));
+  a_pwr_pull_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_pwr_pull_valid && !pwr_pull_ready |=> sch_pwr_pull_valid && $stable(
+      sch_pwr_pull_tag
+  ));
+
+  // One completion or log entry per cycle on each output, as registered pulses
+  a_one_program_cpl :
+  assert property (@(posedge clk) disable iff (!rst_n) !(sch_pgw_cpl_valid && sch_pwr_cpl_valid));
+
+  // Issue stage
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(die_grant));
+  a_grant_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n) (die_grant & ~die_eligible) == '0);
+  a_issue_known_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_valid_q |-> s1_kind_q <= KIND_ERASE);
+  a_issue_die_range :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_valid_q |-> int'(s1_die_q) < NUM_DIES);
+  a_no_read_after_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_stop && $past(
+      pwr_stop
+  ) &&
+      s1_valid_q |-> s1_kind_q != KIND_HREAD && s1_kind_q != KIND_BREAD && s1_kind_q != KIND_RETRY);
+  a_no_erase_after_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_stop && $past(
+      pwr_stop
+  ) && s1_valid_q |-> s1_kind_q != KIND_ERASE);
+  a_pool_range :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(pool_free) <= POOL_ENTRIES);
+
+  genvar c;
+  generate
+    for (c = 0; c < NUM_CH; c++) begin : g_ch
+      logic [63:0] word;
+      assign word = nand_cmd_data[c*64+:64];
+
+      // Command queue never overflows
+      a_cmd_room :
+      assert property (@(posedge clk) disable iff (!rst_n) cmd_push[c] |-> cmd_in_ready[c]);
+
+      // Commands hold while stalled and are well formed
+      a_cmd_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          nand_cmd_valid[c] && !nand_cmd_ready[c] |=> nand_cmd_valid[c] &&
+          $stable(
+          nand_cmd_data[c*64+:64]
+      ));
+      a_cmd_channel :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          nand_cmd_valid[c] |-> (int'(word[7:4]) % NUM_CH) == c && int'(word[7:4]) < NUM_DIES);
+      a_cmd_opcode :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          nand_cmd_valid[c] |-> word[3:0] >= 4'd1 && word[3:0] <= 4'd5);
+      a_cmd_reserved :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          nand_cmd_valid[c] |-> word[63:56] == '0 && word[47:44] == '0);
+      a_read_has_frames :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          nand_cmd_valid[c] && word[3:0] == 4'd1 |-> word[39:32] != '0 &&
+          word[31:30] == {|word[39:36], |word[35:32]});
+      a_read_level :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          nand_cmd_valid[c] && word[3:0] == 4'd1 && $stable(
+          reg_retry_limit
+      ) |-> word[42:40] <= reg_retry_limit);
+      a_array_planes :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          nand_cmd_valid[c] && (word[3:0] == 4'd2 || word[3:0] == 4'd3) |-> word[31:30] == 2'b11);
+
+      // Program data holds while stalled
+      a_wr_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          nand_wr_tvalid[c] && !nand_wr_tready[c] |=> nand_wr_tvalid[c] &&
+          $stable(
+          nand_wr_tdata[c*256+:256]
+      ) && $stable(
+          nand_wr_tlast[c]
+      ) && $stable(
+          nand_wr_tuser[c*8+:8]
+      ));
+    end
+  endgenerate
+
+  c_suspend_issued :
+  cover property (@(posedge clk) disable iff (!rst_n) s1_valid_q && s1_kind_q == KIND_SUSPEND);
+  c_resume_issued :
+  cover property (@(posedge clk) disable iff (!rst_n) s1_valid_q && s1_kind_q == KIND_RESUME);
+  c_retry_issued :
+  cover property (@(posedge clk) disable iff (!rst_n) s1_valid_q && s1_kind_q == KIND_RETRY);
+  c_program_issued :
+  cover property (@(posedge clk) disable iff (!rst_n) s1_valid_q && s1_kind_q == KIND_PROGRAM);
+  c_resume_after_stop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pwr_stop && s1_valid_q && s1_kind_q == KIND_RESUME);
+
+endmodule
+
+bind iol_sched iol_sched_chk #(
+    .NUM_DIES(NUM_DIES),
+    .NUM_CH  (NUM_CH)
+) u_iol_sched_chk (.*);
