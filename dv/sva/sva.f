@@ -6,3 +6,4 @@ dv/sva/iol_page_writer_chk.sv
 dv/sva/iol_regs_chk.sv
 dv/sva/iol_map_chk.sv
 dv/sva/iol_block_chk.sv
+dv/sva/iol_sched_chk.sv
