@@ -191,6 +191,10 @@ module iol_sched_die (
   wire program_any = (program_count_q != 2'd0);
   wire program_running = program_any && !program_suspended_q;
   wire program_started = program_running && program_loaded_q[0] && !erase_valid_q;
+  // The first run of a program is counted from its command, so that a host read
+  // that arrives while the page data is still moving waits at most the minimum
+  // run; every resumed run is pure array time and still gets the whole minimum.
+  wire program_counted = program_running && !erase_valid_q;
   wire erase_running = erase_valid_q && !erase_suspended_q;
   wire array_busy = erase_running || program_running || suspend_pending_q;
   wire array_idle = !erase_valid_q && !program_any && !suspend_pending_q;
@@ -481,7 +485,7 @@ module iol_sched_die (
       serve_q <= serve_n;
       if (timer_clear) begin
         timer_q <= {TIMER_W{1'b0}};
-      end else if ((erase_running || program_started) && (timer_q != TIMER_MAX)) begin
+      end else if ((erase_running || program_counted) && (timer_q != TIMER_MAX)) begin
         timer_q <= timer_q + 1'b1;
       end
     end
