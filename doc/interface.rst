@@ -329,8 +329,10 @@ Bits    Field       Notes
 31:24   reserved
 ======= =========== ================================================================
 
-Every command gets exactly one completion. A read completes after the last of
-its frame packets. A program or erase completes when its array time ends.
+Every command except resume gets exactly one completion. A read completes
+after the last of its frame packets. A program or erase completes when its
+array time ends, with its own opcode and tag, also when it was suspended and
+resumed on the way. A resume gets no completion of its own.
 
 Operations
 ~~~~~~~~~~

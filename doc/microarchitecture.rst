@@ -294,3 +294,13 @@ uncorrectable read at rising levels up to RETRY_LIMIT and forwards only the
 final packet. It routes read packets to their client by tag bits 7:5. For a
 program it pulls the staging data from the page writer (``sch_*_pull``) when it
 issues the command, so that program data on each channel follows command order.
+
+The minimum run of a program's first run is counted from its command, so that
+it includes the transfer of the page data. Every resumed run is counted from
+the resume. A suspend serves the host reads that were waiting when it took
+effect and then resumes, so a stream of new host reads cannot starve a program
+or an erase. A background read uses at most one of a die's two read slots, so a
+host read always finds one. Only one program at a time, over all dies, waits
+for or streams its data. A client that is not ready stalls the read stream of
+the channel it is served from. ``NUM_CH`` must be a power of two that divides
+``NUM_DIES``.
