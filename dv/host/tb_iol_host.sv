@@ -1,0 +1,1073 @@
+// Host interface unit test
+
+module tb_iol_host;
+
+  localparam int HOST_ID_W = 8;
+  localparam int LOGICAL_FRAMES = 1000;
+  localparam int RUN_CYCLES = 24000;
+  localparam int RESET_CYCLE = 11000;
+  localparam int CLOSE_START = 5000;
+  localparam int CLOSE_END = 5200;
+  localparam int DRAIN_CYCLES = 20000;
+  localparam int WATCHDOG_CYCLES = 4000;
+  parameter int NUM_IDS = 4;
+  localparam int PRESSURE_START = 8000;
+  localparam int LONG_START = 14000;
+  localparam int LONG_END = 19000;
+  localparam int BANDWIDTH_CYCLES = 3000;
+  localparam int BANDWIDTH_WARMUP = 200;
+
+  // Traffic phases
+  localparam int PHASE_NORMAL = 0;
+  localparam int PHASE_PRESSURE = 1;
+  localparam int PHASE_LONG = 2;
+  localparam int PHASE_BANDWIDTH = 3;
+
+  localparam logic [2:0] DRSP_HIT = 3'd0;
+  localparam logic [2:0] DRSP_MISS = 3'd1;
+  localparam logic [2:0] DRSP_AROUND = 3'd2;
+  localparam logic [2:0] DRSP_REFUSED = 3'd3;
+  localparam logic [1:0] RESP_OKAY = 2'd0;
+  localparam logic [1:0] RESP_SLVERR = 2'd2;
+  localparam logic [1:0] RESP_DECERR = 2'd3;
+
+  logic clk;
+  logic rst_n;
+
+  logic [HOST_ID_W-1:0] awid;
+  logic [47:0] awaddr;
+  logic [7:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic awvalid;
+  logic awready;
+  logic [255:0] wdata;
+  logic [31:0] wstrb;
+  logic wlast;
+  logic wvalid;
+  logic wready;
+  logic [HOST_ID_W-1:0] bid;
+  logic [1:0] bresp;
+  logic bvalid;
+  logic bready;
+  logic [HOST_ID_W-1:0] arid;
+  logic [47:0] araddr;
+  logic [7:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic arvalid;
+  logic arready;
+  logic [HOST_ID_W-1:0] rid;
+  logic [255:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+  logic rvalid;
+  logic rready;
+  logic hst_open;
+  logic dop_valid;
+  logic dop_ready;
+  logic dop_write;
+  logic [28:0] dop_lfn;
+  logic [5:0] dop_line;
+  logic [7:0] dop_tag;
+  logic [63:0] dop_bmask;
+  logic rsp_valid;
+  logic [2:0] rsp_code;
+  logic [7:0] rsp_tag;
+  logic hrd_valid;
+  logic [6:0] hrd_tag;
+  logic hrd_beat;
+  logic [255:0] hrd_data;
+  logic hrd_poison;
+  logic hwr_valid;
+  logic [5:0] hwr_tag;
+  logic hwr_err;
+  logic wbuf_rd_en;
+  logic [5:0] wbuf_rd_tag;
+  logic wbuf_rd_beat;
+  logic [255:0] wbuf_rd_data;
+  logic [31:0] wbuf_rd_strb;
+  logic replay_valid;
+  logic [6:0] replay_tag;
+  logic mhrd_valid;
+  logic mhrd_ready;
+  logic [6:0] mhrd_tag;
+  logic mhrd_beat;
+  logic [255:0] mhrd_data;
+  logic mhrd_err;
+  logic err_valid;
+  logic [3:0] err_code;
+  logic [31:0] err_info;
+
+  iol_host #(
+      .HOST_ID_W(HOST_ID_W),
+      .LOGICAL_FRAMES(LOGICAL_FRAMES)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axi_awid(awid),
+      .s_axi_awaddr(awaddr),
+      .s_axi_awlen(awlen),
+      .s_axi_awsize(awsize),
+      .s_axi_awburst(awburst),
+      .s_axi_awvalid(awvalid),
+      .s_axi_awready(awready),
+      .s_axi_wdata(wdata),
+      .s_axi_wstrb(wstrb),
+      .s_axi_wlast(wlast),
+      .s_axi_wvalid(wvalid),
+      .s_axi_wready(wready),
+      .s_axi_bid(bid),
+      .s_axi_bresp(bresp),
+      .s_axi_bvalid(bvalid),
+      .s_axi_bready(bready),
+      .s_axi_arid(arid),
+      .s_axi_araddr(araddr),
+      .s_axi_arlen(arlen),
+      .s_axi_arsize(arsize),
+      .s_axi_arburst(arburst),
+      .s_axi_arvalid(arvalid),
+      .s_axi_arready(arready),
+      .s_axi_rid(rid),
+      .s_axi_rdata(rdata),
+      .s_axi_rresp(rresp),
+      .s_axi_rlast(rlast),
+      .s_axi_rvalid(rvalid),
+      .s_axi_rready(rready),
+      .hst_open(hst_open),
+      .hst_dop_valid(dop_valid),
+      .hst_dop_ready(dop_ready),
+      .hst_dop_write(dop_write),
+      .hst_dop_lfn(dop_lfn),
+      .hst_dop_line(dop_line),
+      .hst_dop_tag(dop_tag),
+      .hst_dop_bmask(dop_bmask),
+      .dir_hst_rsp_valid(rsp_valid),
+      .dir_hst_rsp_code(rsp_code),
+      .dir_hst_rsp_tag(rsp_tag),
+      .drm_hrd_valid(hrd_valid),
+      .drm_hrd_tag(hrd_tag),
+      .drm_hrd_beat(hrd_beat),
+      .drm_hrd_data(hrd_data),
+      .drm_hrd_poison(hrd_poison),
+      .drm_hwr_valid(hwr_valid),
+      .drm_hwr_tag(hwr_tag),
+      .drm_hwr_err(hwr_err),
+      .drm_wbuf_rd_en(wbuf_rd_en),
+      .drm_wbuf_rd_tag(wbuf_rd_tag),
+      .drm_wbuf_rd_beat(wbuf_rd_beat),
+      .hst_wbuf_rd_data(wbuf_rd_data),
+      .hst_wbuf_rd_strb(wbuf_rd_strb),
+      .mis_hst_replay_valid(replay_valid),
+      .mis_hst_replay_tag(replay_tag),
+      .mis_hrd_valid(mhrd_valid),
+      .mis_hrd_ready(mhrd_ready),
+      .mis_hrd_tag(mhrd_tag),
+      .mis_hrd_beat(mhrd_beat),
+      .mis_hrd_data(mhrd_data),
+      .mis_hrd_err(mhrd_err),
+      .hst_err_valid(err_valid),
+      .hst_err_code(err_code),
+      .hst_err_info(err_info)
+  );
+
+  // Shared state
+  typedef struct {
+    int seq;
+    logic [255:0] data;
+    logic [31:0] strb;
+    bit have;
+  } wrec_t;
+
+  typedef struct {
+    int seq;
+    longint beats[$];
+    logic [1:0] resp;
+    bit write;
+    int count;
+    int wrec_idx[$];
+  } burst_t;
+
+  typedef struct {
+    int due;
+    logic [2:0] code;
+    logic [7:0] tag;
+  } rsp_t;
+
+  typedef struct {
+    int due;
+    logic [6:0] tag;
+    bit beat;
+    longint line;
+  } beat_t;
+
+  typedef struct {
+    int due;
+    logic [5:0] tag;
+    longint line;
+    logic [63:0] bmask;
+  } wjob_t;
+
+  // Reference memory, by beat address: state at the last reset and the writes since
+  bit err_infos[logic [35:0]];
+  logic [255:0] init_mem[longint];
+  bit init_poison[longint];
+  wrec_t wrecs[longint][$];
+
+  // Stand-in DRAM contents, by beat address
+  logic [255:0] mem[longint];
+  bit poison[longint];
+
+  burst_t rd_q[NUM_IDS][$];
+  burst_t wr_q[NUM_IDS][$];
+  burst_t wdata_q[$];
+  int w_beat_index;
+
+  rsp_t rsp_pipe[$];
+  beat_t drm_beats[$];
+  beat_t mis_beats[$];
+  rsp_t replays[$];
+  wjob_t wjobs[$];
+  rsp_t hwr_pipe[$];
+  longint read_line[128];
+
+  int cycle;
+  int seed;
+  int errors;
+  int last_progress;
+  bit traffic_on;
+  bit directed_mode;
+  int phase;
+  bit all_hit;
+  int bw_beats;
+  int bw_start;
+  int max_reads_out;
+  int long_bursts;
+  int interleaves;
+  logic [HOST_ID_W-1:0] last_rid;
+  bit last_rlast;
+  bit just_reset;
+  bit trace;
+  int reads_done;
+  int writes_done;
+  int beats_checked;
+  int slverr_seen;
+  int decerr_seen;
+  int decerr_bursts;
+  int decerr_logged;
+  int hit_lat_ar;
+  int hit_lat_dop;
+  int hit_lat_hrd;
+  int hit_lat_r;
+  int dop_count;
+  int refused_count;
+  int replay_count;
+  int around_count;
+
+  // Report a mismatch
+  task automatic fail(input string what);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, what);
+    if (errors >= 10) $fatal(1, "FAIL: too many errors");
+  endtask
+
+  // Clock
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Beat addresses of a burst in transfer order
+  function automatic void burst_beats(input logic [47:0] addr, input logic [7:0] len,
+                                      input logic [1:0] kind, ref longint beats[$]);
+    longint first;
+    longint base;
+    int n;
+    beats.delete();
+    first = longint'(addr >> 5);
+    n = int'(len) + 1;
+    for (int i = 0; i < n; i++) begin
+      if (kind == 2'd2) begin
+        base = first - (first % n);
+        beats.push_back(base + ((first - base + i) % n));
+      end else begin
+        beats.push_back(first + i);
+      end
+    end
+  endfunction
+
+  // Expected response of a burst from the specification's table
+  function automatic logic [1:0] burst_resp(input logic [47:0] addr, input logic [7:0] len,
+                                            input logic [2:0] size, input logic [1:0] kind);
+    longint beats[$];
+    bit out_of_range;
+    bit bad;
+    longint last;
+    out_of_range = 0;
+    if (kind == 2'd1) begin
+      last = longint'(addr) + (longint'(len) << size);
+      if ((addr >> 41) != 0 || (last >> 41) != 0) out_of_range = 1;
+      if ((addr >> 12) >= LOGICAL_FRAMES || (last >> 12) >= LOGICAL_FRAMES) out_of_range = 1;
+    end else begin
+      if ((addr >> 41) != 0 || ((addr >> 12) & 48'h1fffffff) >= LOGICAL_FRAMES) out_of_range = 1;
+    end
+    bad = (size != 3'd5) || (kind == 2'd0) || (kind == 2'd3);
+    if (kind == 2'd2 && !(len == 1 || len == 3 || len == 7 || len == 15)) bad = 1;
+    if (kind == 2'd2 && addr[4:0] != 0) bad = 1;
+    if (out_of_range) return RESP_DECERR;
+    if (bad) return RESP_SLVERR;
+    return RESP_OKAY;
+  endfunction
+
+  // Value and poison of a beat as seen at an ordering point
+  function automatic void fold(input longint a, input int seq, input bit inclusive,
+                               output logic [255:0] value, output bit pois, output bit missing);
+    value = init_mem.exists(a) ? init_mem[a] : '0;
+    pois = init_poison.exists(a) ? init_poison[a] : 1'b0;
+    missing = 0;
+    if (!wrecs.exists(a)) return;
+    for (int i = 0; i < wrecs[a].size(); i++) begin
+      if (wrecs[a][i].seq < seq || (inclusive && wrecs[a][i].seq == seq)) begin
+        if (!wrecs[a][i].have) begin
+          missing = 1;
+        end else if (wrecs[a][i].strb != 0) begin
+          if (!(pois && wrecs[a][i].strb != '1)) begin
+            for (int b = 0; b < 32; b++) begin
+              if (wrecs[a][i].strb[b]) value[b*8+:8] = wrecs[a][i].data[b*8+:8];
+            end
+            if (wrecs[a][i].strb == '1) pois = 0;
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Random burst shape
+  task automatic random_burst(input bit long_mix, output logic [47:0] addr, output logic [7:0] len,
+                              output logic [2:0] size, output logic [1:0] kind);
+    int r;
+    longint frame;
+    int line;
+    r = $urandom_range(0, 99);
+    if (r < 75) frame = $urandom_range(0, 2);
+    else if (r < 90) frame = LOGICAL_FRAMES - 1 - $urandom_range(0, 1);
+    else if (r < 96) frame = LOGICAL_FRAMES + $urandom_range(0, 3);
+    else if (r < 98) frame = 48'h020000000000 >> 12;
+    else frame = 0;
+    line = ($urandom_range(0, 99) < 70) ? $urandom_range(0, 3) : $urandom_range(60, 63);
+    addr = 48'(frame << 12) | 48'(line << 6) | 48'($urandom_range(0, 1) << 5);
+    r = $urandom_range(0, 99);
+    size = 3'd5;
+    if (r < 72) begin
+      kind = 2'd1;
+      r = $urandom_range(0, 99);
+      if (r < 55) len = 8'($urandom_range(0, 1));
+      else if (r < 85) len = 8'($urandom_range(2, 7));
+      else if (r < (long_mix ? 80 : 98)) len = 8'($urandom_range(8, 40));
+      else len = 8'($urandom_range(100, 255));
+    end else if (r < 92) begin
+      kind = 2'd2;
+      case ($urandom_range(
+          0, 3
+      ))
+        0: len = 8'd1;
+        1: len = 8'd3;
+        2: len = 8'd7;
+        default: len = 8'd15;
+      endcase
+    end else if (r < 95) begin
+      kind = 2'd0;
+      len  = 8'($urandom_range(0, 3));
+    end else if (r < 98) begin
+      kind = 2'd1;
+      size = 3'd4;
+      len  = 8'($urandom_range(0, 5));
+    end else begin
+      kind = 2'd2;
+      len  = 8'd2;
+    end
+  endtask
+
+  // Drop every queue at reset; the reference restarts from the stand-in memory
+  task automatic clear_state();
+    for (int i = 0; i < NUM_IDS; i++) begin
+      rd_q[i].delete();
+      wr_q[i].delete();
+    end
+    wdata_q.delete();
+    w_beat_index = 0;
+    rsp_pipe.delete();
+    drm_beats.delete();
+    mis_beats.delete();
+    replays.delete();
+    wjobs.delete();
+    hwr_pipe.delete();
+    wrecs.delete();
+    init_mem = mem;
+    init_poison = poison;
+  endtask
+
+  function automatic bit outstanding();
+    for (int i = 0; i < NUM_IDS; i++) begin
+      if (rd_q[i].size() != 0 || wr_q[i].size() != 0) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Host address channels
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arvalid <= 1'b0;
+      awvalid <= 1'b0;
+    end else begin
+      if (hst_open === 1'b0 && (arready || awready || wready))
+        fail("ready while the port is closed");
+      if (arvalid && arready) begin
+        burst_t b;
+        b.seq   = cycle;
+        b.count = 0;
+        b.write = 0;
+        b.wrec_idx.delete();
+        b.resp = burst_resp(araddr, arlen, arsize, arburst);
+        burst_beats(araddr, arlen, arburst, b.beats);
+        if (b.resp == RESP_DECERR) decerr_bursts++;
+        if (b.resp != RESP_OKAY) err_infos[{(b.resp==RESP_DECERR)?4'd8 : 4'd7, araddr[43:12]}] = 1;
+        if (b.beats.size() > 128) long_bursts++;
+        rd_q[arid].push_back(b);
+        if (directed_mode) hit_lat_ar = cycle;
+        arvalid <= 1'b0;
+      end
+      if (awvalid && awready) begin
+        burst_t b;
+        b.seq   = cycle;
+        b.count = 0;
+        b.write = 1;
+        b.wrec_idx.delete();
+        b.resp = burst_resp(awaddr, awlen, awsize, awburst);
+        burst_beats(awaddr, awlen, awburst, b.beats);
+        if (b.resp == RESP_DECERR) decerr_bursts++;
+        if (b.resp != RESP_OKAY) err_infos[{(b.resp==RESP_DECERR)?4'd8 : 4'd7, awaddr[43:12]}] = 1;
+        if (b.resp == RESP_OKAY) begin
+          foreach (b.beats[i]) begin
+            wrec_t rec;
+            rec.seq  = cycle;
+            rec.have = 0;
+            rec.data = '0;
+            rec.strb = '0;
+            wrecs[b.beats[i]].push_back(rec);
+            b.wrec_idx.push_back(wrecs[b.beats[i]].size() - 1);
+          end
+        end
+        wr_q[awid].push_back(b);
+        wdata_q.push_back(b);
+        awvalid <= 1'b0;
+      end
+      if (traffic_on && (!arvalid || arready) &&
+          (just_reset || phase == PHASE_BANDWIDTH || $urandom_range(
+              0, 99
+          ) < 30)) begin
+        logic [47:0] a;
+        logic [ 7:0] l;
+        logic [ 2:0] s;
+        logic [ 1:0] k;
+        random_burst(phase == PHASE_LONG, a, l, s, k);
+        if (phase == PHASE_BANDWIDTH) begin
+          a = 48'($urandom_range(0, 2) << 12) | 48'($urandom_range(0, 63) << 6);
+          l = 8'd1;
+          s = 3'd5;
+          k = 2'd1;
+        end
+        arvalid <= 1'b1;
+        arid <= HOST_ID_W'($urandom_range(0, NUM_IDS - 1));
+        araddr <= a;
+        arlen <= l;
+        arsize <= s;
+        arburst <= k;
+      end
+      if (traffic_on && phase != PHASE_BANDWIDTH && (!awvalid || awready) &&
+          (just_reset || $urandom_range(
+              0, 99
+          ) < 25)) begin
+        logic [47:0] a;
+        logic [ 7:0] l;
+        logic [ 2:0] s;
+        logic [ 1:0] k;
+        random_burst(phase == PHASE_LONG, a, l, s, k);
+        awvalid <= 1'b1;
+        awid <= HOST_ID_W'($urandom_range(0, NUM_IDS - 1));
+        awaddr <= a;
+        awlen <= l;
+        awsize <= s;
+        awburst <= k;
+      end
+    end
+  end
+
+  // Host write data
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wvalid <= 1'b0;
+    end else begin
+      if (wvalid && wready) begin
+        burst_t b;
+        b = wdata_q[0];
+        if (trace)
+          $display(
+              "%0d W for AW %0d beat %0d addr %0h",
+              cycle,
+              b.seq,
+              w_beat_index,
+              b.beats[w_beat_index]
+          );
+        if (b.resp == RESP_OKAY) begin
+          wrecs[b.beats[w_beat_index]][b.wrec_idx[w_beat_index]].data = wdata;
+          wrecs[b.beats[w_beat_index]][b.wrec_idx[w_beat_index]].strb = wstrb;
+          wrecs[b.beats[w_beat_index]][b.wrec_idx[w_beat_index]].have = 1;
+        end
+        w_beat_index++;
+        if (w_beat_index == b.beats.size()) begin
+          void'(wdata_q.pop_front());
+          w_beat_index = 0;
+        end
+        wvalid <= 1'b0;
+      end
+      if ((!wvalid || wready) && wdata_q.size() != 0 && $urandom_range(0, 99) < 70) begin
+        int r;
+        wvalid <= 1'b1;
+        for (int i = 0; i < 8; i++) wdata[i*32+:32] <= $urandom;
+        r = $urandom_range(0, 99);
+        if (r < 50) wstrb <= '1;
+        else if (r < 80) wstrb <= $urandom;
+        else if (r < 90) wstrb <= '0;
+        else wstrb <= 32'h0000ffff;
+        wlast <= (w_beat_index == wdata_q[0].beats.size() - 1);
+      end
+    end
+  end
+
+  // Host responses
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rready <= 1'b0;
+      bready <= 1'b0;
+    end else begin
+      if (rvalid && rready) begin
+        burst_t b;
+        int i;
+        logic [255:0] value_before;
+        logic [255:0] value_after;
+        bit pois_before;
+        bit pois_after;
+        bit missing;
+        last_progress = cycle;
+        if (phase == PHASE_BANDWIDTH && cycle >= bw_start && cycle < bw_start + BANDWIDTH_CYCLES)
+          bw_beats++;
+        if (!last_rlast && rid != last_rid) interleaves++;
+        last_rid   = rid;
+        last_rlast = rlast;
+        if (rid >= NUM_IDS || rd_q[rid].size() == 0) begin
+          fail($sformatf("R beat for ID %0d with nothing outstanding", rid));
+        end else begin
+          b = rd_q[rid][0];
+          i = b.count;
+          if (b.resp != RESP_OKAY) begin
+            if (rresp != b.resp) fail($sformatf("R resp %0d, expected %0d", rresp, b.resp));
+            if (rresp == RESP_DECERR) decerr_seen++;
+          end else begin
+            bit ok_before;
+            bit ok_after;
+            fold(b.beats[i], b.seq, 0, value_before, pois_before, missing);
+            if (missing) fail("read returned before an older write had its data");
+            fold(b.beats[i], b.seq, 1, value_after, pois_after, missing);
+            ok_before = pois_before ? (rresp == RESP_SLVERR) : (rresp == RESP_OKAY && rdata == value_before);
+            ok_after = pois_after ? (rresp == RESP_SLVERR) : (rresp == RESP_OKAY && rdata == value_after);
+            if (!ok_before && !ok_after) begin
+              fail($sformatf(
+                   "R ID %0d beat %0h: resp %0d data %0h, expected poison %0d data %0h",
+                   rid,
+                   b.beats[i],
+                   rresp,
+                   rdata[63:0],
+                   pois_before,
+                   value_before[63:0]
+                   ));
+            end
+            if (rresp == RESP_SLVERR) slverr_seen++;
+            beats_checked++;
+          end
+          if (rlast != (i == b.beats.size() - 1)) fail("rlast misplaced");
+          rd_q[rid][0].count++;
+          if (i == b.beats.size() - 1) begin
+            void'(rd_q[rid].pop_front());
+            reads_done++;
+          end
+        end
+      end
+      if (bvalid && bready) begin
+        burst_t b;
+        logic [1:0] expect_resp;
+        last_progress = cycle;
+        if (bid >= NUM_IDS || wr_q[bid].size() == 0) begin
+          fail($sformatf("B for ID %0d with nothing outstanding", bid));
+        end else begin
+          b = wr_q[bid].pop_front();
+          expect_resp = b.resp;
+          if (b.resp == RESP_OKAY) begin
+            foreach (b.beats[i]) begin
+              logic [255:0] value;
+              bit pois;
+              bit missing;
+              wrec_t rec;
+              rec = wrecs[b.beats[i]][b.wrec_idx[i]];
+              fold(b.beats[i], b.seq, 0, value, pois, missing);
+              if (!rec.have) fail("B before its write data");
+              if (pois && rec.strb != '0 && rec.strb != '1) expect_resp = RESP_SLVERR;
+            end
+          end
+          if (bresp != expect_resp) fail($sformatf("B resp %0d, expected %0d", bresp, expect_resp));
+          writes_done++;
+        end
+      end
+      if (all_hit) rready <= 1'b1;
+      else if (phase == PHASE_PRESSURE) rready <= $urandom_range(0, 99) < 8;
+      else rready <= $urandom_range(0, 99) < 75;
+      bready <= $urandom_range(0, 99) < ((phase == PHASE_PRESSURE) ? 8 : 70);
+    end
+  end
+
+  // Directory stand-in
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dop_ready <= 1'b0;
+      rsp_valid <= 1'b0;
+      replay_valid <= 1'b0;
+    end else begin
+      rsp_valid <= 1'b0;
+      replay_valid <= 1'b0;
+      if (dop_valid && dop_ready) begin
+        rsp_t r;
+        int   pick;
+        last_progress = cycle;
+        dop_count++;
+        if (directed_mode && hit_lat_dop < 0) hit_lat_dop = cycle;
+        r.due = cycle + (all_hit ? 3 : $urandom_range(2, 30));
+        if (rsp_pipe.size() != 0 && rsp_pipe[$].due > r.due) r.due = rsp_pipe[$].due;
+        r.tag = dop_tag;
+        pick  = $urandom_range(0, 99);
+        if (dop_write) begin
+          if (dop_tag[7:6] != 2'b10) fail("write tag form");
+          r.code = (pick < 60 || all_hit) ? DRSP_HIT : (pick < 85) ? DRSP_MISS : DRSP_REFUSED;
+          if (r.code != DRSP_REFUSED) begin
+            wjob_t j;
+            j.due   = cycle + $urandom_range(0, 20);
+            j.tag   = dop_tag[5:0];
+            j.line  = longint'({dop_lfn, dop_line});
+            j.bmask = dop_bmask;
+            wjobs.push_back(j);
+          end
+        end else begin
+          if (dop_tag[7] != 1'b0) fail("read tag form");
+          read_line[dop_tag[6:0]] = longint'({dop_lfn, dop_line});
+          r.code = (pick < 55 || all_hit) ? DRSP_HIT :
+              (pick < 70) ? DRSP_MISS : (pick < 82) ? DRSP_AROUND : DRSP_REFUSED;
+          if (r.code == DRSP_HIT) begin
+            beat_t bt;
+            int lat;
+            lat = directed_mode ? 10 : (phase == PHASE_BANDWIDTH) ? 20 : $urandom_range(3, 40);
+            bt.tag = dop_tag[6:0];
+            bt.line = read_line[dop_tag[6:0]];
+            bt.due = cycle + lat;
+            bt.beat = 0;
+            drm_beats.push_back(bt);
+            bt.due  = cycle + lat + $urandom_range(0, 2);
+            bt.beat = 1;
+            drm_beats.push_back(bt);
+          end else if (r.code == DRSP_AROUND) begin
+            beat_t bt;
+            around_count++;
+            bt.tag  = dop_tag[6:0];
+            bt.line = read_line[dop_tag[6:0]];
+            bt.due  = cycle + $urandom_range(10, 60);
+            bt.beat = $urandom_range(0, 1);
+            mis_beats.push_back(bt);
+            bt.beat = !bt.beat;
+            mis_beats.push_back(bt);
+          end else if (r.code == DRSP_MISS) begin
+            rsp_t rp;
+            rp.due  = cycle + $urandom_range(20, 150);
+            rp.tag  = dop_tag;
+            rp.code = DRSP_MISS;
+            replays.push_back(rp);
+          end
+        end
+        if (r.code == DRSP_REFUSED) refused_count++;
+        rsp_pipe.push_back(r);
+      end
+      if (rsp_pipe.size() != 0 && rsp_pipe[0].due <= cycle) begin
+        rsp_t r;
+        r = rsp_pipe.pop_front();
+        rsp_valid <= 1'b1;
+        rsp_code  <= r.code;
+        rsp_tag   <= r.tag;
+      end
+      foreach (replays[i]) begin
+        if (replays[i].due <= cycle) begin
+          replay_valid <= 1'b1;
+          replay_tag   <= replays[i].tag[6:0];
+          replays.delete(i);
+          replay_count++;
+          break;
+        end
+      end
+      dop_ready <= all_hit || ($urandom_range(0, 99) < 80);
+    end
+  end
+
+  // DRAM and miss handler read data stand-ins
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hrd_valid  <= 1'b0;
+      mhrd_valid <= 1'b0;
+    end else begin
+      hrd_valid <= 1'b0;
+      foreach (drm_beats[i]) begin
+        if (drm_beats[i].due <= cycle) begin
+          longint a;
+          a = drm_beats[i].line * 2 + drm_beats[i].beat;
+          hrd_valid <= 1'b1;
+          hrd_tag <= drm_beats[i].tag;
+          hrd_beat <= drm_beats[i].beat;
+          hrd_data <= mem.exists(a) ? mem[a] : '0;
+          hrd_poison <= poison.exists(a) ? poison[a] : 1'b0;
+          if (directed_mode && hit_lat_hrd < 0) hit_lat_hrd = cycle + 1;
+          drm_beats.delete(i);
+          break;
+        end
+      end
+      if (mhrd_valid && mhrd_ready) begin
+        void'(mis_beats.pop_front());
+      end
+      if (!mhrd_valid || mhrd_ready) begin
+        mhrd_valid <= 1'b0;
+        if (mis_beats.size() != 0 && mis_beats[0].due <= cycle && $urandom_range(0, 99) < 70) begin
+          longint a;
+          a = mis_beats[0].line * 2 + mis_beats[0].beat;
+          mhrd_valid <= 1'b1;
+          mhrd_tag   <= mis_beats[0].tag;
+          mhrd_beat  <= mis_beats[0].beat;
+          mhrd_data  <= mem.exists(a) ? mem[a] : '0;
+          mhrd_err   <= poison.exists(a) ? poison[a] : 1'b0;
+        end
+      end
+    end
+  end
+
+  // DRAM write stand-in: reads the write buffer, merges, then completes
+  int wjob_phase;
+  wjob_t wjob_cur;
+  logic [255:0] wjob_data[2];
+  logic [31:0] wjob_strb[2];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wbuf_rd_en <= 1'b0;
+      hwr_valid  <= 1'b0;
+      wjob_phase = 0;
+    end else begin
+      wbuf_rd_en <= 1'b0;
+      hwr_valid  <= 1'b0;
+      case (wjob_phase)
+        0: begin
+          if (wjobs.size() != 0 && wjobs[0].due <= cycle) begin
+            wjob_cur = wjobs.pop_front();
+            wbuf_rd_en   <= 1'b1;
+            wbuf_rd_tag  <= wjob_cur.tag;
+            wbuf_rd_beat <= 1'b0;
+            wjob_phase = 1;
+          end
+        end
+        1: begin
+          wbuf_rd_en   <= 1'b1;
+          wbuf_rd_tag  <= wjob_cur.tag;
+          wbuf_rd_beat <= 1'b1;
+          wjob_phase = 2;
+        end
+        2: begin
+          wjob_data[0] = wbuf_rd_data;
+          wjob_strb[0] = wbuf_rd_strb;
+          wjob_phase   = 3;
+        end
+        default: begin
+          rsp_t h;
+          bit   err;
+          wjob_data[1] = wbuf_rd_data;
+          wjob_strb[1] = wbuf_rd_strb;
+          if ({wjob_strb[1], wjob_strb[0]} != wjob_cur.bmask)
+            fail("dop byte mask differs from the buffer strobes");
+          err = 0;
+          for (int bt = 0; bt < 2; bt++) begin
+            longint a;
+            logic [255:0] v;
+            a = wjob_cur.line * 2 + bt;
+            if (wjob_strb[bt] != 0) begin
+              if ((poison.exists(a) && poison[a]) && wjob_strb[bt] != '1) begin
+                err = 1;
+              end else begin
+                v = mem.exists(a) ? mem[a] : '0;
+                for (int b = 0; b < 32; b++)
+                if (wjob_strb[bt][b]) v[b*8+:8] = wjob_data[bt][b*8+:8];
+                mem[a] = v;
+                if (wjob_strb[bt] == '1) poison[a] = 0;
+              end
+            end
+          end
+          h.due  = cycle + $urandom_range(1, 12);
+          h.tag  = {2'b00, wjob_cur.tag};
+          h.code = {2'b00, err};
+          hwr_pipe.push_back(h);
+          wjob_phase = 0;
+        end
+      endcase
+      if (hwr_pipe.size() != 0 && hwr_pipe[0].due <= cycle) begin
+        rsp_t h;
+        h = hwr_pipe.pop_front();
+        hwr_valid <= 1'b1;
+        hwr_tag   <= h.tag[5:0];
+        hwr_err   <= h.code[0];
+      end
+    end
+  end
+
+  // Error log
+  always @(posedge clk) begin
+    if (rst_n && err_valid) begin
+      if (err_code == 4'd8) decerr_logged++;
+      else if (err_code != 4'd7) fail($sformatf("error log code %0d", err_code));
+      if (err_code == 4'd8 && !err_infos.exists({err_code, err_info}))
+        fail($sformatf("DECERR logged for %0h, no such burst", err_info));
+    end
+  end
+
+  // Directed latency probe: AR handshake to operation, DRAM data to R
+  always @(posedge clk) begin
+    if (rst_n && directed_mode && rvalid && hit_lat_r < 0) hit_lat_r = cycle;
+  end
+
+  // Event trace for debugging
+  initial trace = $test$plusargs("trace");
+  always @(posedge clk) begin
+    if (trace && rst_n) begin
+      if (arvalid && arready)
+        $display(
+            "%0d AR id %0d addr %0h len %0d size %0d burst %0d",
+            cycle,
+            arid,
+            araddr,
+            arlen,
+            arsize,
+            arburst
+        );
+      if (awvalid && awready)
+        $display(
+            "%0d AW id %0d addr %0h len %0d size %0d burst %0d",
+            cycle,
+            awid,
+            awaddr,
+            awlen,
+            awsize,
+            awburst
+        );
+      if (wvalid && wready)
+        $display("%0d W data %0h strb %0h last %0d", cycle, wdata[63:0], wstrb, wlast);
+      if (dop_valid && dop_ready)
+        $display(
+            "%0d DOP write %0d line %0h tag %0h", cycle, dop_write, {dop_lfn, dop_line}, dop_tag
+        );
+      if (rsp_valid) $display("%0d RSP code %0d tag %0h", cycle, rsp_code, rsp_tag);
+      if (hrd_valid)
+        $display("%0d HRD tag %0h beat %0d data %0h", cycle, hrd_tag, hrd_beat, hrd_data[63:0]);
+      if (mhrd_valid && mhrd_ready)
+        $display("%0d MHRD tag %0h beat %0d data %0h", cycle, mhrd_tag, mhrd_beat, mhrd_data[63:0]);
+      if (hwr_valid) $display("%0d HWR tag %0h err %0d", cycle, hwr_tag, hwr_err);
+      if (replay_valid) $display("%0d REPLAY tag %0h", cycle, replay_tag);
+      if (wbuf_rd_en) $display("%0d WBUF rd tag %0h beat %0d", cycle, wbuf_rd_tag, wbuf_rd_beat);
+      if (rvalid && rready)
+        $display("%0d R id %0d data %0h resp %0d last %0d", cycle, rid, rdata[63:0], rresp, rlast);
+      if (bvalid && bready) $display("%0d B id %0d resp %0d", cycle, bid, bresp);
+    end
+  end
+
+  // Cycle counter and watchdog
+  assign all_hit = directed_mode || (phase == PHASE_BANDWIDTH);
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n) begin
+      int reads_out;
+      reads_out = 0;
+      for (int i = 0; i < NUM_IDS; i++) reads_out += rd_q[i].size();
+      if (reads_out > max_reads_out) max_reads_out = reads_out;
+    end
+    if (rst_n && outstanding() && (cycle - last_progress > WATCHDOG_CYCLES)) begin
+      $fatal(1, "FAIL: watchdog, no response for %0d cycles", WATCHDOG_CYCLES);
+    end
+  end
+
+  // Test sequence
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cycle = 0;
+    errors = 0;
+    traffic_on = 0;
+    directed_mode = 0;
+    phase = PHASE_NORMAL;
+    last_rlast = 1;
+    just_reset = 0;
+    hit_lat_ar = -1;
+    hit_lat_dop = -1;
+    hit_lat_hrd = -1;
+    hit_lat_r = -1;
+    rst_n = 1'b1;
+    hst_open = 1'b0;
+    arvalid = 1'b0;
+    awvalid = 1'b0;
+    wvalid = 1'b0;
+    rready = 1'b0;
+    bready = 1'b0;
+    dop_ready = 1'b0;
+    rsp_valid = 1'b0;
+    replay_valid = 1'b0;
+    hrd_valid = 1'b0;
+    mhrd_valid = 1'b0;
+    wbuf_rd_en = 1'b0;
+    hwr_valid = 1'b0;
+    #1 rst_n = 1'b0;
+    for (int i = 0; i < 24; i++) begin
+      longint a;
+      a = longint'($urandom_range(0, 2)) * 128 + longint'($urandom_range(0, 7));
+      poison[a] = 1;
+    end
+    clear_state();
+    $display("tb_iol_host: seed %0d", seed);
+    repeat (5) @(posedge clk);
+
+    // Directed read hit in the first cycle after reset
+    @(negedge clk);
+    rst_n = 1'b1;
+    hst_open = 1'b1;
+    directed_mode = 1;
+    arvalid = 1'b1;
+    arid = 8'd0;
+    araddr = 48'h0000_0000_0040;
+    arlen = 8'd1;
+    arsize = 3'd5;
+    arburst = 2'd1;
+    last_progress = cycle;
+    wait (rd_q[0].size() == 0 && hit_lat_r >= 0);
+    repeat (5) @(posedge clk);
+    $display("directed hit: AR to operation %0d cycles, DRAM data to R %0d cycles",
+             hit_lat_dop - hit_lat_ar, hit_lat_r - hit_lat_hrd);
+    if (hit_lat_dop - hit_lat_ar > 2) fail("AR to directory operation over 2 cycles");
+    if (hit_lat_r - hit_lat_hrd > 2) fail("DRAM data to R over 2 cycles");
+
+    // Directed write to an idle port, then a read of it
+    @(negedge clk);
+    awvalid = 1'b1;
+    awid = 8'd0;
+    awaddr = 48'h0000_0000_1080;
+    awlen = 8'd2;
+    awsize = 3'd5;
+    awburst = 2'd1;
+    wait (wr_q[0].size() != 0);
+    wait (wr_q[0].size() == 0);
+    @(negedge clk);
+    arvalid = 1'b1;
+    arid = 8'd0;
+    araddr = 48'h0000_0000_1080;
+    arlen = 8'd2;
+    arsize = 3'd5;
+    arburst = 2'd1;
+    wait (rd_q[0].size() != 0);
+    wait (rd_q[0].size() == 0);
+    $display("directed write and read back done");
+    directed_mode = 0;
+
+    // Random traffic with a closed-port window and a reset in the middle
+    $display("random traffic");
+    traffic_on = 1;
+    while (cycle < RUN_CYCLES) begin
+      @(posedge clk);
+      if (cycle == PRESSURE_START) begin
+        $display("response backpressure");
+        phase = PHASE_PRESSURE;
+      end
+      if (cycle == LONG_START) begin
+        $display("long bursts");
+        phase = PHASE_LONG;
+      end
+      if (cycle == LONG_END) phase = PHASE_NORMAL;
+      if (cycle == CLOSE_START) hst_open <= 1'b0;
+      if (cycle == CLOSE_END) hst_open <= 1'b1;
+      if (cycle % 2000 == 0) begin
+        $display("cycle %0d: %0d reads, %0d writes, %0d beats checked, %0d ops, %0d refused",
+                 cycle, reads_done, writes_done, beats_checked, dop_count, refused_count);
+      end
+      if (cycle == RESET_CYCLE) begin
+        $display("reset in mid-traffic");
+        @(negedge clk);
+        rst_n = 1'b0;
+        repeat (3) @(negedge clk);
+        clear_state();
+        phase = PHASE_NORMAL;
+        just_reset = 1;
+        rst_n = 1'b1;
+        @(posedge clk);
+        just_reset = 0;
+        last_progress = cycle;
+        $display("reset released");
+      end
+    end
+
+    // Drain
+    traffic_on = 0;
+    $display("draining");
+    last_progress = cycle;
+    while (outstanding() || wdata_q.size() != 0) begin
+      @(posedge clk);
+      if (cycle > RUN_CYCLES + DRAIN_CYCLES) $fatal(1, "FAIL: drain did not finish");
+    end
+    repeat (20) @(posedge clk);
+
+    // Back-to-back 64-byte read hits
+    $display("read hit bandwidth");
+    phase = PHASE_BANDWIDTH;
+    bw_start = cycle + BANDWIDTH_WARMUP;
+    traffic_on = 1;
+    while (cycle < bw_start + BANDWIDTH_CYCLES) @(posedge clk);
+    traffic_on = 0;
+    while (outstanding()) begin
+      @(posedge clk);
+      if (cycle > bw_start + 2 * BANDWIDTH_CYCLES)
+        $fatal(1, "FAIL: bandwidth drain did not finish");
+    end
+    $display("read hit bandwidth: %0d beats in %0d cycles", bw_beats, BANDWIDTH_CYCLES);
+    if (bw_beats * 10 < BANDWIDTH_CYCLES * 9) fail("read hits below 90 percent of the port");
+
+    $display("%0d reads, %0d writes, %0d beats checked, %0d SLVERR beats, %0d DECERR beats",
+             reads_done, writes_done, beats_checked, slverr_seen, decerr_seen);
+    $display("%0d operations, %0d refused, %0d replays, %0d read-arounds, %0d DECERR logged",
+             dop_count, refused_count, replay_count, around_count, decerr_logged);
+    $display("%0d reads outstanding at most, %0d bursts over 128 lines, %0d R interleaves",
+             max_reads_out, long_bursts, interleaves);
+    $display("%0d DECERR bursts accepted", decerr_bursts);
+    if (reads_done < 500 || writes_done < 400) fail("too little traffic");
+    if (max_reads_out < 64) fail("the read burst limit was never reached");
+    if (long_bursts == 0 || (NUM_IDS > 1 && interleaves == 0)) fail("a traffic case never ran");
+    if (refused_count == 0 || replay_count == 0 || around_count == 0)
+      fail("a response kind never ran");
+    if (decerr_logged == 0) fail("no DECERR logged");
+    if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,178 @@
+// Host interface checker
+
+module iol_host_chk #(
+    parameter int HOST_ID_W = 8
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 s_axi_awvalid,
+    input logic                 s_axi_awready,
+    input logic                 s_axi_wvalid,
+    input logic                 s_axi_wready,
+    input logic                 s_axi_wlast,
+    input logic [HOST_ID_W-1:0] s_axi_bid,
+    input logic [          1:0] s_axi_bresp,
+    input logic                 s_axi_bvalid,
+    input logic                 s_axi_bready,
+    input logic                 s_axi_arvalid,
+    input logic                 s_axi_arready,
+    input logic [HOST_ID_W-1:0] s_axi_rid,
+    input logic [        255:0] s_axi_rdata,
+    input logic [          1:0] s_axi_rresp,
+    input logic                 s_axi_rlast,
+    input logic                 s_axi_rvalid,
+    input logic                 s_axi_rready,
+    input logic                 hst_open,
+    input logic                 hst_dop_valid,
+    input logic                 hst_dop_ready,
+    input logic                 hst_dop_write,
+    input logic [         28:0] hst_dop_lfn,
+    input logic [          5:0] hst_dop_line,
+    input logic [          7:0] hst_dop_tag,
+    input logic [         63:0] hst_dop_bmask,
+    input logic                 dir_hst_rsp_valid,
+    input logic [          2:0] dir_hst_rsp_code,
+    input logic [          7:0] dir_hst_rsp_tag,
+    input logic                 drm_hrd_valid,
+    input logic [          6:0] drm_hrd_tag,
+    input logic                 drm_hwr_valid,
+    input logic [          5:0] drm_hwr_tag,
+    input logic                 mis_hst_replay_valid,
+    input logic [          6:0] mis_hst_replay_tag,
+    input logic                 mis_hrd_valid,
+    input logic                 mis_hrd_ready,
+    input logic [          6:0] mis_hrd_tag,
+    input logic                 mis_hrd_beat,
+    input logic                 hst_err_valid,
+    input logic [          3:0] hst_err_code,
+    input logic                 hst_lop_valid,
+    input logic                 hst_lop_write,
+    input logic [          6:0] hst_lop_buf,
+    input logic [        127:0] hst_rline_busy,
+    input logic [         63:0] hst_wline_busy,
+    input logic                 hst_wfull_valid,
+    input logic [          5:0] hst_wfull_idx,
+    input logic                 w_last,
+    input logic                 w_err
+);
+
+  localparam logic [2:0] DRSP_AROUND = 3'd2;
+
+  // Nothing moves in reset
+  a_quiet_in_reset :
+  assert property (@(posedge clk)
+      !rst_n |-> !s_axi_awready && !s_axi_arready && !s_axi_wready && !s_axi_rvalid &&
+                 !s_axi_bvalid && !hst_dop_valid && !hst_err_valid && !mis_hrd_ready);
+
+  // A closed port takes no request
+  a_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !hst_open |-> !s_axi_awready && !s_axi_arready && !s_axi_wready);
+
+  // Outputs hold while stalled
+  a_r_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_rvalid && !s_axi_rready |=>
+      s_axi_rvalid && $stable(
+      {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}
+  ));
+  a_b_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(
+      {s_axi_bid, s_axi_bresp}
+  ));
+  a_dop_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hst_dop_valid && !hst_dop_ready |=>
+      hst_dop_valid && $stable(
+      {hst_dop_write, hst_dop_lfn, hst_dop_line, hst_dop_tag, hst_dop_bmask}
+  ));
+
+  // Tag forms of the directory channel
+  a_dop_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hst_dop_valid |-> (hst_dop_write ? (hst_dop_tag[7:6] == 2'b10) : !hst_dop_tag[7]));
+
+  // Neighbors answer only what is in flight
+  a_hrd_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drm_hrd_valid |-> hst_rline_busy[drm_hrd_tag]);
+  a_mis_hrd_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mis_hrd_valid |-> hst_rline_busy[mis_hrd_tag]);
+  a_hwr_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drm_hwr_valid |-> hst_wline_busy[drm_hwr_tag]);
+  a_replay_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mis_hst_replay_valid |-> hst_rline_busy[mis_hst_replay_tag]);
+  a_rsp_write_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dir_hst_rsp_valid && dir_hst_rsp_tag[7] |-> dir_hst_rsp_code != DRSP_AROUND);
+  a_mis_hrd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mis_hrd_valid && !mis_hrd_ready |=> mis_hrd_valid && $stable(
+      {mis_hrd_tag, mis_hrd_beat}
+  ));
+
+  // Buffer lines are taken only when free
+  a_rline_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hst_lop_valid && !hst_lop_write |-> !hst_rline_busy[hst_lop_buf]);
+  a_wline_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hst_lop_valid && hst_lop_write |-> !hst_wline_busy[hst_lop_buf[5:0]]);
+  a_rline_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hst_lop_valid && !hst_lop_write |=> hst_rline_busy[$past(
+      hst_lop_buf
+  )]);
+
+  // Write data lands only in a line in flight
+  a_wfull_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hst_wfull_valid |-> hst_wline_busy[hst_wfull_idx]);
+
+  // WLAST agrees with AWLEN
+  a_wlast :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_wvalid && s_axi_wready |-> s_axi_wlast == w_last);
+
+  // Error log codes
+  a_err_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hst_err_valid |-> (hst_err_code == 4'd7) || (hst_err_code == 4'd8));
+
+  // Controls are known
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        s_axi_awready,
+        s_axi_arready,
+        s_axi_wready,
+        s_axi_rvalid,
+        s_axi_bvalid,
+        hst_dop_valid,
+        hst_err_valid,
+        mis_hrd_ready
+      }
+  ));
+
+  c_rlines_full :
+  cover property (@(posedge clk) disable iff (!rst_n) &hst_rline_busy);
+  c_wlines_full :
+  cover property (@(posedge clk) disable iff (!rst_n) &hst_wline_busy);
+  c_w_err_burst :
+  cover property (@(posedge clk) disable iff (!rst_n) s_axi_wvalid && s_axi_wready && w_err);
+  c_b_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) s_axi_bvalid && !s_axi_bready);
+
+endmodule
+
+bind iol_host iol_host_chk #(
+    .HOST_ID_W(HOST_ID_W)
+) u_iol_host_chk (
+    .w_last(u_wr.w_last),
+    .w_err (u_wr.wi_err),
+    .*
+);

@@ -1,0 +1,531 @@
+// Host read bursts and read data buffer
+
+module iol_host_rd (
+    clk,
+    rst_n,
+    hst_ar_acc,
+    s_axi_arid,
+    hst_rd_free_valid,
+    hst_rd_free_idx,
+    hst_info_valid,
+    hst_info_idx,
+    hst_info_resp,
+    hst_info_beat,
+    hst_info_len,
+    hst_info_kmask,
+    hst_ralloc_valid,
+    hst_ralloc_burst,
+    hst_ralloc_line,
+    hst_rline_busy,
+    hst_rdone_valid,
+    hst_rdone_idx,
+    drm_hrd_valid,
+    drm_hrd_tag,
+    drm_hrd_beat,
+    drm_hrd_data,
+    drm_hrd_poison,
+    mis_hrd_valid,
+    mis_hrd_ready,
+    mis_hrd_tag,
+    mis_hrd_beat,
+    mis_hrd_data,
+    mis_hrd_err,
+    s_axi_rid,
+    s_axi_rdata,
+    s_axi_rresp,
+    s_axi_rlast,
+    s_axi_rvalid,
+    s_axi_rready
+);
+
+  parameter HOST_ID_W = 8;
+
+  `include "iol_defs.vh"
+
+  localparam BURST_IDX_W = 6;
+  localparam BURSTS = 64;
+  localparam RLINES = 128;
+  localparam RBEATS = 256;
+  localparam HRD_W = RTAG_W + 1 + DATA_W + 1;
+  localparam OUTQ_DEPTH = 4;
+  localparam OUTQ_PTR_W = 2;
+  localparam OUTQ_CNT_W = 3;
+  localparam OUTQ_W = HOST_ID_W + DATA_W + 2 + 1;
+  localparam [1:0] RESP_OKAY = 2'd0;
+  localparam [1:0] RESP_SLVERR = 2'd2;
+
+  input clk;
+  input rst_n;
+  input hst_ar_acc;
+  input [HOST_ID_W-1:0] s_axi_arid;
+  output hst_rd_free_valid;
+  output [BURST_IDX_W-1:0] hst_rd_free_idx;
+  input hst_info_valid;
+  input [BURST_IDX_W-1:0] hst_info_idx;
+  input [1:0] hst_info_resp;
+  input hst_info_beat;
+  input [7:0] hst_info_len;
+  input [7:0] hst_info_kmask;
+  input hst_ralloc_valid;
+  input [BURST_IDX_W-1:0] hst_ralloc_burst;
+  input [RTAG_W-1:0] hst_ralloc_line;
+  output [RLINES-1:0] hst_rline_busy;
+  output hst_rdone_valid;
+  output [RTAG_W-1:0] hst_rdone_idx;
+  input drm_hrd_valid;
+  input [RTAG_W-1:0] drm_hrd_tag;
+  input drm_hrd_beat;
+  input [DATA_W-1:0] drm_hrd_data;
+  input drm_hrd_poison;
+  input mis_hrd_valid;
+  output mis_hrd_ready;
+  input [RTAG_W-1:0] mis_hrd_tag;
+  input mis_hrd_beat;
+  input [DATA_W-1:0] mis_hrd_data;
+  input mis_hrd_err;
+  output [HOST_ID_W-1:0] s_axi_rid;
+  output [DATA_W-1:0] s_axi_rdata;
+  output [1:0] s_axi_rresp;
+  output s_axi_rlast;
+  output s_axi_rvalid;
+  input s_axi_rready;
+
+  integer i;
+
+  // Burst state
+  reg [BURSTS-1:0] b_valid_q;
+  reg [BURSTS-1:0] b_info_q;
+  reg [BURSTS-1:0] b_head_q;
+  reg [BURSTS-1:0] b_tail_q;
+  reg [BURSTS-1:0] b_beat_q;
+  reg [BURSTS-1:0] b_first_q;
+  reg [BURSTS-1:0] b_wrap_odd_q;
+  reg [BURSTS-1:0] b_rdy_q;
+  reg [1:0] b_resp_q[0:BURSTS-1];
+  reg [HOST_ID_W-1:0] b_id_q[0:BURSTS-1];
+  reg [BURST_IDX_W-1:0] b_pred_q[0:BURSTS-1];
+  reg [7:0] b_k_q[0:BURSTS-1];
+  reg [7:0] b_kmask_q[0:BURSTS-1];
+  reg [7:0] b_left_q[0:BURSTS-1];
+  reg [8:0] b_alloc_q[0:BURSTS-1];
+  reg [RTAG_W-1:0] b_base_q[0:BURSTS-1];
+  reg [RTAG_W-1:0] b_line_q[0:BURSTS-1];
+
+  // Buffer line state
+  reg [RLINES-1:0] l_busy_q;
+  reg [RLINES-1:0] l_sent_q;
+  reg [RLINES-1:0] l_done_q;
+  reg [1:0] l_beats_q[0:RLINES-1];
+  reg [1:0] l_err_q[0:RLINES-1];
+  reg [BURST_IDX_W-1:0] l_owner_q[0:RLINES-1];
+
+  assign hst_rline_busy = l_busy_q;
+
+  // Incoming beats, DRAM first, miss handler behind a skid buffer
+  wire skid_valid;
+  wire [HRD_W-1:0] skid_data;
+
+  iol_skid #(
+      .WIDTH(HRD_W)
+  ) u_mis_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (mis_hrd_valid),
+      .in_ready (mis_hrd_ready),
+      .in_data  ({mis_hrd_tag, mis_hrd_beat, mis_hrd_data, mis_hrd_err}),
+      .out_valid(skid_valid),
+      .out_ready(!drm_hrd_valid),
+      .out_data (skid_data)
+  );
+
+  reg s1_valid_q;
+  reg [RTAG_W-1:0] s1_tag_q;
+  reg s1_beat_q;
+  reg [DATA_W-1:0] s1_data_q;
+  reg s1_err_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+      s1_tag_q   <= {RTAG_W{1'b0}};
+      s1_beat_q  <= 1'b0;
+      s1_err_q   <= 1'b0;
+    end else begin
+      s1_valid_q <= drm_hrd_valid || skid_valid;
+      if (drm_hrd_valid) begin
+        s1_tag_q  <= drm_hrd_tag;
+        s1_beat_q <= drm_hrd_beat;
+        s1_err_q  <= drm_hrd_poison;
+      end else begin
+        s1_tag_q  <= skid_data[HRD_W-1-:RTAG_W];
+        s1_beat_q <= skid_data[DATA_W+1];
+        s1_err_q  <= skid_data[0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_data_q <= drm_hrd_valid ? drm_hrd_data : skid_data[DATA_W:1];
+  end
+
+  // Line complete when its second beat lands
+  wire [1:0] s1_beat_bit = s1_beat_q ? 2'b10 : 2'b01;
+  wire s1_line_done = s1_valid_q && ((l_beats_q[s1_tag_q] | s1_beat_bit) == 2'b11);
+
+  assign hst_rdone_valid = s1_line_done;
+  assign hst_rdone_idx   = s1_tag_q;
+
+  // Output queue, two writes a cycle
+  reg [OUTQ_W-1:0] outq_q[0:OUTQ_DEPTH-1];
+  reg [OUTQ_PTR_W-1:0] outq_wr_q;
+  reg [OUTQ_PTR_W-1:0] outq_rd_q;
+  reg [OUTQ_CNT_W-1:0] outq_count_q;
+  reg p1_valid_q;
+  reg [HOST_ID_W-1:0] p1_id_q;
+  reg [1:0] p1_resp_q;
+  reg [RTAG_W-1:0] p1_line_q;
+  reg p1_beat_q;
+  reg p1_last_q;
+
+  wire [OUTQ_CNT_W-1:0] outq_used = outq_count_q + {2'b00, p1_valid_q};
+  wire pick_room = (outq_used <= 3'd2);
+  wire bypass_room = (outq_used <= 3'd3);
+
+  // Bursts allowed to send
+  reg [BURSTS-1:0] eligible;
+
+  always @(*) begin
+    for (i = 0; i < BURSTS; i = i + 1) begin
+      eligible[i] = b_valid_q[i] && b_info_q[i] && b_head_q[i] &&
+          ((b_resp_q[i] != RESP_OKAY) || b_rdy_q[i]);
+    end
+  end
+
+  wire [BURSTS-1:0] grant;
+  wire pick = pick_room && (|eligible);
+
+  iol_rr_arb #(
+      .N(BURSTS)
+  ) u_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (eligible),
+      .advance(pick),
+      .grant  (grant)
+  );
+
+  reg [BURST_IDX_W-1:0] pick_idx;
+
+  always @(*) begin
+    pick_idx = {BURST_IDX_W{1'b0}};
+    for (i = 0; i < BURSTS; i = i + 1) begin
+      if (grant[i]) begin
+        pick_idx = pick_idx | i[BURST_IDX_W-1:0];
+      end
+    end
+  end
+
+  // Straight-through beat for the oldest line of its ID
+  wire [BURST_IDX_W-1:0] byp_idx = l_owner_q[s1_tag_q];
+  wire bypass = s1_valid_q && bypass_room && b_valid_q[byp_idx] && b_info_q[byp_idx] &&
+      b_head_q[byp_idx] && (b_resp_q[byp_idx] == RESP_OKAY) &&
+      ({1'b0, b_k_q[byp_idx]} < b_alloc_q[byp_idx]) && (b_line_q[byp_idx] == s1_tag_q) &&
+      (b_beat_q[byp_idx] == s1_beat_q);
+
+  // Advance of the picked burst
+  wire p_err = (b_resp_q[pick_idx] != RESP_OKAY);
+  wire p_leave = b_beat_q[pick_idx];
+  wire p_last = (b_left_q[pick_idx] == 8'd0);
+  wire [7:0] p_k_next = (b_k_q[pick_idx] + 1'b1) & b_kmask_q[pick_idx];
+  wire [RTAG_W-1:0] p_line_next = b_base_q[pick_idx] + p_k_next[RTAG_W-1:0];
+  wire p_release = pick && !p_err &&
+      ((p_leave && !(b_wrap_odd_q[pick_idx] && b_first_q[pick_idx])) || p_last);
+  wire [RTAG_W-1:0] p_line = b_line_q[pick_idx];
+
+  // Advance of the bypassed burst
+  wire y_leave = b_beat_q[byp_idx];
+  wire y_last = (b_left_q[byp_idx] == 8'd0);
+  wire [7:0] y_k_next = (b_k_q[byp_idx] + 1'b1) & b_kmask_q[byp_idx];
+  wire [RTAG_W-1:0] y_line_next = b_base_q[byp_idx] + y_k_next[RTAG_W-1:0];
+  wire y_release = bypass && ((y_leave && !(b_wrap_odd_q[byp_idx] && b_first_q[byp_idx])) ||
+                              y_last);
+
+  wire p_free = pick && p_last;
+  wire y_free = bypass && y_last;
+
+  // Readiness of the next line after an advance
+  // A burst is ready when its current line is its own and holds both beats. Only a burst
+  // that moves to a new line needs a lookup, so two lookups serve all bursts.
+  wire p_rdy_next = !p_leave || (({1'b0, p_k_next} < b_alloc_q[pick_idx]) &&
+                                 (l_done_q[p_line_next] ||
+                                  (s1_line_done && (s1_tag_q == p_line_next))));
+  wire y_rdy_next = y_leave ? (({1'b0, y_k_next} < b_alloc_q[byp_idx]) &&
+                               (l_done_q[y_line_next] ||
+                                (s1_line_done && (s1_tag_q == y_line_next)))) :
+      (l_done_q[s1_tag_q] || s1_line_done);
+
+  // Buffer RAM, one beat per row
+  wire [DATA_W-1:0] ram_rd_data;
+
+  iol_ram_1r1w #(
+      .DEPTH(RBEATS),
+      .WIDTH(DATA_W)
+  ) u_rbuf (
+      .clk    (clk),
+      .rd_en  (pick && !p_err),
+      .rd_addr({p_line, b_beat_q[pick_idx]}),
+      .rd_data(ram_rd_data),
+      .wr_en  (s1_valid_q),
+      .wr_addr({s1_tag_q, s1_beat_q}),
+      .wr_data(s1_data_q)
+  );
+
+  // Picked beat meta, data follows from the RAM
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_valid_q <= 1'b0;
+      p1_id_q    <= {HOST_ID_W{1'b0}};
+      p1_resp_q  <= RESP_OKAY;
+      p1_line_q  <= {RTAG_W{1'b0}};
+      p1_beat_q  <= 1'b0;
+      p1_last_q  <= 1'b0;
+    end else begin
+      p1_valid_q <= pick;
+      if (pick) begin
+        p1_id_q   <= b_id_q[pick_idx];
+        p1_resp_q <= b_resp_q[pick_idx];
+        p1_line_q <= p_line;
+        p1_beat_q <= b_beat_q[pick_idx];
+        p1_last_q <= p_last;
+      end
+    end
+  end
+
+  // Poison of a buffered beat, looked up while its line is still held
+  wire [1:0] p1_resp = (p1_resp_q != RESP_OKAY) ? p1_resp_q :
+      (l_err_q[p1_line_q][p1_beat_q] ? RESP_SLVERR : RESP_OKAY);
+
+  // Queue writes, picked beat ahead of the bypass beat
+  wire [OUTQ_W-1:0] p1_entry = {p1_id_q, ram_rd_data, p1_resp, p1_last_q};
+  wire [OUTQ_W-1:0] byp_entry = {
+    b_id_q[byp_idx], s1_data_q, s1_err_q ? RESP_SLVERR : RESP_OKAY, y_last
+  };
+  wire outq_pop = s_axi_rvalid && s_axi_rready;
+  wire [OUTQ_PTR_W-1:0] outq_wr_next = outq_wr_q + {1'b0, p1_valid_q};
+
+  always @(posedge clk) begin
+    if (p1_valid_q) begin
+      outq_q[outq_wr_q] <= p1_entry;
+    end
+    if (bypass) begin
+      outq_q[outq_wr_next] <= byp_entry;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outq_wr_q    <= {OUTQ_PTR_W{1'b0}};
+      outq_rd_q    <= {OUTQ_PTR_W{1'b0}};
+      outq_count_q <= {OUTQ_CNT_W{1'b0}};
+    end else begin
+      outq_wr_q <= outq_wr_next + {1'b0, bypass};
+      if (outq_pop) begin
+        outq_rd_q <= outq_rd_q + 1'b1;
+      end
+      outq_count_q <= outq_count_q + {2'b00, p1_valid_q} + {2'b00, bypass} - {2'b00, outq_pop};
+    end
+  end
+
+  wire [OUTQ_W-1:0] outq_head = outq_q[outq_rd_q];
+
+  assign s_axi_rvalid = (outq_count_q != {OUTQ_CNT_W{1'b0}});
+  assign s_axi_rid = outq_head[OUTQ_W-1-:HOST_ID_W];
+  assign s_axi_rdata = outq_head[3+:DATA_W];
+  assign s_axi_rresp = outq_head[2:1];
+  assign s_axi_rlast = outq_head[0];
+
+  // Free burst index, one cycle behind the releases
+  // The index on offer is skipped whether or not it is taken, to keep the port out of this path.
+  reg free_valid_q;
+  reg [BURST_IDX_W-1:0] free_idx_q;
+  reg free_found;
+  reg [BURST_IDX_W-1:0] free_idx;
+
+  always @(*) begin
+    free_found = 1'b0;
+    free_idx   = {BURST_IDX_W{1'b0}};
+    for (i = BURSTS - 1; i >= 0; i = i - 1) begin
+      if (!b_valid_q[i] && !(free_valid_q && (free_idx_q == i[BURST_IDX_W-1:0]))) begin
+        free_found = 1'b1;
+        free_idx   = i[BURST_IDX_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_valid_q <= 1'b0;
+      free_idx_q   <= {BURST_IDX_W{1'b0}};
+    end else begin
+      free_valid_q <= free_found;
+      free_idx_q   <= free_idx;
+    end
+  end
+
+  assign hst_rd_free_valid = free_valid_q;
+  assign hst_rd_free_idx   = free_idx_q;
+
+  // Older burst of the same ID
+  reg [BURSTS-1:0] pred_match;
+  reg [BURST_IDX_W-1:0] pred_idx;
+
+  always @(*) begin
+    pred_idx = {BURST_IDX_W{1'b0}};
+    for (i = 0; i < BURSTS; i = i + 1) begin
+      pred_match[i] = b_valid_q[i] && b_tail_q[i] && (b_id_q[i] == s_axi_arid);
+      if (pred_match[i]) begin
+        pred_idx = pred_idx | i[BURST_IDX_W-1:0];
+      end
+    end
+  end
+
+  wire pred_live = (|pred_match) && !(p_free && (pick_idx == pred_idx)) &&
+      !(y_free && (byp_idx == pred_idx));
+
+  // Burst control
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid_q    <= {BURSTS{1'b0}};
+      b_info_q     <= {BURSTS{1'b0}};
+      b_head_q     <= {BURSTS{1'b0}};
+      b_tail_q     <= {BURSTS{1'b0}};
+      b_beat_q     <= {BURSTS{1'b0}};
+      b_first_q    <= {BURSTS{1'b0}};
+      b_wrap_odd_q <= {BURSTS{1'b0}};
+      b_rdy_q      <= {BURSTS{1'b0}};
+      for (i = 0; i < BURSTS; i = i + 1) begin
+        b_resp_q[i]  <= RESP_OKAY;
+        b_id_q[i]    <= {HOST_ID_W{1'b0}};
+        b_pred_q[i]  <= {BURST_IDX_W{1'b0}};
+        b_k_q[i]     <= 8'd0;
+        b_kmask_q[i] <= 8'd0;
+        b_left_q[i]  <= 8'd0;
+        b_alloc_q[i] <= 9'd0;
+        b_base_q[i]  <= {RTAG_W{1'b0}};
+        b_line_q[i]  <= {RTAG_W{1'b0}};
+      end
+    end else begin
+      for (i = 0; i < BURSTS; i = i + 1) begin
+        if (hst_ar_acc && (free_idx_q == i[BURST_IDX_W-1:0])) begin
+          b_valid_q[i] <= 1'b1;
+          b_info_q[i]  <= 1'b0;
+          b_head_q[i]  <= !pred_live;
+          b_rdy_q[i]   <= 1'b0;
+          b_tail_q[i]  <= 1'b1;
+          b_id_q[i]    <= s_axi_arid;
+          b_pred_q[i]  <= pred_idx;
+          b_alloc_q[i] <= 9'd0;
+        end else begin
+          if (hst_ar_acc && pred_match[i]) begin
+            b_tail_q[i] <= 1'b0;
+          end
+          if (!b_head_q[i] && ((p_free && (pick_idx == b_pred_q[i])) ||
+                               (y_free && (byp_idx == b_pred_q[i])))) begin
+            b_head_q[i] <= 1'b1;
+          end
+          if (hst_info_valid && (hst_info_idx == i[BURST_IDX_W-1:0])) begin
+            b_info_q[i]     <= 1'b1;
+            b_resp_q[i]     <= hst_info_resp;
+            b_beat_q[i]     <= hst_info_beat;
+            b_first_q[i]    <= 1'b1;
+            b_wrap_odd_q[i] <= (hst_info_kmask != 8'hff) && hst_info_beat;
+            b_k_q[i]        <= 8'd0;
+            b_rdy_q[i]      <= 1'b0;
+            b_kmask_q[i]    <= hst_info_kmask;
+            b_left_q[i]     <= hst_info_len;
+          end
+          if (hst_ralloc_valid && (hst_ralloc_burst == i[BURST_IDX_W-1:0])) begin
+            b_alloc_q[i] <= b_alloc_q[i] + 1'b1;
+            if (b_alloc_q[i] == 9'd0) begin
+              b_base_q[i] <= hst_ralloc_line;
+              b_line_q[i] <= hst_ralloc_line;
+            end
+          end
+          if (pick && (pick_idx == i[BURST_IDX_W-1:0])) begin
+            b_rdy_q[i]   <= p_rdy_next;
+            b_beat_q[i]  <= !b_beat_q[i];
+            b_first_q[i] <= 1'b0;
+            b_left_q[i]  <= b_left_q[i] - 1'b1;
+            if (p_last) begin
+              b_valid_q[i] <= 1'b0;
+            end
+            if (p_leave) begin
+              b_k_q[i]    <= p_k_next;
+              b_line_q[i] <= p_line_next;
+            end
+          end else if (bypass && (byp_idx == i[BURST_IDX_W-1:0])) begin
+            b_rdy_q[i]   <= y_rdy_next;
+            b_beat_q[i]  <= !b_beat_q[i];
+            b_first_q[i] <= 1'b0;
+            b_left_q[i]  <= b_left_q[i] - 1'b1;
+            if (y_last) begin
+              b_valid_q[i] <= 1'b0;
+            end
+            if (y_leave) begin
+              b_k_q[i]    <= y_k_next;
+              b_line_q[i] <= y_line_next;
+            end
+          end else if (s1_line_done && (byp_idx == i[BURST_IDX_W-1:0]) &&
+                       (b_line_q[i] == s1_tag_q)) begin
+            b_rdy_q[i] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Buffer line control
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l_busy_q <= {RLINES{1'b0}};
+      l_sent_q <= {RLINES{1'b0}};
+      l_done_q <= {RLINES{1'b0}};
+      for (i = 0; i < RLINES; i = i + 1) begin
+        l_beats_q[i] <= 2'b00;
+        l_err_q[i]   <= 2'b00;
+        l_owner_q[i] <= {BURST_IDX_W{1'b0}};
+      end
+    end else begin
+      for (i = 0; i < RLINES; i = i + 1) begin
+        if (hst_ralloc_valid && (hst_ralloc_line == i[RTAG_W-1:0])) begin
+          l_busy_q[i]  <= 1'b1;
+          l_sent_q[i]  <= 1'b0;
+          l_done_q[i]  <= 1'b0;
+          l_beats_q[i] <= 2'b00;
+          l_err_q[i]   <= 2'b00;
+          l_owner_q[i] <= hst_ralloc_burst;
+        end else begin
+          if (s1_valid_q && (s1_tag_q == i[RTAG_W-1:0])) begin
+            l_beats_q[i] <= l_beats_q[i] | s1_beat_bit;
+            if (s1_err_q) begin
+              l_err_q[i] <= l_err_q[i] | s1_beat_bit;
+            end
+            if (s1_line_done) begin
+              l_done_q[i] <= 1'b1;
+            end
+          end
+          if ((p_release && (p_line == i[RTAG_W-1:0])) ||
+              (y_release && (s1_tag_q == i[RTAG_W-1:0]))) begin
+            l_sent_q[i] <= 1'b1;
+          end
+          if ((l_sent_q[i] || (p_release && (p_line == i[RTAG_W-1:0])) ||
+               (y_release && (s1_tag_q == i[RTAG_W-1:0]))) &&
+              (l_done_q[i] || (s1_line_done && (s1_tag_q == i[RTAG_W-1:0])))) begin
+            l_busy_q[i] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,488 @@
+// Host line request table
+
+module iol_host_table (
+    clk,
+    rst_n,
+    hst_lop_valid,
+    hst_lop_write,
+    hst_lop_addr,
+    hst_lop_buf,
+    hst_lop_burst,
+    hst_wline_busy,
+    hst_rdone_valid,
+    hst_rdone_idx,
+    hst_wfull_valid,
+    hst_wfull_idx,
+    hst_bm_rd_en,
+    hst_bm_rd_idx,
+    hst_bm_rd_data,
+    hst_dop_valid,
+    hst_dop_ready,
+    hst_dop_write,
+    hst_dop_lfn,
+    hst_dop_line,
+    hst_dop_tag,
+    hst_dop_bmask,
+    dir_hst_rsp_valid,
+    dir_hst_rsp_code,
+    dir_hst_rsp_tag,
+    drm_hwr_valid,
+    drm_hwr_tag,
+    drm_hwr_err,
+    mis_hst_replay_valid,
+    mis_hst_replay_tag,
+    hst_cpl0_valid,
+    hst_cpl0_burst,
+    hst_cpl0_err,
+    hst_cpl0_lfn,
+    hst_cpl1_valid,
+    hst_cpl1_burst,
+    hst_cpl1_err,
+    hst_cpl1_lfn
+);
+
+  `include "iol_defs.vh"
+
+  localparam BURST_IDX_W = 6;
+  localparam RLINES = 128;
+  localparam WLINES = 64;
+  localparam LADDR_W = LFN_W + LINE_W;
+  localparam CNT_W = 8;
+  localparam RETRY_DEPTH = 256;
+  localparam RETRY_GAP = 3'd7;
+
+  input clk;
+  input rst_n;
+  input hst_lop_valid;
+  input hst_lop_write;
+  input [LADDR_W-1:0] hst_lop_addr;
+  input [RTAG_W-1:0] hst_lop_buf;
+  input [BURST_IDX_W-1:0] hst_lop_burst;
+  output [WLINES-1:0] hst_wline_busy;
+  input hst_rdone_valid;
+  input [RTAG_W-1:0] hst_rdone_idx;
+  input hst_wfull_valid;
+  input [WTAG_W-1:0] hst_wfull_idx;
+  output hst_bm_rd_en;
+  output [WTAG_W-1:0] hst_bm_rd_idx;
+  input [BYTE_MASK_W-1:0] hst_bm_rd_data;
+  output hst_dop_valid;
+  input hst_dop_ready;
+  output hst_dop_write;
+  output [LFN_W-1:0] hst_dop_lfn;
+  output [LINE_W-1:0] hst_dop_line;
+  output [TAG_W-1:0] hst_dop_tag;
+  output [BYTE_MASK_W-1:0] hst_dop_bmask;
+  input dir_hst_rsp_valid;
+  input [DRSP_W-1:0] dir_hst_rsp_code;
+  input [TAG_W-1:0] dir_hst_rsp_tag;
+  input drm_hwr_valid;
+  input [WTAG_W-1:0] drm_hwr_tag;
+  input drm_hwr_err;
+  input mis_hst_replay_valid;
+  input [RTAG_W-1:0] mis_hst_replay_tag;
+  output hst_cpl0_valid;
+  output [BURST_IDX_W-1:0] hst_cpl0_burst;
+  output hst_cpl0_err;
+  output [LFN_W-1:0] hst_cpl0_lfn;
+  output hst_cpl1_valid;
+  output [BURST_IDX_W-1:0] hst_cpl1_burst;
+  output hst_cpl1_err;
+  output [LFN_W-1:0] hst_cpl1_lfn;
+
+  integer i;
+
+  // Read line entries, indexed by read buffer line
+  reg [RLINES-1:0] r_valid_q;
+  reg [RLINES-1:0] r_blocked_q;
+  reg [RLINES-1:0] r_issued_q;
+  reg [RLINES-1:0] r_has_dep_q;
+  reg [WTAG_W-1:0] r_wait_q[0:RLINES-1];
+  reg [WTAG_W-1:0] r_dep_q[0:RLINES-1];
+  reg [RLINES*LADDR_W-1:0] r_addr_q;
+
+  // Write line entries, indexed by write buffer line
+  reg [WLINES-1:0] w_valid_q;
+  reg [WLINES-1:0] w_tail_q;
+  reg [WLINES-1:0] w_blocked_q;
+  reg [WLINES-1:0] w_count_pend_q;
+  reg [WLINES-1:0] w_data_q;
+  reg [WLINES-1:0] w_issued_q;
+  reg [WLINES-1:0] w_dir_done_q;
+  reg [WLINES-1:0] w_hwr_done_q;
+  reg [WLINES-1:0] w_err_q;
+  reg [CNT_W-1:0] w_count_q[0:WLINES-1];
+  reg [WTAG_W-1:0] w_wait_q[0:WLINES-1];
+  reg [BURST_IDX_W-1:0] w_burst_q[0:WLINES-1];
+  reg [LADDR_W-1:0] w_addr_q[0:WLINES-1];
+
+  assign hst_wline_busy = w_valid_q;
+
+  // Directory responses
+  wire rsp_write = dir_hst_rsp_tag[TAG_W-1];
+  wire [WTAG_W-1:0] rsp_widx = dir_hst_rsp_tag[WTAG_W-1:0];
+  wire rsp_refused = dir_hst_rsp_valid && (dir_hst_rsp_code == DRSP_REFUSED);
+  wire rsp_wdone = dir_hst_rsp_valid && rsp_write &&
+      ((dir_hst_rsp_code == DRSP_HIT) || (dir_hst_rsp_code == DRSP_MISS));
+
+  // Write line completions, one through each response channel
+  wire hwr_same = drm_hwr_valid && (drm_hwr_tag == rsp_widx);
+  wire cpl0 = rsp_wdone && (w_hwr_done_q[rsp_widx] || hwr_same);
+  wire cpl0_err = w_err_q[rsp_widx] || (hwr_same && drm_hwr_err);
+  wire cpl1 = drm_hwr_valid && w_dir_done_q[drm_hwr_tag];
+  wire cpl1_err = w_err_q[drm_hwr_tag] || drm_hwr_err;
+
+  assign hst_cpl0_valid = cpl0;
+  assign hst_cpl0_burst = w_burst_q[rsp_widx];
+  assign hst_cpl0_err   = cpl0_err;
+  assign hst_cpl0_lfn   = w_addr_q[rsp_widx][LADDR_W-1:LINE_W];
+  assign hst_cpl1_valid = cpl1;
+  assign hst_cpl1_burst = w_burst_q[drm_hwr_tag];
+  assign hst_cpl1_err   = cpl1_err;
+  assign hst_cpl1_lfn   = w_addr_q[drm_hwr_tag][LADDR_W-1:LINE_W];
+
+  // Hazard check of a new line against the youngest write of its line
+  reg [WLINES-1:0] tail_match;
+  reg [WTAG_W-1:0] tail_idx;
+  reg [RLINES-1:0] read_match;
+
+  always @(*) begin
+    tail_idx = {WTAG_W{1'b0}};
+    for (i = 0; i < WLINES; i = i + 1) begin
+      tail_match[i] = w_valid_q[i] && w_tail_q[i] && (w_addr_q[i] == hst_lop_addr);
+      if (tail_match[i]) begin
+        tail_idx = tail_idx | i[WTAG_W-1:0];
+      end
+    end
+    for (i = 0; i < RLINES; i = i + 1) begin
+      read_match[i] = r_valid_q[i] && !r_has_dep_q[i] &&
+          (r_addr_q[i*LADDR_W+:LADDR_W] == hst_lop_addr);
+    end
+  end
+
+  wire tail_hit = |tail_match;
+  wire tail_cpl = (cpl0 && (rsp_widx == tail_idx)) || (cpl1 && (drm_hwr_tag == tail_idx));
+  wire lop_blocked = tail_hit && !tail_cpl;
+  wire [WTAG_W-1:0] lop_widx = hst_lop_buf[WTAG_W-1:0];
+  wire lop_read = hst_lop_valid && !hst_lop_write;
+  wire lop_write = hst_lop_valid && hst_lop_write;
+
+  // Count older reads a new write waits for, one cycle after insertion
+  reg h2_valid_q;
+  reg [WTAG_W-1:0] h2_idx_q;
+  reg [RLINES-1:0] h2_match_q;
+  reg [RLINES-1:0] h2_final;
+  reg [CNT_W-1:0] h2_count;
+
+  always @(*) begin
+    h2_count = {CNT_W{1'b0}};
+    for (i = 0; i < RLINES; i = i + 1) begin
+      h2_final[i] = h2_valid_q && h2_match_q[i] && r_valid_q[i] && !r_has_dep_q[i] &&
+          !(hst_rdone_valid && (hst_rdone_idx == i[RTAG_W-1:0]));
+      h2_count = h2_count + {{(CNT_W - 1) {1'b0}}, h2_final[i]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      h2_valid_q <= 1'b0;
+      h2_idx_q   <= {WTAG_W{1'b0}};
+      h2_match_q <= {RLINES{1'b0}};
+    end else begin
+      h2_valid_q <= lop_write;
+      h2_idx_q   <= lop_widx;
+      h2_match_q <= read_match;
+    end
+  end
+
+  // A finished read releases the write that waits for it
+  wire rdone_dep = hst_rdone_valid && r_has_dep_q[hst_rdone_idx];
+  wire [WTAG_W-1:0] rdone_dep_idx = r_dep_q[hst_rdone_idx];
+
+  // Operation picker
+  wire [RLINES-1:0] r_ready = r_valid_q & ~r_blocked_q & ~r_issued_q;
+  reg [WLINES-1:0] w_ready;
+
+  always @(*) begin
+    for (i = 0; i < WLINES; i = i + 1) begin
+      w_ready[i] = w_valid_q[i] && !w_blocked_q[i] && !w_count_pend_q[i] &&
+          (w_count_q[i] == {CNT_W{1'b0}}) && w_data_q[i] && !w_issued_q[i];
+    end
+  end
+
+  reg pick_valid_q;
+  reg pick_write_q;
+  reg [RTAG_W-1:0] pick_idx_q;
+  reg prefer_write_q;
+  reg [2:0] retry_gap_q;
+
+  wire retry_valid;
+  wire [TAG_W-1:0] retry_tag;
+  wire [RLINES-1:0] r_grant;
+  wire [WLINES-1:0] w_grant;
+  wire r_any = |r_ready;
+  wire w_any = |w_ready;
+
+  reg dop_valid_q;
+  wire dop_free = !dop_valid_q || hst_dop_ready;
+  wire fast_go = lop_read && !lop_blocked && dop_free;
+  wire pick_go = pick_valid_q && dop_free && !fast_go;
+  wire pick_free = !pick_valid_q || pick_go;
+
+  wire take_retry = pick_free && retry_valid && (retry_gap_q == 3'd0);
+  wire take_read = pick_free && !take_retry && r_any && (!w_any || !prefer_write_q);
+  wire take_write = pick_free && !take_retry && !take_read && w_any;
+
+  iol_rr_arb #(
+      .N(RLINES)
+  ) u_rd_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (r_ready),
+      .advance(take_read),
+      .grant  (r_grant)
+  );
+
+  iol_rr_arb #(
+      .N(WLINES)
+  ) u_wr_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (w_ready),
+      .advance(take_write),
+      .grant  (w_grant)
+  );
+
+  reg [RTAG_W-1:0] r_grant_idx;
+  reg [WTAG_W-1:0] w_grant_idx;
+
+  always @(*) begin
+    r_grant_idx = {RTAG_W{1'b0}};
+    w_grant_idx = {WTAG_W{1'b0}};
+    for (i = 0; i < RLINES; i = i + 1) begin
+      if (r_grant[i]) begin
+        r_grant_idx = r_grant_idx | i[RTAG_W-1:0];
+      end
+    end
+    for (i = 0; i < WLINES; i = i + 1) begin
+      if (w_grant[i]) begin
+        w_grant_idx = w_grant_idx | i[WTAG_W-1:0];
+      end
+    end
+  end
+
+  // Refused operations wait here, oldest refusal first
+  wire retry_push = rsp_refused;
+  wire retry_in_ready;
+  wire [8:0] retry_count;
+
+  iol_fifo #(
+      .WIDTH(TAG_W),
+      .DEPTH(RETRY_DEPTH)
+  ) u_retry (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (retry_push),
+      .in_ready (retry_in_ready),
+      .in_data  (dir_hst_rsp_tag),
+      .out_valid(retry_valid),
+      .out_ready(take_retry),
+      .out_data (retry_tag),
+      .count    (retry_count)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid_q   <= 1'b0;
+      pick_write_q   <= 1'b0;
+      pick_idx_q     <= {RTAG_W{1'b0}};
+      prefer_write_q <= 1'b0;
+      retry_gap_q    <= 3'd0;
+    end else begin
+      if (pick_free) begin
+        pick_valid_q <= take_retry || take_read || take_write;
+        if (take_retry) begin
+          pick_write_q <= retry_tag[TAG_W-1];
+          pick_idx_q   <= retry_tag[RTAG_W-1:0];
+        end else if (take_read) begin
+          pick_write_q <= 1'b0;
+          pick_idx_q   <= r_grant_idx;
+        end else if (take_write) begin
+          pick_write_q <= 1'b1;
+          pick_idx_q   <= {1'b0, w_grant_idx};
+        end
+      end
+      if (take_read || take_write) begin
+        prefer_write_q <= take_read;
+      end
+      if (take_retry) begin
+        retry_gap_q <= RETRY_GAP;
+      end else if (retry_gap_q != 3'd0) begin
+        retry_gap_q <= retry_gap_q - 1'b1;
+      end
+    end
+  end
+
+  // Byte mask of a picked write, read while the pick is registered
+  assign hst_bm_rd_en  = (take_retry && retry_tag[TAG_W-1]) || take_write;
+  assign hst_bm_rd_idx = take_retry ? retry_tag[WTAG_W-1:0] : w_grant_idx;
+
+  // Directory operation register
+  reg dop_write_q;
+  reg [LADDR_W-1:0] dop_addr_q;
+  reg [TAG_W-1:0] dop_tag_q;
+  reg [BYTE_MASK_W-1:0] dop_bmask_q;
+
+  wire [LADDR_W-1:0] pick_addr = pick_write_q ? w_addr_q[pick_idx_q[WTAG_W-1:0]] :
+      r_addr_q[pick_idx_q*LADDR_W+:LADDR_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dop_valid_q <= 1'b0;
+    end else if (dop_free) begin
+      dop_valid_q <= fast_go || pick_go;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fast_go) begin
+      dop_write_q <= 1'b0;
+      dop_addr_q  <= hst_lop_addr;
+      dop_tag_q   <= {1'b0, hst_lop_buf};
+      dop_bmask_q <= {BYTE_MASK_W{1'b1}};
+    end else if (pick_go) begin
+      dop_write_q <= pick_write_q;
+      dop_addr_q  <= pick_addr;
+      dop_tag_q   <= pick_write_q ? {2'b10, pick_idx_q[WTAG_W-1:0]} : {1'b0, pick_idx_q};
+      dop_bmask_q <= pick_write_q ? hst_bm_rd_data : {BYTE_MASK_W{1'b1}};
+    end
+  end
+
+  assign hst_dop_valid = dop_valid_q;
+  assign hst_dop_write = dop_write_q;
+  assign hst_dop_lfn   = dop_addr_q[LADDR_W-1:LINE_W];
+  assign hst_dop_line  = dop_addr_q[LINE_W-1:0];
+  assign hst_dop_tag   = dop_tag_q;
+  assign hst_dop_bmask = dop_bmask_q;
+
+  // Read entry control
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_valid_q   <= {RLINES{1'b0}};
+      r_blocked_q <= {RLINES{1'b0}};
+      r_issued_q  <= {RLINES{1'b0}};
+      r_has_dep_q <= {RLINES{1'b0}};
+      for (i = 0; i < RLINES; i = i + 1) begin
+        r_wait_q[i] <= {WTAG_W{1'b0}};
+        r_dep_q[i]  <= {WTAG_W{1'b0}};
+      end
+    end else begin
+      for (i = 0; i < RLINES; i = i + 1) begin
+        if (lop_read && (hst_lop_buf == i[RTAG_W-1:0])) begin
+          r_valid_q[i]   <= 1'b1;
+          r_blocked_q[i] <= lop_blocked;
+          r_wait_q[i]    <= tail_idx;
+          r_issued_q[i]  <= fast_go;
+          r_has_dep_q[i] <= 1'b0;
+        end else begin
+          if (hst_rdone_valid && (hst_rdone_idx == i[RTAG_W-1:0])) begin
+            r_valid_q[i] <= 1'b0;
+          end
+          if ((cpl0 && (r_wait_q[i] == rsp_widx)) || (cpl1 && (r_wait_q[i] == drm_hwr_tag))) begin
+            r_blocked_q[i] <= 1'b0;
+          end
+          if (take_read && r_grant[i]) begin
+            r_issued_q[i] <= 1'b1;
+          end
+          if (mis_hst_replay_valid && (mis_hst_replay_tag == i[RTAG_W-1:0])) begin
+            r_issued_q[i] <= 1'b0;
+          end
+          if (h2_final[i]) begin
+            r_has_dep_q[i] <= 1'b1;
+            r_dep_q[i] <= h2_idx_q;
+          end
+        end
+      end
+    end
+  end
+
+  // Write entry control
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_valid_q      <= {WLINES{1'b0}};
+      w_tail_q       <= {WLINES{1'b0}};
+      w_blocked_q    <= {WLINES{1'b0}};
+      w_count_pend_q <= {WLINES{1'b0}};
+      w_data_q       <= {WLINES{1'b0}};
+      w_issued_q     <= {WLINES{1'b0}};
+      w_dir_done_q   <= {WLINES{1'b0}};
+      w_hwr_done_q   <= {WLINES{1'b0}};
+      w_err_q        <= {WLINES{1'b0}};
+      for (i = 0; i < WLINES; i = i + 1) begin
+        w_count_q[i] <= {CNT_W{1'b0}};
+        w_wait_q[i]  <= {WTAG_W{1'b0}};
+        w_burst_q[i] <= {BURST_IDX_W{1'b0}};
+      end
+    end else begin
+      for (i = 0; i < WLINES; i = i + 1) begin
+        if (lop_write && (lop_widx == i[WTAG_W-1:0])) begin
+          w_valid_q[i]      <= 1'b1;
+          w_tail_q[i]       <= 1'b1;
+          w_blocked_q[i]    <= lop_blocked;
+          w_wait_q[i]       <= tail_idx;
+          w_count_pend_q[i] <= 1'b1;
+          w_count_q[i]      <= {CNT_W{1'b0}};
+          w_data_q[i]       <= 1'b0;
+          w_issued_q[i]     <= 1'b0;
+          w_dir_done_q[i]   <= 1'b0;
+          w_hwr_done_q[i]   <= 1'b0;
+          w_err_q[i]        <= 1'b0;
+          w_burst_q[i]      <= hst_lop_burst;
+        end else begin
+          if (lop_write && tail_match[i]) begin
+            w_tail_q[i] <= 1'b0;
+          end
+          if ((cpl0 && (w_wait_q[i] == rsp_widx)) || (cpl1 && (w_wait_q[i] == drm_hwr_tag))) begin
+            w_blocked_q[i] <= 1'b0;
+          end
+          if (h2_valid_q && (h2_idx_q == i[WTAG_W-1:0])) begin
+            w_count_pend_q[i] <= 1'b0;
+            w_count_q[i] <= h2_count;
+          end else if (rdone_dep && (rdone_dep_idx == i[WTAG_W-1:0])) begin
+            w_count_q[i] <= w_count_q[i] - 1'b1;
+          end
+          if (hst_wfull_valid && (hst_wfull_idx == i[WTAG_W-1:0])) begin
+            w_data_q[i] <= 1'b1;
+          end
+          if (take_write && w_grant[i]) begin
+            w_issued_q[i] <= 1'b1;
+          end
+          if (rsp_wdone && (rsp_widx == i[WTAG_W-1:0])) begin
+            w_dir_done_q[i] <= 1'b1;
+          end
+          if (drm_hwr_valid && (drm_hwr_tag == i[WTAG_W-1:0])) begin
+            w_hwr_done_q[i] <= 1'b1;
+            w_err_q[i] <= w_err_q[i] || drm_hwr_err;
+          end
+          if ((cpl0 && (rsp_widx == i[WTAG_W-1:0])) || (cpl1 && (drm_hwr_tag == i[WTAG_W-1:0]))) begin
+            w_valid_q[i] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Every entry has room in the retry queue
+  wire unused_table = &{1'b0, retry_in_ready, retry_count};
+
+  // Line addresses
+  always @(posedge clk) begin
+    if (lop_read) begin
+      r_addr_q[hst_lop_buf*LADDR_W+:LADDR_W] <= hst_lop_addr;
+    end
+    if (lop_write) begin
+      w_addr_q[lop_widx] <= hst_lop_addr;
+    end
+  end
+
+endmodule
