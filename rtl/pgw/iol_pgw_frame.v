@@ -168,6 +168,7 @@ module iol_pgw_frame (
     input [LINE_MASK_W-1:0] lines;
     integer line;
     begin
+      beat_mask = {POISON_W{1'b0}};
       for (line = 0; line < LINE_MASK_W; line = line + 1) begin
         beat_mask[2*line]   = lines[line];
         beat_mask[2*line+1] = lines[line];
