@@ -193,6 +193,20 @@ def run_one(row):
     lines[index] = row["new"]
     target.write_text("\n".join(lines))
 
+    # A row that names an equivalence job is settled by the equivalence checker
+    if row["waiver"].startswith("eqy "):
+        job = (ROOT / row["waiver"].split()[1]).read_text()
+        config = WORK / f"{row['id']}.eqy"
+        config.write_text(job.replace("GOLD", str(ROOT)).replace("GATE", str(copy)))
+        with open(WORK / f"{row['id']}.log", "w") as handle:
+            try:
+                code = subprocess.run(["eqy", "-f", "-d", str(WORK / f"{row['id']}_eqy"), str(config)],
+                                      cwd=WORK, stdout=handle, stderr=subprocess.STDOUT,
+                                      timeout=900).returncode
+            except subprocess.TimeoutExpired:
+                return "undecided"
+        return "equivalent" if code == 0 else "not proved"
+
     # Keep the shared compiler cache of the main tree
     environment = dict(os.environ, CCACHE_DIR=str(ROOT / "build/ccache"))
     log = WORK / f"{row['id']}.log"
@@ -219,7 +233,7 @@ def run(args):
         return 0
 
     # Run the rows, a few at a time
-    waivers = sum(1 for row in rows if row["waiver"])
+    waivers = sum(1 for row in rows if row["waiver"] and not row["waiver"].startswith("eqy "))
     outcomes = {}
     print(f"mutants: running {len(rows)} rows, {args.jobs} at a time", flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -231,7 +245,7 @@ def run(args):
     print(f"{'id':4} {'unit':12} {'kind':8} {'test':24} {'outcome':10} place")
     for row in rows:
         outcome = outcomes[row["id"]]
-        if outcome == "killed":
+        if outcome in ("killed", "equivalent"):
             killed += 1
         elif outcome == "survived" and row["waiver"]:
             outcome = "waived"
