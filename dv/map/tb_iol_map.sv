@@ -590,7 +590,38 @@ module tb_iol_map;
     if (vc_expect.size() != 0) fail("valid-count events missing");
   endtask
 
+  // Query a busy block and then one that traffic never touches, while counts
+  // keep changing: the new block's count must show within 16 cycles.
+  localparam int QUIET_BLOCK = (15 << BLK_W) | 31;
+  bit query_busy = 0;
+  int queries_under_traffic = 0;
+
+  always begin
+    @(posedge clk);
+    if (traffic_on && map_ready && rst_n) begin
+      automatic int busiest = -1;
+      automatic int most = 0;
+      foreach (vcount[block]) if (vcount[block] > most) begin
+        most = vcount[block];
+        busiest = block;
+      end
+      if (busiest >= 0) begin
+        query_busy = 1;
+        query_block = BLOCK_ID_W'(busiest);
+        repeat (20) @(posedge clk);
+        query_block = BLOCK_ID_W'(QUIET_BLOCK);
+        repeat (16) @(posedge clk);
+        if (rst_n && int'(query_vcount) != 0)
+          fail($sformatf("query of an idle block under traffic shows %0d", query_vcount));
+        queries_under_traffic++;
+        query_busy = 0;
+        repeat (100) @(posedge clk);
+      end
+    end
+  end
+
   task automatic check_query();
+    while (query_busy) @(posedge clk);
     foreach (vcount[block]) begin
       query_block = BLOCK_ID_W'(block);
       repeat (16) @(posedge clk);
@@ -642,6 +673,8 @@ module tb_iol_map;
     $display("%0d of %0d responses came while a line fill was outstanding", hits_during_fill,
              responses);
     if (hits_during_fill == 0) fail("no response while a line fill was outstanding");
+    $display("%0d queries checked under traffic", queries_under_traffic);
+    if (queries_under_traffic == 0) fail("no query checked under traffic");
     $display("PASS");
     $finish;
   end
