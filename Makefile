@@ -50,6 +50,7 @@ endif
 SIM_PARAMS = $(addprefix -G,$(PARAMS))
 
 include tools/tools.mk
+include dv/coverage.mk
 
 .PHONY: all lint elab test model synth pnr coverage ci mutants sim-build sim-run
 
@@ -106,8 +107,6 @@ model:
 	@if [ -f model/run.sh ]; then bash model/run.sh; \
 	else echo "model: model/run.sh is missing"; exit 1; fi
 
-coverage:
-	@echo "coverage: not built yet"; exit 1
 
 pnr:
 	@echo "pnr: not built yet"; exit 1
