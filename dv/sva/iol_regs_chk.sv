@@ -12,7 +12,7 @@ module iol_regs_chk (
 
   // No wait states, and errors only in the access phase
   a_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) pready);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> pready);
   a_error_phase :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable);
 

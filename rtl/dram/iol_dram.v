@@ -355,6 +355,19 @@ module iol_dram (
 
   integer idx;
 
+  // Take responses only out of reset, as a handshake
+  reg live_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  wire r_fire = m_axi_rvalid && live_q;
+  wire b_fire = m_axi_bvalid && live_q;
+
   // Address of a cache line
   function [DRAM_ADDR_W-1:0] cache_addr;
     input [BASE_W-1:0] base;
@@ -819,7 +832,7 @@ module iol_dram (
       r_last_q <= 1'b0;
       r_err_q <= 1'b0;
     end else begin
-      r_valid_q <= m_axi_rvalid;
+      r_valid_q <= r_fire;
       r_id_q <= m_axi_rid;
       r_last_q <= m_axi_rlast;
       r_err_q <= m_axi_rresp[1];
@@ -830,7 +843,7 @@ module iol_dram (
     r_data_q <= m_axi_rdata;
   end
 
-  assign m_axi_rready = 1'b1;
+  assign m_axi_rready = live_q;
 
   // Poison bits of the line being served, two per line
   wire [1:0] pp_map_pair[0:DATA_W/2-1];
@@ -1085,7 +1098,7 @@ module iol_dram (
       wcam_head_q  <= {WCAM_PTR_W{1'b0}};
       wcam_tail_q  <= {WCAM_PTR_W{1'b0}};
     end else begin
-      if (m_axi_bvalid) begin
+      if (b_fire) begin
         wcam_valid_q[wcam_head_q] <= 1'b0;
         wcam_head_q <= wcam_head_q + 1'b1;
       end
@@ -1179,17 +1192,17 @@ module iol_dram (
       .in_ready(bjob_in_ready),
       .in_data({aw_cand_source_q, aw_cand_tag_q, aw_cand_pp_q}),
       .out_valid(bjob_valid),
-      .out_ready(m_axi_bvalid),
+      .out_ready(b_fire),
       .out_data(bjob_data),
       .count(bjob_count)
   );
 
-  assign m_axi_bready = 1'b1;
+  assign m_axi_bready = live_q;
 
   wire [SRC_W-1:0] b_source = bjob_data[BJOB_W-1-:SRC_W];
   wire [TAG_W-1:0] b_tag = bjob_data[1+:TAG_W];
   wire b_pp = bjob_data[0];
-  wire b_take = m_axi_bvalid && bjob_valid;
+  wire b_take = b_fire && bjob_valid;
 
   reg b_host_q;
   reg [WTAG_W-1:0] b_tag_q;

@@ -467,7 +467,17 @@ module iol_regs (
     end
   end
 
-  assign pready  = 1'b1;
+  // Answer accesses only out of reset
+  reg live_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  assign pready  = live_q;
   assign prdata  = prdata_q;
   assign pslverr = access && pslverr_q;
 
