@@ -1,0 +1,92 @@
+// DRAM AXI4 slave model
+#pragma once
+
+#include "pins.h"
+
+namespace iol {
+
+struct DramConfig {
+  int latency = 40;
+  double ar_stall = 0.0;
+  double aw_stall = 0.0;
+  double w_stall = 0.0;
+  double r_stall = 0.0;
+  double b_stall = 0.0;
+  bool out_of_order = true;
+  int max_reads = 64;
+  int max_writes = 16;
+  int write_response_delay = 4;
+};
+
+struct DramWrite {
+  uint64_t addr;
+  Beat data;
+  uint32_t strb;
+  uint64_t cycle;
+};
+
+class DramModel {
+ public:
+  DramModel(const DramConfig& config, uint64_t seed);
+
+  void cycle(AxiBus& bus, uint64_t now);
+  void reset(uint64_t salt);
+
+  // Backdoor view of memory
+  Beat peek(uint64_t addr) const;
+  void poke(uint64_t addr, const Beat& data, uint32_t strb = 0xffffffffu);
+
+  DramConfig& config() { return config_; }
+  bool idle() const { return reads_.empty() && writes_.empty() && responses_.empty(); }
+
+  std::vector<std::function<void(const DramWrite&)>> snoopers;
+
+  // Statistics of the last read bursts
+  uint64_t last_read_latency = 0;
+  std::deque<std::pair<uint64_t, uint64_t>> recent_reads;
+  uint64_t read_bursts = 0;
+  uint64_t write_bursts = 0;
+  uint64_t read_beats = 0;
+  uint64_t hazards = 0;
+  uint64_t last_activity = 0;
+
+ private:
+  struct ReadBurst {
+    uint32_t id;
+    uint64_t addr;
+    int beats;
+    int sent = 0;
+    uint64_t accepted;
+    uint64_t ready_at;
+    uint64_t order;
+    bool presented = false;
+  };
+  struct WriteBurst {
+    uint32_t id;
+    uint64_t addr;
+    int beats;
+    int received = 0;
+  };
+  struct Response {
+    uint32_t id;
+    uint64_t ready_at;
+  };
+
+  void check_request(const char* channel, uint32_t id, uint64_t addr, int len, int size,
+                     int burst);
+  int pick_read(uint64_t now);
+  bool overlaps_write(uint64_t addr, int beats) const;
+  bool overlaps_read(uint64_t addr, int beats) const;
+
+  DramConfig config_;
+  Rng rng_;
+  uint64_t salt_;
+  std::unordered_map<uint64_t, Beat> memory_;
+  std::vector<ReadBurst> reads_;
+  std::deque<WriteBurst> writes_;
+  std::deque<Response> responses_;
+  int current_ = -1;
+  uint64_t order_ = 0;
+};
+
+}  // namespace iol
