@@ -613,13 +613,27 @@ module iol_page_writer (
   );
 
   // DRAM requests: stream reads ahead of staging writes
-  assign pgw_dmq_valid = st_dmq_valid || fr_dmq_valid;
-  assign pgw_dmq_write = st_dmq_valid ? 1'b0 : fr_dmq_write;
-  assign pgw_dmq_addr  = st_dmq_valid ? st_dmq_addr : fr_dmq_addr;
-  assign pgw_dmq_len   = st_dmq_valid ? st_dmq_len : fr_dmq_len;
-  assign pgw_dmq_tag   = st_dmq_valid ? st_dmq_tag : fr_dmq_tag;
-  assign st_dmq_ready  = drm_pgw_dmq_ready;
-  assign fr_dmq_ready  = drm_pgw_dmq_ready && !st_dmq_valid;
+  // A skid buffer holds each request stable until the DRAM port takes it
+  localparam DMQ_W = 1 + DRAM_ADDR_W + DLEN_W + TAG_W;
+  wire dmq_in_ready;
+  wire [DMQ_W-1:0] dmq_in_data = st_dmq_valid ? {1'b0, st_dmq_addr, st_dmq_len, st_dmq_tag} :
+      {fr_dmq_write, fr_dmq_addr, fr_dmq_len, fr_dmq_tag};
+
+  iol_skid #(
+      .WIDTH(DMQ_W)
+  ) u_dmq_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(st_dmq_valid || fr_dmq_valid),
+      .in_ready(dmq_in_ready),
+      .in_data(dmq_in_data),
+      .out_valid(pgw_dmq_valid),
+      .out_ready(drm_pgw_dmq_ready),
+      .out_data({pgw_dmq_write, pgw_dmq_addr, pgw_dmq_len, pgw_dmq_tag})
+  );
+
+  assign st_dmq_ready = dmq_in_ready;
+  assign fr_dmq_ready = dmq_in_ready && !st_dmq_valid;
 
   // Completion records
   reg cp_rd_en;
@@ -858,16 +872,28 @@ module iol_page_writer (
 
   // Mapping port: completion updates, then frame engine lookups
   wire cp_map_want = (cp_state_q == CP_MAP) && !cp_rec_valid_q;
-  assign pgw_map_valid = cp_map_want || fm_map_valid;
-  assign pgw_map_code = cp_map_want ? (cp_cas ? MOP_CAS : MOP_UPDATE) : fm_map_code;
-  assign pgw_map_lfn = cp_map_want ? cp_lfn : fm_map_lfn;
-  assign pgw_map_pfa = cp_map_want ? cp_pfa : fm_map_pfa;
-  assign pgw_map_old = cp_old;
+  localparam MAPQ_W = MOP_W + LFN_W + 2 * PFA_W + SEQ_W + TAG_W;
+  wire mapq_in_ready;
+  wire [MAPQ_W-1:0] mapq_in_data = cp_map_want ?
+      {(cp_cas ? MOP_CAS : MOP_UPDATE), cp_lfn, cp_pfa, cp_old, cp_seq, {1'b1, {(TAG_W - 1) {1'b0}}}} :
+      {fm_map_code, fm_map_lfn, fm_map_pfa, cp_old, cp_seq, fm_map_tag};
+
+  iol_skid #(
+      .WIDTH(MAPQ_W)
+  ) u_map_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(cp_map_want || fm_map_valid),
+      .in_ready(mapq_in_ready),
+      .in_data(mapq_in_data),
+      .out_valid(pgw_map_valid),
+      .out_ready(map_pgw_ready),
+      .out_data({pgw_map_code, pgw_map_lfn, pgw_map_pfa, pgw_map_old, pgw_map_seq, pgw_map_tag})
+  );
+
   assign pgw_map_mapped = 1'b1;
-  assign pgw_map_seq = cp_seq;
-  assign pgw_map_tag = cp_map_want ? {1'b1, {(TAG_W - 1) {1'b0}}} : fm_map_tag;
-  assign cp_map_ready = cp_map_want && map_pgw_ready;
-  assign fm_map_ready = !cp_map_want && map_pgw_ready;
+  assign cp_map_ready = cp_map_want && mapq_in_ready;
+  assign fm_map_ready = !cp_map_want && mapq_in_ready;
 
   // Clean done, keeping the dirty lines when a relocation lost its race
   assign pgw_dop_valid = cp_state_q == CP_DIR;

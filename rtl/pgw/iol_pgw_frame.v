@@ -248,7 +248,7 @@ module iol_pgw_frame (
       .clk(clk),
       .rst_n(rst_n),
       .req(read_req),
-      .advance(sch_pgw_nrd_ready),
+      .advance(read_in_ready),
       .grant(read_grant)
   );
 
@@ -263,12 +263,27 @@ module iol_pgw_frame (
   end
 
   wire [FRAME_IDX_W-1:0] read_frame = pfa_q[read_ctx][FRAME_IDX_W-1:0];
-  assign pgw_nrd_valid = |read_req;
-  assign pgw_nrd_pfa   = pfa_q[read_ctx];
-  assign pgw_nrd_fmask = {{(FRAMES_PER_PAIR - 1) {1'b0}}, 1'b1} << read_frame;
-  assign pgw_nrd_host  = 1'b0;
-  assign pgw_nrd_tag   = {NCLIENT_HOLE, {(NTAG_W - NCLIENT_W - CTX_W) {1'b0}}, read_ctx};
-  wire read_issue = pgw_nrd_valid && sch_pgw_nrd_ready;
+  wire read_in_ready;
+  wire read_issue = (|read_req) && read_in_ready;
+
+  // A skid buffer holds each read stable until the scheduler takes it
+  iol_skid #(
+      .WIDTH(PFA_W + FRAMES_PER_PAIR + 1 + NTAG_W)
+  ) u_read_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(|read_req),
+      .in_ready(read_in_ready),
+      .in_data({
+        pfa_q[read_ctx],
+        {{(FRAMES_PER_PAIR - 1) {1'b0}}, 1'b1} << read_frame,
+        1'b0,
+        {NCLIENT_HOLE, {(NTAG_W - NCLIENT_W - CTX_W) {1'b0}}, read_ctx}
+      }),
+      .out_valid(pgw_nrd_valid),
+      .out_ready(sch_pgw_nrd_ready),
+      .out_data({pgw_nrd_pfa, pgw_nrd_fmask, pgw_nrd_host, pgw_nrd_tag})
+  );
 
   // Write queue toward staging
   wire wq_in_valid;
