@@ -818,30 +818,13 @@ module iol_dram (
     end
   end
 
-  // R capture
-  reg r_valid_q;
-  reg [DRAM_ID_W-1:0] r_id_q;
-  reg [DATA_W-1:0] r_data_q;
-  reg r_last_q;
-  reg r_err_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      r_valid_q <= 1'b0;
-      r_id_q <= {DRAM_ID_W{1'b0}};
-      r_last_q <= 1'b0;
-      r_err_q <= 1'b0;
-    end else begin
-      r_valid_q <= r_fire;
-      r_id_q <= m_axi_rid;
-      r_last_q <= m_axi_rlast;
-      r_err_q <= m_axi_rresp[1];
-    end
-  end
-
-  always @(posedge clk) begin
-    r_data_q <= m_axi_rdata;
-  end
+  // Read data goes on to its client in the cycle it arrives; every client
+  // registers it, and the host's read hit budget has no cycle to spare here.
+  wire r_valid = r_fire;
+  wire [DRAM_ID_W-1:0] r_id = m_axi_rid;
+  wire [DATA_W-1:0] r_data = m_axi_rdata;
+  wire r_last = m_axi_rlast;
+  wire r_err = m_axi_rresp[1];
 
   assign m_axi_rready = live_q;
 
@@ -850,25 +833,25 @@ module iol_dram (
   genvar pair;
   generate
     for (pair = 0; pair < DATA_W / 2; pair = pair + 1) begin : g_pair
-      assign pp_map_pair[pair] = r_data_q[2*pair+:2];
+      assign pp_map_pair[pair] = r_data[2*pair+:2];
     end
   endgenerate
   wire [DATA_W-1:0] pp_new_mask = {{(DATA_W - 2) {1'b0}}, 2'b11} << pp_bit_index;
   wire [DATA_W-1:0] pp_new_bits = {{(DATA_W - 2) {1'b0}}, wr_poison_bits} << pp_bit_index;
 
-  wire r_host = r_valid_q && !r_id_q[DRAM_ID_W-1];
-  wire r_bg = r_valid_q && r_id_q[DRAM_ID_W-1];
-  wire [BG_ID_W-1:0] r_bg_id = r_id_q[BG_ID_W-1:0];
+  wire r_host = r_valid && !r_id[DRAM_ID_W-1];
+  wire r_bg = r_valid && r_id[DRAM_ID_W-1];
+  wire [BG_ID_W-1:0] r_bg_id = r_id[BG_ID_W-1:0];
   wire r_pmap = r_bg && (r_bg_id == PMAP_ID);
-  wire [RTAG_W-1:0] r_tag = r_id_q[RTAG_W-1:0];
+  wire [RTAG_W-1:0] r_tag = r_id[RTAG_W-1:0];
   wire r_pp_line = r_host && (pp_state_q == PP_LINE_R) && (r_tag == pp_tag_q[RTAG_W-1:0]);
 
   // Host read data
   assign drm_hrd_valid = r_host;
   assign drm_hrd_tag = r_tag;
-  assign drm_hrd_beat = r_last_q;
-  assign drm_hrd_data = r_data_q;
-  assign drm_hrd_poison = r_pp_line && pp_bits_q[r_last_q];
+  assign drm_hrd_beat = r_last;
+  assign drm_hrd_data = r_data;
+  assign drm_hrd_poison = r_pp_line && pp_bits_q[r_last];
 
   // Background read data
   wire [ SRC_W-1:0] r_client = bg_client_q[r_bg_id];
@@ -877,16 +860,16 @@ module iol_dram (
 
   assign {drm_pwr_dmr_valid, drm_gc_dmr_valid, drm_map_dmr_valid, drm_pgw_dmr_valid,
       drm_mis_dmr_valid} = r_to;
-  assign drm_mis_dmr_data = r_data_q;
-  assign drm_pgw_dmr_data = r_data_q;
-  assign drm_map_dmr_data = r_data_q;
-  assign drm_gc_dmr_data = r_data_q;
-  assign drm_pwr_dmr_data = r_data_q;
-  assign drm_mis_dmr_last = r_last_q;
-  assign drm_pgw_dmr_last = r_last_q;
-  assign drm_map_dmr_last = r_last_q;
-  assign drm_gc_dmr_last = r_last_q;
-  assign drm_pwr_dmr_last = r_last_q;
+  assign drm_mis_dmr_data = r_data;
+  assign drm_pgw_dmr_data = r_data;
+  assign drm_map_dmr_data = r_data;
+  assign drm_gc_dmr_data = r_data;
+  assign drm_pwr_dmr_data = r_data;
+  assign drm_mis_dmr_last = r_last;
+  assign drm_pgw_dmr_last = r_last;
+  assign drm_map_dmr_last = r_last;
+  assign drm_gc_dmr_last = r_last;
+  assign drm_pwr_dmr_last = r_last;
   assign drm_mis_dmr_tag = r_client_tag;
   assign drm_pgw_dmr_tag = r_client_tag;
   assign drm_map_dmr_tag = r_client_tag;
@@ -900,10 +883,10 @@ module iol_dram (
       rcam_bg_valid_q <= {BG_IDS{1'b0}};
       bg_id_busy_q <= {BG_IDS{1'b0}};
     end else begin
-      if (r_host && r_last_q) begin
+      if (r_host && r_last) begin
         rcam_host_valid_q[r_tag] <= 1'b0;
       end
-      if (r_bg && r_last_q) begin
+      if (r_bg && r_last) begin
         rcam_bg_valid_q[r_bg_id] <= 1'b0;
         bg_id_busy_q[r_bg_id] <= 1'b0;
       end
@@ -1299,7 +1282,7 @@ module iol_dram (
           end
         end
         PP_LINE_R: begin
-          if (r_pp_line && r_last_q) begin
+          if (r_pp_line && r_last) begin
             pp_state_q <= PP_IDLE;
           end
         end
@@ -1328,7 +1311,7 @@ module iol_dram (
   // Keep the map beat for the write-back, with the line's new bits
   always @(posedge clk) begin
     if (r_pmap && pp_state_q == PP_MAP_R) begin
-      pp_map_q <= r_data_q;
+      pp_map_q <= r_data;
     end else if (pp_state_q == PP_LINE_W && wr_poison_done) begin
       pp_map_q <= (pp_map_q & ~pp_new_mask) | pp_new_bits;
     end
@@ -1337,7 +1320,7 @@ module iol_dram (
   // Room is checked before every push, and a DRAM error response is taken as data
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_dram = &{1'b0, hw_in_ready, hr_in_ready, wjob_in_ready, bjob_in_ready, m_axi_bid,
-      m_axi_bresp, r_err_q, hw_frame[0], m_axi_rresp[0], mis_dmw_last, pgw_dmw_last, map_dmw_last,
+      m_axi_bresp, r_err, hw_frame[0], m_axi_rresp[0], mis_dmw_last, pgw_dmw_last, map_dmw_last,
       gc_dmw_last, pwr_dmw_last};
   /* verilator lint_on UNUSEDSIGNAL */
 
