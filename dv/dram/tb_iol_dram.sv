@@ -696,6 +696,9 @@ module tb_iol_dram;
     busy.delete();
     // Lines written in flight may or may not have landed
     model = mem;
+    // Poison bits of writes cut by the reset may or may not have landed
+    for (int f = 0; f < RO_FRAMES + HW_FRAMES; f++)
+      if (poisoned_frame(f)) poison_map[f] = mem_read(poison_beat(f))[(f%2)*128+:128];
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     $display("tb_iol_dram: traffic after a reset in mid-traffic");
