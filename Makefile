@@ -38,7 +38,7 @@ SLANG_LINT := $(SLANG) -q --std 1364-2005 -Wextra -Wconversion -Irtl/include
 BUILD_DIR = $(BUILD_ROOT)/$(TEST)
 VERILATOR_OPTIONS := --timing --assert -Wno-fatal --timescale 1ns/1ps -Irtl/include \
 	--x-assign unique --x-initial unique -j 1
-VERILATOR_MAIN = $(if $(HARNESS),--cc --exe --build,--binary)
+VERILATOR_MAIN = $(if $(HARNESS),--cc --exe --build --build-jobs 3,--binary)
 VERILATOR_SIM = $(VERILATOR) $(VERILATOR_MAIN) $(VERILATOR_OPTIONS)
 
 # Share compiled simulator runtime objects between tests when ccache is present

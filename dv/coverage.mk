@@ -11,7 +11,7 @@ VERILATOR_COVERAGE ?= verilator_coverage
 # The runner passes PLUSARGS on the command line, so only an override can add the data file to it.
 ifeq ($(COVERAGE),1)
 VERILATOR_OPTIONS += --coverage-line --coverage-user
-override PLUSARGS += +verilator+coverage+file+$(BUILD_DIR)/coverage.dat
+override PLUSARGS += +verilator+coverage+file+$(BUILD_ROOT)/$(TEST_NAME)/coverage.dat
 endif
 
 .PHONY: coverage

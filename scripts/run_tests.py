@@ -3,9 +3,11 @@
 
 import argparse
 import concurrent.futures
+import hashlib
 import pathlib
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
@@ -48,15 +50,18 @@ def run_make(target, variables, log, timeout):
             return None
 
 
-def run_test(test, sim, timeout, build_root):
-    """Build and run one test; return its status and seconds."""
-    start = time.time()
-    folder = ROOT / build_root / test["name"]
-    folder.mkdir(parents=True, exist_ok=True)
-    variables = {
+def build_key(test):
+    """Name the build a test needs; tests with the same build and parameters share it."""
+    text = " ".join([test["build"]] + sorted(test["params"]))
+    return test["build"] + "_" + hashlib.sha256(text.encode()).hexdigest()[:10]
+
+
+def make_variables(test, sim, build_root):
+    return {
         "SIM": sim,
         "BUILD_ROOT": build_root,
-        "TEST": test["name"],
+        "TEST": build_key(test),
+        "TEST_NAME": test["name"],
         "TOP": test["build"],
         "SOURCES": test["sources"],
         "PARAMS": " ".join(test["params"]),
@@ -65,10 +70,38 @@ def run_test(test, sim, timeout, build_root):
         "HARNESS": "1" if test["harness"] else "",
     }
 
-    # Build the testbench
-    code = run_make("sim-build", variables, folder / f"{sim}_build.log", timeout)
-    if code != 0:
-        return ("timeout" if code is None else "build"), time.time() - start
+
+def build_once(test, sim, timeout, build_root, builds, lock):
+    """Build a test's binary unless a test with the same build did; return True when it built."""
+    key = build_key(test)
+    with lock:
+        event = builds.get(key)
+        first = event is None
+        if first:
+            event = builds[key] = {"done": threading.Event(), "ok": False}
+    if first:
+        folder = ROOT / build_root / key
+        folder.mkdir(parents=True, exist_ok=True)
+        code = run_make("sim-build", make_variables(test, sim, build_root), folder / f"{sim}_build.log",
+                        timeout)
+        event["ok"] = code == 0
+        event["timeout"] = code is None
+        event["done"].set()
+    event["done"].wait()
+    return event
+
+
+def run_test(test, sim, timeout, build_root, builds, lock):
+    """Build (once per build) and run one test; return its status and seconds."""
+    start = time.time()
+    folder = ROOT / build_root / test["name"]
+    folder.mkdir(parents=True, exist_ok=True)
+    variables = make_variables(test, sim, build_root)
+
+    # Build the testbench, shared with the tests of the same build
+    built = build_once(test, sim, timeout, build_root, builds, lock)
+    if not built["ok"]:
+        return ("timeout" if built.get("timeout") else "build"), time.time() - start
 
     # Run it, and accept only an exit code of zero with a PASS line
     log = folder / f"{sim}_run.log"
@@ -131,7 +164,9 @@ def main():
     results = []
     print(f"Running {len(tests)} tests on {args.sim}, {args.jobs} at a time", flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(run_test, test, args.sim, args.timeout, args.build_root): test
+        builds = {}
+        lock = threading.Lock()
+        futures = {pool.submit(run_test, test, args.sim, args.timeout, args.build_root, builds, lock): test
                    for test in tests}
         for future in concurrent.futures.as_completed(futures):
             test = futures[future]
