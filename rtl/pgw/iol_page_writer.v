@@ -616,15 +616,31 @@ module iol_page_writer (
   // A skid buffer holds each request stable until the DRAM port takes it
   localparam DMQ_W = 1 + DRAM_ADDR_W + DLEN_W + TAG_W;
   wire dmq_in_ready;
-  wire [DMQ_W-1:0] dmq_in_data = st_dmq_valid ? {1'b0, st_dmq_addr, st_dmq_len, st_dmq_tag} :
-      {fr_dmq_write, fr_dmq_addr, fr_dmq_len, fr_dmq_tag};
+  reg dmq_hold_q;
+  reg dmq_hold_fr_q;
+
+  // Keep offering the source the buffer did not take, so the offer stays stable
+  wire dmq_pick_fr = dmq_hold_q ? dmq_hold_fr_q : !st_dmq_valid;
+  wire dmq_in_valid = dmq_pick_fr ? fr_dmq_valid : st_dmq_valid;
+  wire [DMQ_W-1:0] dmq_in_data = dmq_pick_fr ? {fr_dmq_write, fr_dmq_addr, fr_dmq_len, fr_dmq_tag} :
+      {1'b0, st_dmq_addr, st_dmq_len, st_dmq_tag};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dmq_hold_q <= 1'b0;
+      dmq_hold_fr_q <= 1'b0;
+    end else begin
+      dmq_hold_q <= dmq_in_valid && !dmq_in_ready;
+      dmq_hold_fr_q <= dmq_pick_fr;
+    end
+  end
 
   iol_skid #(
       .WIDTH(DMQ_W)
   ) u_dmq_skid (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(st_dmq_valid || fr_dmq_valid),
+      .in_valid(dmq_in_valid),
       .in_ready(dmq_in_ready),
       .in_data(dmq_in_data),
       .out_valid(pgw_dmq_valid),
@@ -632,8 +648,8 @@ module iol_page_writer (
       .out_data({pgw_dmq_write, pgw_dmq_addr, pgw_dmq_len, pgw_dmq_tag})
   );
 
-  assign st_dmq_ready = dmq_in_ready;
-  assign fr_dmq_ready = dmq_in_ready && !st_dmq_valid;
+  assign st_dmq_ready = dmq_in_ready && !dmq_pick_fr;
+  assign fr_dmq_ready = dmq_in_ready && dmq_pick_fr;
 
   // Completion records
   reg cp_rd_en;
@@ -874,16 +890,30 @@ module iol_page_writer (
   wire cp_map_want = (cp_state_q == CP_MAP) && !cp_rec_valid_q;
   localparam MAPQ_W = MOP_W + LFN_W + 2 * PFA_W + SEQ_W + TAG_W;
   wire mapq_in_ready;
-  wire [MAPQ_W-1:0] mapq_in_data = cp_map_want ?
+  reg mapq_hold_q;
+  reg mapq_hold_cp_q;
+  wire mapq_pick_cp = mapq_hold_q ? mapq_hold_cp_q : cp_map_want;
+  wire mapq_in_valid = mapq_pick_cp ? cp_map_want : fm_map_valid;
+  wire [MAPQ_W-1:0] mapq_in_data = mapq_pick_cp ?
       {(cp_cas ? MOP_CAS : MOP_UPDATE), cp_lfn, cp_pfa, cp_old, cp_seq, {1'b1, {(TAG_W - 1) {1'b0}}}} :
       {fm_map_code, fm_map_lfn, fm_map_pfa, cp_old, cp_seq, fm_map_tag};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mapq_hold_q <= 1'b0;
+      mapq_hold_cp_q <= 1'b0;
+    end else begin
+      mapq_hold_q <= mapq_in_valid && !mapq_in_ready;
+      mapq_hold_cp_q <= mapq_pick_cp;
+    end
+  end
 
   iol_skid #(
       .WIDTH(MAPQ_W)
   ) u_map_skid (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(cp_map_want || fm_map_valid),
+      .in_valid(mapq_in_valid),
       .in_ready(mapq_in_ready),
       .in_data(mapq_in_data),
       .out_valid(pgw_map_valid),
@@ -892,8 +922,8 @@ module iol_page_writer (
   );
 
   assign pgw_map_mapped = 1'b1;
-  assign cp_map_ready = cp_map_want && mapq_in_ready;
-  assign fm_map_ready = !cp_map_want && mapq_in_ready;
+  assign cp_map_ready = mapq_pick_cp && mapq_in_ready;
+  assign fm_map_ready = !mapq_pick_cp && mapq_in_ready;
 
   // Clean done, keeping the dirty lines when a relocation lost its race
   assign pgw_dop_valid = cp_state_q == CP_DIR;

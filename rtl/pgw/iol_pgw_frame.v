@@ -212,13 +212,28 @@ module iol_pgw_frame (
       .grant(map_grant)
   );
 
+  // Keep the context on offer until it is taken
   reg [CTX_W-1:0] map_ctx;
+  reg map_hold_q;
+  reg [CTX_W-1:0] map_hold_ctx_q;
   always @(*) begin
-    map_ctx = {CTX_W{1'b0}};
-    for (c = 0; c < NUM_CTX; c = c + 1) begin
-      if (map_grant[c]) begin
-        map_ctx = c[CTX_W-1:0];
+    map_ctx = map_hold_ctx_q;
+    if (!map_hold_q) begin
+      for (c = 0; c < NUM_CTX; c = c + 1) begin
+        if (map_grant[c]) begin
+          map_ctx = c[CTX_W-1:0];
+        end
       end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_hold_q <= 1'b0;
+      map_hold_ctx_q <= {CTX_W{1'b0}};
+    end else begin
+      map_hold_q <= fm_map_valid && !fm_map_ready;
+      map_hold_ctx_q <= map_ctx;
     end
   end
 
@@ -252,18 +267,32 @@ module iol_pgw_frame (
       .grant(read_grant)
   );
 
+  wire read_in_ready;
   reg [CTX_W-1:0] read_ctx;
+  reg read_hold_q;
+  reg [CTX_W-1:0] read_hold_ctx_q;
   always @(*) begin
-    read_ctx = {CTX_W{1'b0}};
-    for (c = 0; c < NUM_CTX; c = c + 1) begin
-      if (read_grant[c]) begin
-        read_ctx = c[CTX_W-1:0];
+    read_ctx = read_hold_ctx_q;
+    if (!read_hold_q) begin
+      for (c = 0; c < NUM_CTX; c = c + 1) begin
+        if (read_grant[c]) begin
+          read_ctx = c[CTX_W-1:0];
+        end
       end
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_hold_q <= 1'b0;
+      read_hold_ctx_q <= {CTX_W{1'b0}};
+    end else begin
+      read_hold_q <= (|read_req) && !read_in_ready;
+      read_hold_ctx_q <= read_ctx;
+    end
+  end
+
   wire [FRAME_IDX_W-1:0] read_frame = pfa_q[read_ctx][FRAME_IDX_W-1:0];
-  wire read_in_ready;
   wire read_issue = (|read_req) && read_in_ready;
 
   // A skid buffer holds each read stable until the scheduler takes it
