@@ -23,7 +23,7 @@ it. A second review of the plan added the cases marked R2.
      - The fill buffers the whole frame on chip and commits with one directory
        operation that snapshots line state and byte masks. Host writes to the lines
        being filled are refused until the closing operation.
-     - ``make model`` (host_line, case d)
+     - ``top_dr1_fill_race``; ``dir_sets4_seed1`` and ``miss_e8_s1``; ``make model`` (host_line, case d)
    * - DR-2
      - A partial write to an invalid line of an absent frame is acknowledged but
        leaves the line neither valid nor dirty, so a flush skips it and the way can
@@ -32,7 +32,7 @@ it. A second review of the plan added the cases marked R2.
      - A frame with a pending byte mask counts as dirty and its lines count against
        the line budget at once. The closing operation marks those lines dirty, and
        the flush sweep waits for the fill before it cleans the frame.
-     - not yet covered
+     - ``dir_sets4_seed1`` and ``miss_e8_s1``; ``top_dr2_partial_flush`` fails as a known issue because recovery is not built
    * - DR-3
      - GC decides to copy a clean frame from the cache, and a miss replaces the way
        before the copy reads it. A hit's DRAM read can also race the replacement's
@@ -41,7 +41,7 @@ it. A second review of the plan added the cases marked R2.
      - GC copies only frames with every line valid and no fill pending, and pins the
        way until its last read. The DRAM port holds a write behind an in-flight read
        of the same line, as well as a read behind a write.
-     - not yet covered
+     - ``dram_seed1`` (the DRAM model refuses a read over a write in flight and the reverse); the GC copy and pin are not built
    * - DR-4
      - A fill takes F's address from L2P, GC then moves F and the old block is erased
        before the read reaches the die.
@@ -50,14 +50,14 @@ it. A second review of the plan added the cases marked R2.
        block is erased only when its valid and reader counts are both zero. Every
        read also checks the logical frame number in the spare beats and looks L2P up
        again on a mismatch or an erased page.
-     - not yet covered
+     - ``map_seed1``, ``block_seed1`` and ``miss_e8_s1`` (stale address looked up again); the GC is not built
    * - DR-5
      - With one operation per die, a host read behind a background read waits for
        the array time and the whole transfer of every read ahead of it.
      - high
      - The channel contract has cache reads, so each read ahead costs exactly tR. The
        minimum resumed run defaults to 3,000 cycles.
-     - not yet covered
+     - ``sched_seed1``; ``top_miss_bound`` fails as a known issue (9,632 cycles against 8,900)
    * - DR-6
      - After recovery the host rewrites F and it is cleaned. A later drain with no
        dirty frames leaves the old image as the newest, and the next recovery
@@ -74,7 +74,7 @@ it. A second review of the plan added the cases marked R2.
      - Poison is kept per 32-byte beat in a DRAM poison map. Only beats that no
        valid line and no host byte mask covers are poisoned, and the spare beats
        carry the poison mask.
-     - not yet covered
+     - ``top_dr7_partial_uncorr`` and ``miss_e8_s1``; ``dram_seed1`` (poison map read and write)
    * - DR-8
      - With the free pool at the GC reserve and the dirty budget full, host-stream
        page pairs take every staging slot, so GC never finds staging and no block is
@@ -83,7 +83,7 @@ it. A second review of the plan added the cases marked R2.
      - Staging is reserved per stream (the host stream holds at most 12 of 16 page
        pairs), a page pair takes staging only after its page is granted, and the
        drain bypasses staging.
-     - not yet covered (garbage collector not built)
+     - ``pgw_seed1`` checks that relocations are programmed while the host stream holds its 12 page pairs; it is listed as a known issue for its job latencies
    * - DR-9
      - 4,096 fully dirty frames need 524,288 cycles of DRAM reads against a bound of
        413,000 cycles at the CI timings.
@@ -99,7 +99,7 @@ it. A second review of the plan added the cases marked R2.
      - high
      - A miss that finds no free entry becomes a read-around that uses its host
        request slot as context and returns its line straight from the channel.
-     - not yet covered
+     - ``top_dr10_read_around`` fails as a known issue (9,388 cycles against 8,900); ``dir_sets4_seed1`` and ``miss_e8_s1``
    * - DR-11
      - Fairness counted in grants lets 16-beat background bursts take most of the
        read data channel, and a hit that loses one arbitration misses its budget.
@@ -107,14 +107,14 @@ it. A second review of the plan added the cases marked R2.
      - The DRAM port counts read-data beats. While host reads wait, the others get
        at most one beat in ten, in bursts of at most 16 beats. Host operations win
        directory and AR slots whenever they are ready.
-     - not yet covered
+     - ``top_hit_bandwidth`` (96.4 %); ``top_dr11_hit_fairness`` fails as a known issue
    * - DR-12
      - Two reads of one cached line from different IDs are serialized, adding a
        DRAM round trip to the second.
      - medium
      - Reads never wait for reads, only for older overlapping writes, and a miss
        entry keeps several waiters per line.
-     - not yet covered
+     - ``top_dr12_same_line_ids``
    * - R2-1
      - F has a dirty line and a partial write to an invalid line with its fill
        pending. The evictor cleans F, the page writer takes the partial line from
@@ -155,7 +155,7 @@ it. A second review of the plan added the cases marked R2.
      - high
      - Sequence numbers are 64 bits in the spare beats, journal entries and segment
        tags, and continue across recovery.
-     - spare and journal layout; no simulation reaches a wrap
+     - ``top_r2_5_sequence``; the spare and journal layouts carry 64 bits, and no simulation reaches a wrap
    * - R2-6
      - After a completed flush, the host rewrites all of F and GC drops F's durable
        copy and erases the block. A reset without a drain then has no durable copy
