@@ -88,7 +88,13 @@ class VerilatedDut : public DutPort {
 
   bool got_error() const override { return context_->gotError() || context_->gotFinish(); }
 
-  void finish() override { top_->final(); }
+  void finish() override {
+    top_->final();
+#if VM_COVERAGE
+    // Write line and branch coverage to the file named by +verilator+coverage+file+
+    context_->coveragep()->write();
+#endif
+  }
 
   void read_outputs(Pins& p) override {
     Viol_top& t = *top_;
