@@ -79,9 +79,11 @@ class VerilatedDut : public DutPort {
 
   void set_clock(bool level) override { top_->clk = level; }
 
+  // Each evaluation advances half of a 1 ns clock in 1 ps steps, so that a
+  // checker's #1 delay lasts one clock in builds with a 1 ns time unit
   void eval() override {
     top_->eval();
-    context_->timeInc(1);
+    context_->timeInc(500);
   }
 
   uint64_t time() const override { return context_->time(); }
