@@ -72,14 +72,36 @@ models, which are not part of CI. Which tool runs each step is listed in
 
 ## Measured results
 
+Figures measured at the test geometry (16 dies, 32 blocks of 32 pages, 64 sets)
+unless the row says otherwise.
+
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Read hit latency beyond the DRAM latency | at most 8 cycles | not measured yet | `make test` (top-level test `hit_latency`) |
-| Random 64-byte hit bandwidth | at least 90 % of the port | not measured yet | `make test` (top-level test `hit_bandwidth`) |
+| Read hit latency beyond the DRAM latency | at most 8 cycles | 8 cycles worst and mean over 400 hits | `make test` (`top_hit_latency`) |
+| Random 64-byte hit bandwidth | at least 90 % of the port | 96.4 % | `make test` (`top_hit_bandwidth`) |
+| Read miss with one host read ahead, CI timings | at most 8,900 cycles | 9,632 cycles (missed) | `make test` (`top_miss_bound`) |
+| Hits under full-frame write bursts | at most 8 cycles | 17,643 cycles (missed) | `make test` (`top_dr11_hit_fairness`) |
+| Synthesis at the product size, slow corner | 2.5 ns | met by the synthesis estimate with 13 ps to spare; 496,023 cells, 106,694 flops, 2,445 register-file macros | `make synth` |
+| Line and branch coverage of the unit tests | 90 % each | 99.6 % of lines and 99.4 % of branches of the 39 files the unit tests reach | `make coverage` |
+
+The synthesis figure is an estimate before placement. Place and route, the
+equivalence check of the routed netlist and the gate-level test (`make pnr`)
+are not built yet. `make coverage` fails until every RTL file is measured: the
+top-level tests now write coverage data, and the page writer's own test is a
+known issue.
 
 ## Known issues
 
-See `dv/known_issues.list` for the tests that fail for a known reason. The
-following features are not built yet: the garbage collector, the power-fail
-drain, checkpoints and recovery (a reset formats the mapping table), and the
-latency histograms.
+Every test that fails for a known reason is listed with its reason in
+`dv/known_issues.list`, and it still runs in `make test`. In short:
+
+| Issue | Effect |
+| --- | --- |
+| The garbage collector is not built | no block is reclaimed; `top_gc` and the tests of relocation fail |
+| The power-loss unit is not built | `drain_done` never rises, and a reset formats the mapping table, so data made durable before a reset reads as zero after it |
+| Read misses exceed their bound by about 700 cycles at CI timings | a read that meets a program on its die waits for the page data to arrive before the program can be suspended |
+| Reads wait behind write bursts in the host interface | bursts are split into lines in acceptance order, so a hit waits behind full-frame writes that wait for cleaning |
+| The page writer moves about one page pair per 1,700 cycles | the program stream computes each frame's CRC in a pass of its own; jobs wait long when many page pairs close with few frames |
+| The directory's and mapping's two-port RAMs map to 2,445 small register-file macros at the product size | area; single-port 2,048-deep macros would need a banked write-back |
+| Static wear leveling and the latency histograms are not built | the registers exist and have no effect |
+| Poison of a cached frame is not carried into the spare beats when the frame is cleaned | a beat lost in NAND and then cleaned from the cache reads back as zero with OKAY |
