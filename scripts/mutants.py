@@ -67,6 +67,24 @@ def shuffle(items, count, purpose):
     return result.stdout.split("\n")[:-1]
 
 
+ZERO = re.compile(r"^(\d*'[dbh])?0+$|^\{[^{}]*\{1'b0\}\}$")
+ONES = re.compile(r"^1'b1$|^~0$|^\{[^{}]*\{1'b1\}\}$")
+
+
+def constant_names():
+    """Return the localparams whose value is zero, as name to "0"."""
+    names = {}
+    for path in list((ROOT / "rtl").glob("**/*.vh")) + list((ROOT / "rtl").glob("**/*.v")):
+        for name, value in re.findall(r"localparam\s+(?:\[[^\]]*\]\s*)?(\w+)\s*=\s*([^;]+);",
+                                      path.read_text(errors="replace")):
+            if ZERO.match(value.strip()):
+                names[name] = "0"
+    return names
+
+
+ZERO_NAMES = constant_names()
+
+
 def assigned_name(text):
     match = re.match(r"\s*(?:assign\s+)?([A-Za-z_][A-Za-z0-9_]*)", text)
     return match.group(1) if match else ""
@@ -126,8 +144,12 @@ def operators(line):
         faults.append((name, text[:match.start()] + new + text[match.end():]))
     rhs = assignment_rhs(text)
     if rhs:
-        faults.append(("stuck at 0", text[:rhs[0]] + "0" + text[rhs[1]:]))
-        faults.append(("stuck at 1", text[:rhs[0]] + "~0" + text[rhs[1]:]))
+        # A stuck value equal to the constant already there would be no fault
+        value = text[rhs[0]:rhs[1]].strip()
+        if not ZERO.match(value) and ZERO_NAMES.get(value) != "0":
+            faults.append(("stuck at 0", text[:rhs[0]] + "0" + text[rhs[1]:]))
+        if not ONES.match(value):
+            faults.append(("stuck at 1", text[:rhs[0]] + "~0" + text[rhs[1]:]))
     return [(name, new + tail) for name, new in faults if new != text]
 
 
