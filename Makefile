@@ -3,7 +3,7 @@
 SHELL := bash
 
 SIM ?= verilator
-JOBS ?= 3
+JOBS ?= $(shell nproc)
 SEED ?= 1
 TESTS ?=
 BUILD_ROOT ?= build
@@ -101,7 +101,7 @@ sim-run-verilator:
 
 # Planted faults, applied to copies
 mutants:
-	@$(PYTHON) scripts/mutants.py run
+	@$(PYTHON) scripts/mutants.py run -j $(JOBS)
 
 model:
 	@if [ -f model/run.sh ]; then bash model/run.sh; \
