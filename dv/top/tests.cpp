@@ -426,6 +426,18 @@ void test_errors(Env& env) {
       {Ctx::addr(base, 3), 4, 5, kBurstFixed},
       {Ctx::addr(env.config.logical_frames, 0), 2, 4, kBurstFixed},
   };
+  // One bad burst leaves one entry and no overflow
+  {
+    const Bad& b = bad[0];
+    t.room();
+    env.host.read(t.id(), b.addr, b.beats, b.burst, b.size);
+    t.idle();
+    uint32_t first = env.apb_read(kRegErrlogStatus);
+    env.check((first & 0x1f) >= 1 && (first & 0x1f) < 16 && !((first >> 8) & 1),
+              strf("error log status %08x after one bad burst", first));
+    while (env.apb_read(kRegErrlogStatus) & 0x1f) env.apb_write(kRegErrlogPop, 0);
+  }
+
   for (int pass = 0; pass < 2; ++pass)
     for (const auto& b : bad) {
       t.room();
@@ -453,6 +465,8 @@ void test_errors(Env& env) {
   uint32_t status = env.apb_read(kRegErrlogStatus);
   std::printf("error log entries: %u, overflow %u\n", status & 0x1f, (status >> 8) & 1);
   env.check((status & 0x1f) > 0 || (status >> 8) & 1, "no error log entry after host error responses");
+  // The log only grew since reset, so it overflowed only if it is full
+  env.check((status & 0x1f) == 16 || !((status >> 8) & 1), "error log overflow before the log was full");
   bool seen_dec = false, seen_slv = false;
   for (int i = 0; i < 16 && (env.apb_read(kRegErrlogStatus) & 0x1f); ++i) {
     uint32_t entry = env.apb_read(kRegErrlogEntry);
