@@ -14,6 +14,9 @@ flatten
 opt -fast
 async2sync
 
+[collect *]
+group *
+
 [strategy sat]
 use sat
 depth 5
