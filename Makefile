@@ -51,6 +51,7 @@ SIM_PARAMS = $(addprefix -G,$(PARAMS))
 
 include tools/tools.mk
 include dv/coverage.mk
+include formal/formal.mk
 
 .PHONY: all lint elab test model synth pnr coverage ci mutants sim-build sim-run
 
