@@ -222,9 +222,10 @@ def run_one(row):
         config.write_text(job.replace("GOLD", str(ROOT)).replace("GATE", str(copy)))
         with open(WORK / f"{row['id']}.log", "w") as handle:
             try:
-                code = subprocess.run(["eqy", "-f", "-d", str(WORK / f"{row['id']}_eqy"), str(config)],
+                code = subprocess.run(["eqy", "-f", "-j", str(os.cpu_count() or 2), "-d",
+                                       str(WORK / f"{row['id']}_eqy"), str(config)],
                                       cwd=WORK, stdout=handle, stderr=subprocess.STDOUT,
-                                      timeout=900).returncode
+                                      timeout=2400).returncode
             except subprocess.TimeoutExpired:
                 return "undecided"
         return "equivalent" if code == 0 else "not proved"

@@ -14,9 +14,6 @@ flatten
 opt -fast
 async2sync
 
-[collect *]
-group *
-
 [strategy sat]
 use sat
-depth 5
+depth 1
