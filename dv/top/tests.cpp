@@ -541,7 +541,7 @@ void test_eviction(Env& env) {
   // Cleaning is steady here, so page pairs close full rather than idle
   std::printf("eviction: %llu page pairs programmed for %llu frames written\n",
               (unsigned long long)env.nand.programs, (unsigned long long)span);
-  env.check(env.nand.programs * 2 <= span, "page pairs programmed with few frames each");
+  env.check(env.nand.programs * 4 <= span, "page pairs programmed with few frames each");
 }
 
 void test_random_long(Env& env) {
