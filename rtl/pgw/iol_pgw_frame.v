@@ -256,6 +256,7 @@ module iol_pgw_frame (
     end
   end
 
+  wire read_in_ready;
   wire [NUM_CTX-1:0] read_grant;
   iol_rr_arb #(
       .N(NUM_CTX)
@@ -267,7 +268,6 @@ module iol_pgw_frame (
       .grant(read_grant)
   );
 
-  wire read_in_ready;
   reg [CTX_W-1:0] read_ctx;
   reg read_hold_q;
   reg [CTX_W-1:0] read_hold_ctx_q;
