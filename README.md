@@ -83,12 +83,15 @@ unless the row says otherwise.
 | Hits under full-frame write bursts | at most 8 cycles | 17,643 cycles (missed) | `make test` (`top_dr11_hit_fairness`) |
 | Synthesis at the product size, slow corner | 2.5 ns | met by the synthesis estimate with 13 ps to spare; 496,023 cells, 106,694 flops, 2,445 register-file macros | `make synth` |
 | Line and branch coverage of the unit tests | 90 % each | 99.6 % of lines and 99.4 % of branches of the 39 files the unit tests reach | `make coverage` |
+| Formal proofs at small sizes | proved | block manager bounded to 37 cycles; miss replay and a die's host read bound proved in full | `make formal` |
 
 The synthesis figure is an estimate before placement. Place and route, the
 equivalence check of the routed netlist and the gate-level test (`make pnr`)
-are not built yet. `make coverage` fails until every RTL file is measured: the
-top-level tests now write coverage data, and the page writer's own test is a
-known issue.
+are not built yet. The coverage figures come from a run of `make coverage`
+over the unit tests, before the top-level tests wrote coverage data. That run
+failed its own check, because the top level, the page writer and the register
+block had no data, and it has not been run again since. Coverage and the formal
+proofs are not part of `make ci` yet; `doc/formal.rst` describes the proofs.
 
 ## Known issues
 
