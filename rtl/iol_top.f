@@ -9,8 +9,6 @@
 -y rtl/pgw
 -y rtl/map
 -y rtl/block
--y rtl/gc
 -y rtl/sched
--y rtl/power
 -y rtl/regs
 rtl/iol_top.v
