@@ -492,7 +492,7 @@ LOGICAL_FRAMES     08Ch    RO     parameter    host capacity in frames
 GEOMETRY           090h    RO     parameter    dies 7:0, channels 11:8, log2 blocks 19:16,
                                                log2 pages 27:24
 CACHE_GEOMETRY     094h    RO     parameter    log2 sets 7:0, ways 15:8, miss entries 23:16
-BLOCK_SELECT       098h    RW     0            block ``{die, block}`` shown by BLOCK_INFO
+BLOCK_SELECT       098h    RW     0            block shown by BLOCK_INFO: die 14:11, block 10:0
 BLOCK_INFO         09Ch    RO     0            selected block: valid count 15:0, state 19:16
                                                (0 free, 1 open, 2 closed, 3 erasing, 4 retiring,
                                                5 bad, 6 not yet erased)
