@@ -66,9 +66,10 @@ make ci
 
 It runs `lint`, `test`, `elab` and `mutants`, prints each step's progress and
 ends with a line `N passed, N failed`. `.ci/run` installs what the flow needs
-and calls it. Each step can be run alone, and `make model` runs the protocol
-models, which are not part of CI. Which tool runs each step is listed in
-`tools/README.rst`.
+and calls it. Each step can be run alone. `make model` runs the protocol
+models, `make formal` the proofs and `make coverage` the coverage measurement;
+these are not part of CI. `make synth` synthesizes the product size. Which tool
+runs each step is listed in `tools/README.rst`.
 
 ## Measured results
 
