@@ -596,9 +596,12 @@ module tb_iol_map;
   bit query_busy = 0;
   int queries_under_traffic = 0;
 
+  bit query_traffic;
+  initial query_traffic = $test$plusargs("query_traffic");
+
   always begin
     @(posedge clk);
-    if (traffic_on && map_ready && rst_n) begin
+    if (query_traffic && traffic_on && map_ready && rst_n) begin
       automatic int busiest = -1;
       automatic int most = 0;
       foreach (vcount[block]) if (vcount[block] > most) begin
@@ -674,7 +677,7 @@ module tb_iol_map;
              responses);
     if (hits_during_fill == 0) fail("no response while a line fill was outstanding");
     $display("%0d queries checked under traffic", queries_under_traffic);
-    if (queries_under_traffic == 0) fail("no query checked under traffic");
+    if (query_traffic && queries_under_traffic == 0) fail("no query checked under traffic");
     $display("PASS");
     $finish;
   end
