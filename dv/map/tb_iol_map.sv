@@ -329,6 +329,10 @@ module tb_iol_map;
   logic [TAG_W-1:0] next_tag[NCLIENT];
   logic [SEQ_W-1:0] next_seq = 64'h1000;
   int sweep_lfn = -1;
+  bit query_traffic;
+  bit dense;
+  initial query_traffic = $test$plusargs("query_traffic");
+  initial dense = $test$plusargs("dense");
 
   function automatic int block_of(logic [PFA_W-1:0] pfa);
     return int'(pfa[PFA_W-1:PFA_BLK_LSB]);
@@ -373,7 +377,7 @@ module tb_iol_map;
     op.lfn = LFN_W'($urandom_range(0, LOGICAL_FRAMES - 1));
     op.pfa = random_pfa();
     op.old = random_pfa();
-    op.mapped = ($urandom_range(0, 9) != 0);
+    op.mapped = dense || ($urandom_range(0, 9) != 0);
     op.seq = next_seq;
     op.code = MOP_LOOKUP;
     case (client)
@@ -397,6 +401,9 @@ module tb_iol_map;
         end
       end
     endcase
+    // Dense traffic: every background request changes two valid counts
+    if (dense && client == 1) op.code = MOP_UPDATE;
+    if (dense && client == 3) op.code = MOP_UPDATE;
     return op;
   endfunction
 
@@ -438,7 +445,8 @@ module tb_iol_map;
         if (take || !req_valid[c]) begin
           bit want;
           want = traffic_on && (issued < OPS_PER_EPOCH || sweep_lfn >= 0) &&
-              (c != 3 || $urandom_range(0, 7) == 0) && (!backpressure || $urandom_range(0, 2) != 0);
+              (dense || c != 3 || $urandom_range(0, 7) == 0) &&
+              (dense || !backpressure || $urandom_range(0, 2) != 0);
           if (c != 0 && sweep_lfn >= 0) want = 0;
           if (want) begin
             op_t op;
@@ -596,8 +604,7 @@ module tb_iol_map;
   bit query_busy = 0;
   int queries_under_traffic = 0;
 
-  bit query_traffic;
-  initial query_traffic = $test$plusargs("query_traffic");
+
 
   always begin
     @(posedge clk);
