@@ -276,44 +276,36 @@ R2-6   r2_6_gc_durable            A flush, then overwrites while GC runs, and a 
 Status
 ------
 
-The first runs were made while units were still landing, with the garbage
-collector and the power-loss unit not yet present. Because every test stopped
-at the reset check, the tests below were also run with ``+warn_reset_outputs``
-and ``+open_by_quiet`` to see past it, seed 1 each. Those runs show where each
-test stands and count as no pass. A test that fails stays in the list and is
-tracked as a known issue until it passes.
+The table gives the result of each top-level test on seed 1 in ``make test``.
+A test that fails stays in the list and is tracked in ``dv/known_issues.list``
+until it passes.
 
 =========================== ==========================================================================
-Test                        Result of the first runs
+Test                        Result
 =========================== ==========================================================================
-every test                  fails the reset check: ``m_axi_bready``, ``m_axi_rready`` and ``pready``
-                            are high while ``rst_n`` is low, and the host port open bit never sets
-smoke, regs                 fail: every register reads zero and no address answers PSLVERR
-misses, hits, partial,      pass past the two known failures above
-cross_frame, same_line,
-order_bp, hit_bandwidth,
-dr1_fill_race,
+smoke, regs, hits, misses,  pass
+partial, cross_frame,
+same_line, order_bp,
+errors, eviction,
+random_long, media_retry,
+media_poison, program_fail,
+erase_fail, dr1_fill_race,
 dr7_partial_uncorr,
-media_retry, r2_5_sequence
-hit_bandwidth               97.5 % of the port
-errors                      every response is right, but the error log stays empty
-media_poison                poison behaves as specified, but the error log stays empty
-program_fail, erase_fail    data survive, every mapped home holds its frame, but BLOCK_INFO reads zero
-hit_latency                 fails: every hit takes 9 cycles beyond the DRAM latency, against 8
-dr12_same_line_ids          fails: the second read also takes 9 cycles beyond the DRAM latency
-dr11_hit_fairness           fails: hits during full-frame writes take 400 to 900 cycles beyond the
-                            DRAM latency, 16,290 at worst
-eviction                    fails: a bound checker in the mapping unit fires after about 180,000
-                            cycles
-flush, dr2_partial_flush,   fail: data flushed before a reset read back as zero after it, because the
-r2_1_partial_clean,         bridge erases every block at start-up and recovers nothing
-reset_traffic
-power_fail,                 fail: ``drain_done`` never rises
-dr6_image_replay
-random_long                 data and homes right, BLOCK_INFO reads zero (1.3 million cycles)
-gc                          fails: a FIFO checker in the DRAM port fires after 2.8 million cycles
-drain tests, recovery,      not run yet, because they need the power-loss unit, GC or suspend
-                            scheduling
-miss_bound, dr10, r2_2,
-r2_3, r2_4, r2_6
+dr12_same_line_ids,
+r2_5_sequence
+hit_latency                 passes: 8 cycles beyond the DRAM latency, worst and mean over 400 hits
+hit_bandwidth               passes: 96.4 % of the port
+miss_bound,                 fail: 9,632 and 9,388 cycles against the bound of 8,900
+dr10_read_around
+dr11_hit_fairness           fails: a hit waits behind full-frame write bursts, 17,643 cycles at worst
+reset_traffic, flush,       fail: recovery is not built, and a reset formats the mapping
+dr2_partial_flush,
+r2_1_partial_clean,
+r2_2_merge_cas,
+r2_6_gc_durable
+power_fail, drain tests,    fail: the power-loss unit is not built, and ``drain_done`` never rises
+recovery, dr6_image_replay,
+r2_3_no_stale_copy,
+r2_4_drain_uneven
+gc                          fails: the garbage collector is not built, so no block is reclaimed
 =========================== ==========================================================================
