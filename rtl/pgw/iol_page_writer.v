@@ -670,8 +670,8 @@ module iol_page_writer (
   );
 
   // Age of each descriptor's page grant: older_q[i][j] is set when i was
-  // granted before j. Programs on one die must go out in grant order, because
-  // grants follow the page order of each block.
+  // granted before j. Programs of one stream on one die must go out in grant
+  // order, because grants follow the page order of the stream's open block.
   reg [NUM_DESC-1:0] older_q[0:NUM_DESC-1];
   reg [NUM_DESC-1:0] prog_ready;
   reg [NUM_DESC-1:0] prog_blocked;
