@@ -10,4 +10,7 @@ dv/top/shadow_map.cpp
 dv/top/env.cpp
 dv/top/dut_verilated.cpp
 dv/top/tests.cpp
+dv/top/tests_gc.cpp
+dv/top/tests_power.cpp
+dv/top/tests_path.cpp
 dv/top/main.cpp

@@ -1113,8 +1113,13 @@ void test_r2_6_gc_durable(Env& env) {
 
 }  // namespace
 
+std::vector<TestCase>& registered_test_cases() {
+  static std::vector<TestCase> cases;
+  return cases;
+}
+
 const std::vector<TestCase>& test_cases() {
-  static const std::vector<TestCase> cases = {
+  static std::vector<TestCase> cases = {
       {"smoke", "Registers; Host port", false, test_smoke},
       {"regs", "Registers", false, test_regs},
       {"hits", "Outstanding requests and ordering", false, test_hits},
@@ -1155,6 +1160,13 @@ const std::vector<TestCase>& test_cases() {
       {"r2_5_sequence", "Spare beats; DRAM layout", false, test_r2_5_sequence},
       {"r2_6_gc_durable", "Reset; Persistence flush", false, test_r2_6_gc_durable},
   };
+
+  // Append the tests of the other files once
+  static bool merged = false;
+  if (!merged) {
+    merged = true;
+    for (const auto& c : registered_test_cases()) cases.push_back(c);
+  }
   return cases;
 }
 
