@@ -53,7 +53,7 @@ include tools/tools.mk
 include dv/coverage.mk
 include formal/formal.mk
 
-.PHONY: all lint elab test model synth pnr coverage ci mutants sim-build sim-run
+.PHONY: all lint elab test test-long model synth pnr coverage ci mutants sim-build sim-run
 
 all: ci
 
@@ -84,10 +84,14 @@ elab:
 	done; \
 	echo "$$passed passed, $$failed failed"; test $$failed -eq 0
 
-# Run the test list
+# Run the test list, or the long acceptance runs outside CI
 test:
 	@$(PYTHON) scripts/run_tests.py --sim $(SIM) --jobs $(JOBS) --build-root $(BUILD_ROOT) \
 	  $(if $(TESTS),--only $(TESTS))
+
+test-long:
+	@$(PYTHON) scripts/run_tests.py --sim $(SIM) --jobs $(JOBS) --build-root $(BUILD_ROOT) \
+	  --list dv/tests_long.list --timeout 14400 $(if $(TESTS),--only $(TESTS))
 
 # Build and run one test, called by the runner
 sim-build: sim-build-$(SIM)
@@ -118,14 +122,14 @@ CI_STEPS := lint test elab mutants
 ci:
 	@mkdir -p build; passed=0; failed=0; \
 	for step in $(CI_STEPS); do \
-	  echo "== ci: $$step"; \
+	  echo "== ci: $$step"; start=$$(date +%s); \
 	  $(MAKE) --no-print-directory $$step 2>&1 | tee build/ci_$$step.log; \
-	  code=$${PIPESTATUS[0]}; \
+	  code=$${PIPESTATUS[0]}; seconds=$$(( $$(date +%s) - start )); \
 	  counts=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' build/ci_$$step.log | tail -n 1); \
 	  if [ -z "$$counts" ]; then echo "ci: $$step printed no counts"; counts="0 passed, 1 failed"; fi; \
 	  step_passed=$${counts%% passed*}; step_failed=$${counts#*, }; step_failed=$${step_failed%% failed}; \
 	  if [ $$code -ne 0 ] && [ $$step_failed -eq 0 ]; then step_failed=1; fi; \
-	  echo "ci: $$step: $$step_passed passed, $$step_failed failed"; \
+	  echo "ci: $$step: $$step_passed passed, $$step_failed failed in $$seconds s"; \
 	  passed=$$((passed + step_passed)); failed=$$((failed + step_failed)); \
 	done; \
 	echo "$$passed passed, $$failed failed"; test $$failed -eq 0

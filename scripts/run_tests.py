@@ -119,20 +119,21 @@ def main():
     parser.add_argument("--only", nargs="*", default=[], help="names of tests to run")
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds a step")
     parser.add_argument("--build-root", default="build", help="folder of the test builds")
+    parser.add_argument("--list", default="dv/tests.list", help="test list, relative to the project")
     args = parser.parse_args()
 
     # Read the lists
     tests = []
     broken = []
-    for number, words in read_table(ROOT / "dv/tests.list"):
+    for number, words in read_table(ROOT / args.list):
         if len(words) < 2:
-            broken.append(f"dv/tests.list line {number}: needs a name and a build")
+            broken.append(f"{args.list} line {number}: needs a name and a build")
             continue
         name, build, arguments = words[0], words[1], words[2:]
         plusargs = [word for word in arguments if word.startswith("+")]
         params = [word for word in arguments if not word.startswith("+")]
         if any("=" not in word for word in params):
-            broken.append(f"dv/tests.list line {number}: an argument is neither +plusarg nor NAME=VALUE")
+            broken.append(f"{args.list} line {number}: an argument is neither +plusarg nor NAME=VALUE")
             continue
         seed = "1"
         for word in plusargs:
@@ -140,7 +141,7 @@ def main():
                 seed = word.split("=", 1)[1]
         sources, harness = find_sources(build)
         if sources is None:
-            broken.append(f"dv/tests.list line {number}: no sources for build {build}")
+            broken.append(f"{args.list} line {number}: no sources for build {build}")
             continue
         tests.append({"name": name, "build": build, "params": params, "plusargs": plusargs,
                       "seed": seed, "sources": sources, "harness": harness})
