@@ -40,11 +40,10 @@ ASAP7_CELL_LIBS = $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_21112
 ASAP7_MACRO_LIBS = $(patsubst dv/macro_models/%.v,$(ASAP7_LIB_DIR)/%.lib,$(wildcard dv/macro_models/*.v))
 ASAP7_DONT_USE = '*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*'
 
+# The script prints the latest paths of each kind after the cell usage
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: set FLOW_HOME to the OpenROAD flow folder"; exit 1; }
 	@mkdir -p $(SYNTH_DIR)
-	$(GATESYN) --top $(SYNTH_TOP) $(addprefix --lib ,$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)) \
-	  $(addprefix --dont-use ,$(ASAP7_DONT_USE)) --sdc syn/constraints.sdc --same-polarity \
-	  $(addprefix --reset ,$(SYNTH_RESET)) $(addprefix -G,$(SYNTH_PARAMS)) \
-	  --threads $(SYNTH_THREADS) --stat $(SYNTH_DIR)/cells.txt -o $(SYNTH_DIR)/$(SYNTH_TOP).v \
-	  -f $(SYNTH_LIST) 2>&1 | tee $(SYNTH_DIR)/synth.log; exit $${PIPESTATUS[0]}
+	SYNTH_RESET="$(SYNTH_RESET)" SYNTH_LIBS="$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)" SYNTH_DONT_USE="$(subst ',,$(ASAP7_DONT_USE))" \
+	  $(GATESYN) tools/synth.tcl $(SYNTH_TOP) $(SYNTH_LIST) $(SYNTH_DIR) $(SYNTH_THREADS) $(SYNTH_PARAMS) \
+	  2>&1 | tee $(SYNTH_DIR)/synth.log; exit $${PIPESTATUS[0]}
