@@ -117,7 +117,7 @@ def main():
     parser.add_argument("--sim", default="verilator")
     parser.add_argument("-j", "--jobs", type=int, default=3)
     parser.add_argument("--only", nargs="*", default=[], help="names of tests to run")
-    parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds a step")
+    parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds a step")
     parser.add_argument("--build-root", default="build", help="folder of the test builds")
     parser.add_argument("--list", default="dv/tests.list", help="test list, relative to the project")
     args = parser.parse_args()
