@@ -16,6 +16,8 @@ module tb_iol_host;
   localparam int LONG_END = 19000;
   localparam int BANDWIDTH_CYCLES = 3000;
   localparam int BANDWIDTH_WARMUP = 200;
+  localparam int WITHHOLD_CYCLES = 1000;
+  localparam int RETRY_GAP = 8;
 
   // Traffic phases
   localparam int PHASE_NORMAL = 0;
@@ -98,6 +100,9 @@ module tb_iol_host;
   logic err_valid;
   logic [3:0] err_code;
   logic [31:0] err_info;
+  logic lat_valid;
+  logic [1:0] lat_path;
+  logic [23:0] lat_cycles;
 
   iol_host #(
       .HOST_ID_W(HOST_ID_W),
@@ -168,7 +173,10 @@ module tb_iol_host;
       .mis_hrd_err(mhrd_err),
       .hst_err_valid(err_valid),
       .hst_err_code(err_code),
-      .hst_err_info(err_info)
+      .hst_err_info(err_info),
+      .hst_lat_valid(lat_valid),
+      .hst_lat_path(lat_path),
+      .hst_lat_cycles(lat_cycles)
   );
 
   // Shared state
@@ -263,6 +271,22 @@ module tb_iol_host;
   int refused_count;
   int replay_count;
   int around_count;
+  bit hold_w;
+  bit force_miss;
+  bit miss_expected;
+  bit b_shown;
+  int refuse_pct;
+  int rd_first_valid[int];
+  int rd_start[NUM_IDS][$];
+  int lat_expect_rd[$];
+  int lat_expect_miss[$];
+  int lat_expect_wr[$];
+  int wr_start[NUM_IDS][$];
+  int lat_events;
+  int lat_drops;
+  int lat_last_path;
+  int retries_checked;
+  int retry_worst[2];
 
   // Report a mismatch
   task automatic fail(input string what);
@@ -391,7 +415,13 @@ module tb_iol_host;
     for (int i = 0; i < NUM_IDS; i++) begin
       rd_q[i].delete();
       wr_q[i].delete();
+      rd_start[i].delete();
+      wr_start[i].delete();
     end
+    lat_expect_rd.delete();
+    lat_expect_miss.delete();
+    lat_expect_wr.delete();
+    rd_first_valid.delete();
     wdata_q.delete();
     w_beat_index = 0;
     rsp_pipe.delete();
@@ -432,6 +462,7 @@ module tb_iol_host;
         if (b.resp != RESP_OKAY) err_infos[{(b.resp==RESP_DECERR)?4'd8 : 4'd7, araddr[43:12]}] = 1;
         if (b.beats.size() > 128) long_bursts++;
         rd_q[arid].push_back(b);
+        rd_start[arid].push_back(cycle);
         if (directed_mode) hit_lat_ar = cycle;
         arvalid <= 1'b0;
       end
@@ -457,6 +488,7 @@ module tb_iol_host;
           end
         end
         wr_q[awid].push_back(b);
+        wr_start[awid].push_back(cycle);
         wdata_q.push_back(b);
         awvalid <= 1'b0;
       end
@@ -506,6 +538,7 @@ module tb_iol_host;
     if (!rst_n) begin
       wvalid <= 1'b0;
     end else begin
+      if ((!wvalid || wready) && hold_w) wvalid <= 1'b0;
       if (wvalid && wready) begin
         burst_t b;
         b = wdata_q[0];
@@ -529,7 +562,9 @@ module tb_iol_host;
         end
         wvalid <= 1'b0;
       end
-      if ((!wvalid || wready) && wdata_q.size() != 0 && $urandom_range(0, 99) < 70) begin
+      if ((!wvalid || wready) && wdata_q.size() != 0 && !hold_w && (directed_mode || $urandom_range(
+              0, 99
+          ) < 70)) begin
         int r;
         wvalid <= 1'b1;
         for (int i = 0; i < 8; i++) wdata[i*32+:32] <= $urandom;
@@ -548,7 +583,9 @@ module tb_iol_host;
     if (!rst_n) begin
       rready <= 1'b0;
       bready <= 1'b0;
+      b_shown = 1'b0;
     end else begin
+      note_latency();
       if (rvalid && rready) begin
         burst_t b;
         int i;
@@ -655,6 +692,7 @@ module tb_iol_host;
         if (dop_write) begin
           if (dop_tag[7:6] != 2'b10) fail("write tag form");
           r.code = (pick < 60 || all_hit) ? DRSP_HIT : (pick < 85) ? DRSP_MISS : DRSP_REFUSED;
+          if (!all_hit && $urandom_range(0, 99) < refuse_pct) r.code = DRSP_REFUSED;
           if (r.code != DRSP_REFUSED) begin
             wjob_t j;
             j.due   = cycle + $urandom_range(0, 20);
@@ -668,6 +706,11 @@ module tb_iol_host;
           read_line[dop_tag[6:0]] = longint'({dop_lfn, dop_line});
           r.code = (pick < 55 || all_hit) ? DRSP_HIT :
               (pick < 70) ? DRSP_MISS : (pick < 82) ? DRSP_AROUND : DRSP_REFUSED;
+          if (!all_hit && $urandom_range(0, 99) < refuse_pct) r.code = DRSP_REFUSED;
+          if (force_miss) begin
+            r.code = DRSP_MISS;
+            force_miss = 0;
+          end
           if (r.code == DRSP_HIT) begin
             beat_t bt;
             int lat;
@@ -836,6 +879,139 @@ module tb_iol_host;
     end
   end
 
+
+  // Latency events: expected values from the port timing of each burst
+
+  task automatic note_latency();
+    if (rvalid && rid < NUM_IDS && rd_q[rid].size() != 0 && rd_q[rid][0].count == 0 &&
+        !rd_first_valid.exists(
+            int'(rid)
+        ))
+      rd_first_valid[int'(rid)] = cycle;
+    if (rvalid && rready && rlast && rid < NUM_IDS && rd_start[rid].size() != 0) begin
+      if (!rd_first_valid.exists(int'(rid))) fail("R last beat without a first valid beat");
+      else lat_expect_rd.push_back(rd_first_valid[int'(rid)] - rd_start[rid].pop_front());
+      lat_expect_miss.push_back(all_hit ? int'(miss_expected) : -1);
+      miss_expected = 0;
+      rd_first_valid.delete(int'(rid));
+    end
+    if (bvalid && !b_shown && bid < NUM_IDS && wr_start[bid].size() != 0)
+      lat_expect_wr.push_back(cycle - wr_start[bid].pop_front());
+    b_shown = bvalid && !bready;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && lat_valid) begin
+      int want;
+      lat_events++;
+      lat_last_path = int'(lat_path);
+      if (lat_path == 2'd2) begin
+        if (lat_expect_wr.size() == 0) begin
+          fail("write latency event with no write B");
+        end else begin
+          // Write events are dropped when their queue is full, so skip to a matching one
+          for (int j = 0; j < 8 && j < lat_expect_wr.size(); j++) begin
+            if (lat_expect_wr[j] == int'(lat_cycles)) begin
+              lat_drops += j;
+              repeat (j) void'(lat_expect_wr.pop_front());
+              break;
+            end
+          end
+          want = lat_expect_wr.pop_front();
+          if (want != int'(lat_cycles))
+            fail($sformatf("write latency %0d, expected %0d", lat_cycles, want));
+        end
+      end else if (lat_path == 2'd3) begin
+        fail("latency event on path 3");
+      end else if (lat_expect_rd.size() == 0) begin
+        fail("read latency event with no read completed");
+      end else begin
+        int miss;
+        want = lat_expect_rd.pop_front();
+        miss = lat_expect_miss.pop_front();
+        if (want != int'(lat_cycles))
+          fail($sformatf("read latency %0d, expected %0d", lat_cycles, want));
+        if (miss >= 0 && miss != int'(lat_path))
+          fail($sformatf("read latency path %0d, expected %0d", lat_path, miss));
+      end
+    end
+  end
+
+  // Refused operations: oldest first by allocation order, and a bounded wait
+  // Ages come from counting line allocations, stalls from the directory channel.
+  longint r_age[128];
+  longint w_age[64];
+  longint alloc_count;
+  bit r_refused[int];
+  bit w_refused[int];
+  int retry_wait[2];
+
+  function automatic int oldest_refused(input bit write);
+    int best;
+    longint best_age;
+    best = -1;
+    best_age = 0;
+    if (write) begin
+      foreach (w_refused[t])
+      if (best < 0 || w_age[t] < best_age) begin
+        best = t;
+        best_age = w_age[t];
+      end
+    end else begin
+      foreach (r_refused[t])
+      if (best < 0 || r_age[t] < best_age) begin
+        best = t;
+        best_age = r_age[t];
+      end
+    end
+    return best;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_refused.delete();
+      w_refused.delete();
+      retry_wait[0] = 0;
+      retry_wait[1] = 0;
+    end else begin
+      bit stall;
+      stall = (dop_valid && !dop_ready) || dut.u_table.fast_go;
+
+      // Check a retry against the model's oldest refusal
+      for (int k = 0; k < 2; k++) begin
+        bit take;
+        int idx;
+        take = k ? dut.u_table.take_retry_write : dut.u_table.take_retry_read;
+        idx  = k ? int'(dut.u_table.w_retry_idx) : int'(dut.u_table.r_retry_idx);
+        if (take) begin
+          int want;
+          want = oldest_refused(k);
+          retries_checked++;
+          if (want < 0) fail($sformatf("retry of kind %0d with nothing refused", k));
+          else if (idx != want)
+            fail($sformatf("retry of kind %0d took tag %0h, oldest refused is %0h", k, idx, want));
+          if (k) w_refused.delete(idx);
+          else r_refused.delete(idx);
+          if (retry_wait[k] > retry_worst[k]) retry_worst[k] = retry_wait[k];
+          retry_wait[k] = 0;
+        end else if ((k ? w_refused.size() : r_refused.size()) != 0 && !stall) begin
+          retry_wait[k]++;
+          if (retry_wait[k] > 2 * RETRY_GAP + 1)
+            fail($sformatf("refused operation of kind %0d waited %0d cycles", k, retry_wait[k]));
+        end
+      end
+
+      // Record refusals and allocations
+      if (rsp_valid && rsp_code == DRSP_REFUSED) begin
+        if (rsp_tag[7]) w_refused[int'(rsp_tag[5:0])] = 1;
+        else r_refused[int'(rsp_tag[6:0])] = 1;
+      end
+      if (dut.hst_rlop_valid) r_age[dut.hst_rlop_buf] = alloc_count;
+      if (dut.hst_wlop_valid) w_age[dut.hst_wlop_buf] = alloc_count;
+      alloc_count++;
+    end
+  end
+
   // Error log
   always @(posedge clk) begin
     if (rst_n && err_valid) begin
@@ -911,9 +1087,38 @@ module tb_iol_host;
     end
   end
 
+
+  // Directed address requests
+  task automatic send_aw(input logic [HOST_ID_W-1:0] id, input logic [47:0] addr,
+                         input logic [7:0] len);
+    @(negedge clk);
+    awvalid = 1'b1;
+    awid = id;
+    awaddr = addr;
+    awlen = len;
+    awsize = 3'd5;
+    awburst = 2'd1;
+    @(posedge clk);
+    while (awvalid) @(posedge clk);
+  endtask
+
+  task automatic send_ar(input logic [HOST_ID_W-1:0] id, input logic [47:0] addr,
+                         input logic [7:0] len);
+    @(negedge clk);
+    arvalid = 1'b1;
+    arid = id;
+    araddr = addr;
+    arlen = len;
+    arsize = 3'd5;
+    arburst = 2'd1;
+    @(posedge clk);
+    while (arvalid) @(posedge clk);
+  endtask
+
   // Test sequence
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("refuse=%d", refuse_pct)) refuse_pct = 0;
     void'($urandom(seed));
     cycle = 0;
     errors = 0;
@@ -926,6 +1131,9 @@ module tb_iol_host;
     hit_lat_dop = -1;
     hit_lat_hrd = -1;
     hit_lat_r = -1;
+    hold_w = 0;
+    force_miss = 0;
+    miss_expected = 0;
     rst_n = 1'b1;
     hst_open = 1'b0;
     arvalid = 1'b0;
@@ -947,7 +1155,7 @@ module tb_iol_host;
       poison[a] = 1;
     end
     clear_state();
-    $display("tb_iol_host: seed %0d", seed);
+    $display("tb_iol_host: seed %0d, %0d percent extra refusals", seed, refuse_pct);
     repeat (5) @(posedge clk);
 
     // Directed read hit in the first cycle after reset
@@ -989,6 +1197,37 @@ module tb_iol_host;
     wait (rd_q[0].size() != 0);
     wait (rd_q[0].size() == 0);
     $display("directed write and read back done");
+
+    // Reads go ahead while the host holds back W data of older writes
+    $display("write data held back behind later reads");
+    hold_w = 1;
+    send_aw(8'(1 % NUM_IDS), 48'h0000_0000_1000, 8'd127);
+    send_aw(8'(2 % NUM_IDS), 48'h0000_0000_2000, 8'd127);
+    send_ar(8'(3 % NUM_IDS), 48'h0000_0000_0140, 8'd1);
+    begin
+      int start;
+      start = cycle;
+      while (rd_q[3%NUM_IDS].size() != 0 && cycle - start < WITHHOLD_CYCLES) @(posedge clk);
+      if (rd_q[3%NUM_IDS].size() != 0) fail("a read of another line waited for held write data");
+      else $display("read of another line done in %0d cycles with W held", cycle - start);
+    end
+    send_ar(8'(3 % NUM_IDS), 48'h0000_0000_1080, 8'd1);
+    repeat (200) @(posedge clk);
+    if (rd_q[3%NUM_IDS].size() == 0)
+      fail("a read of a line returned before the older write's data");
+    hold_w = 0;
+    last_progress = cycle;
+    while (outstanding() || wdata_q.size() != 0) @(posedge clk);
+    $display("held writes and the waiting read done");
+
+    // A read that misses reports the miss path
+    force_miss = 1;
+    miss_expected = 1;
+    send_ar(8'd0, 48'h0000_0000_0240, 8'd1);
+    while (outstanding()) @(posedge clk);
+    repeat (5) @(posedge clk);
+    if (lat_last_path != 1) fail("a missed read did not report the miss path");
+    $display("%0d latency events checked", lat_events);
     directed_mode = 0;
 
     // Random traffic with a closed-port window and a reset in the middle
@@ -1059,7 +1298,14 @@ module tb_iol_host;
     $display("%0d reads outstanding at most, %0d bursts over 128 lines, %0d R interleaves",
              max_reads_out, long_bursts, interleaves);
     $display("%0d DECERR bursts accepted", decerr_bursts);
-    if (reads_done < 500 || writes_done < 400) fail("too little traffic");
+    $display("%0d latency events checked, %0d write events dropped", lat_events, lat_drops);
+    $display("%0d retries checked oldest first, longest wait %0d and %0d cycles (bound %0d)",
+             retries_checked, retry_worst[0], retry_worst[1], 2 * RETRY_GAP + 1);
+    if (lat_events < 500) fail("too few latency events");
+    if (retries_checked == 0) fail("no retry was checked");
+    // Extra refusals slow the writes, so that run asks for half the traffic
+    if (reads_done < ((refuse_pct > 0) ? 250 : 500) || writes_done < ((refuse_pct > 0) ? 200 : 400))
+      fail("too little traffic");
     if (max_reads_out < 64) fail("the read burst limit was never reached");
     if (long_bursts == 0 || (NUM_IDS > 1 && interleaves == 0)) fail("a traffic case never ran");
     if (refused_count == 0 || replay_count == 0 || around_count == 0)

@@ -45,15 +45,25 @@ module iol_host_chk #(
     input logic                 mis_hrd_beat,
     input logic                 hst_err_valid,
     input logic [          3:0] hst_err_code,
-    input logic                 hst_lop_valid,
-    input logic                 hst_lop_write,
-    input logic [          6:0] hst_lop_buf,
+    input logic                 hst_rlop_valid,
+    input logic [          6:0] hst_rlop_buf,
+    input logic                 hst_wlop_valid,
+    input logic [          5:0] hst_wlop_buf,
+    input logic                 hst_lat_valid,
+    input logic [          1:0] hst_lat_path,
     input logic [        127:0] hst_rline_busy,
     input logic [         63:0] hst_wline_busy,
     input logic                 hst_wfull_valid,
     input logic [          5:0] hst_wfull_idx,
     input logic                 w_last,
-    input logic                 w_err
+    input logic                 w_err,
+    input logic                 r_acc,
+    input logic                 r_acc_pending,
+    input logic                 r_wait,
+    input logic                 w_acc,
+    input logic                 w_acc_pending,
+    input logic                 w_wait,
+    input logic                 retry_take
 );
 
   localparam logic [2:0] DRSP_AROUND = 3'd2;
@@ -118,15 +128,28 @@ module iol_host_chk #(
   // Buffer lines are taken only when free
   a_rline_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hst_lop_valid && !hst_lop_write |-> !hst_rline_busy[hst_lop_buf]);
+      hst_rlop_valid |-> !hst_rline_busy[hst_rlop_buf]);
   a_wline_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hst_lop_valid && hst_lop_write |-> !hst_wline_busy[hst_lop_buf[5:0]]);
+      hst_wlop_valid |-> !hst_wline_busy[hst_wlop_buf]);
   a_rline_taken :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      hst_lop_valid && !hst_lop_write |=> hst_rline_busy[$past(
-      hst_lop_buf
+  assert property (@(posedge clk) disable iff (!rst_n) hst_rlop_valid |=> hst_rline_busy[$past(
+      hst_rlop_buf
   )]);
+
+  // A burst position is reused only after its burst is split
+  a_rpos_free :
+  assert property (@(posedge clk) disable iff (!rst_n) r_acc |-> !r_acc_pending);
+  a_wpos_free :
+  assert property (@(posedge clk) disable iff (!rst_n) w_acc |-> !w_acc_pending);
+
+  // Retries keep their spacing
+  a_retry_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) retry_take |=> !retry_take [* 7]);
+
+  // Latency events name a defined path
+  a_lat_path :
+  assert property (@(posedge clk) disable iff (!rst_n) hst_lat_valid |-> hst_lat_path != 2'd3);
 
   // Write data lands only in a line in flight
   a_wfull_live :
@@ -166,6 +189,12 @@ module iol_host_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) s_axi_wvalid && s_axi_wready && w_err);
   c_b_stall :
   cover property (@(posedge clk) disable iff (!rst_n) s_axi_bvalid && !s_axi_bready);
+  c_read_waits_for_write :
+  cover property (@(posedge clk) disable iff (!rst_n) r_wait);
+  c_write_waits_for_read :
+  cover property (@(posedge clk) disable iff (!rst_n) w_wait);
+  c_lines_together :
+  cover property (@(posedge clk) disable iff (!rst_n) hst_rlop_valid && hst_wlop_valid);
 
 endmodule
 
@@ -173,6 +202,13 @@ bind iol_host iol_host_chk #(
     .HOST_ID_W(HOST_ID_W)
 ) u_iol_host_chk (
     .w_last(u_wr.w_last),
-    .w_err (u_wr.wi_err),
+    .w_err(u_wr.wi_err),
+    .r_acc(u_rsplit.acc),
+    .r_acc_pending(u_rsplit.pend_q[u_rsplit.acc_slot]),
+    .r_wait(u_rsplit.cur_valid_q && u_rsplit.conflict),
+    .w_acc(u_wsplit.acc),
+    .w_acc_pending(u_wsplit.pend_q[u_wsplit.acc_slot]),
+    .w_wait(u_wsplit.cur_valid_q && u_wsplit.conflict),
+    .retry_take(u_table.take_retry),
     .*
 );

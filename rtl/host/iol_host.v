@@ -72,13 +72,18 @@ module iol_host (
     // error log
     hst_err_valid,
     hst_err_code,
-    hst_err_info
+    hst_err_info,
+    // latency events
+    hst_lat_valid,
+    hst_lat_path,
+    hst_lat_cycles
 );
 
   parameter HOST_ID_W = 8;
   parameter LOGICAL_FRAMES = 472446402;
 
   `include "iol_defs.vh"
+  `include "iol_regmap.vh"
 
   input clk;
   input rst_n;
@@ -153,15 +158,21 @@ module iol_host (
   output [ERR_CODE_W-1:0] hst_err_code;
   output [ERR_INFO_W-1:0] hst_err_info;
 
+  output hst_lat_valid;
+  output [HIST_PATH_W-1:0] hst_lat_path;
+  output [HIST_LAT_W-1:0] hst_lat_cycles;
+
   localparam BURST_IDX_W = 6;
+  localparam BURSTS = 64;
+  localparam POS_W = BURST_IDX_W + 1;
   localparam RLINES = 128;
   localparam WLINES = 64;
   localparam LADDR_W = LFN_W + LINE_W;
   localparam WSEQ_W = 9;
   localparam NLINES_W = 9;
-  localparam ERR_SLOTS = 3;
+  localparam ERR_SLOTS = 4;
 
-  // Burst acceptance and line split
+  // Burst acceptance and line split, one splitter per direction
   wire hst_rd_free_valid;
   wire [BURST_IDX_W-1:0] hst_rd_free_idx;
   wire hst_wr_free_valid;
@@ -170,68 +181,158 @@ module iol_host (
   wire hst_aw_acc;
   wire [RLINES-1:0] hst_rline_busy;
   wire [WLINES-1:0] hst_wline_busy;
-  wire hst_lop_valid;
-  wire hst_lop_write;
-  wire [LADDR_W-1:0] hst_lop_addr;
-  wire [RTAG_W-1:0] hst_lop_buf;
-  wire [BURST_IDX_W-1:0] hst_lop_burst;
-  wire hst_info_valid;
-  wire hst_info_write;
-  wire [BURST_IDX_W-1:0] hst_info_idx;
-  wire [1:0] hst_info_resp;
-  wire hst_info_beat;
-  wire [7:0] hst_info_len;
-  wire [7:0] hst_info_kmask;
-  wire [NLINES_W-1:0] hst_info_nlines;
+  wire hst_rlop_valid;
+  wire [LADDR_W-1:0] hst_rlop_addr;
+  wire [RTAG_W-1:0] hst_rlop_buf;
+  wire [BURST_IDX_W-1:0] hst_rlop_burst;
+  wire [WSEQ_W-1:0] hst_ralloc_seq;
+  wire hst_wlop_valid;
+  wire [LADDR_W-1:0] hst_wlop_addr;
+  wire [WTAG_W-1:0] hst_wlop_buf;
+  wire [BURST_IDX_W-1:0] hst_wlop_burst;
   wire [WSEQ_W-1:0] hst_walloc_seq;
-  wire hst_split_err_valid;
-  wire [ERR_CODE_W-1:0] hst_split_err_code;
-  wire [ERR_INFO_W-1:0] hst_split_err_info;
+  wire hst_rinfo_valid;
+  wire [BURST_IDX_W-1:0] hst_rinfo_idx;
+  wire [1:0] hst_rinfo_resp;
+  wire hst_rinfo_beat;
+  wire [7:0] hst_rinfo_len;
+  wire [7:0] hst_rinfo_kmask;
+  wire [NLINES_W-1:0] hst_rinfo_nlines;
+  wire hst_winfo_valid;
+  wire [BURST_IDX_W-1:0] hst_winfo_idx;
+  wire [1:0] hst_winfo_resp;
+  wire hst_winfo_beat;
+  wire [7:0] hst_winfo_len;
+  wire [7:0] hst_winfo_kmask;
+  wire [NLINES_W-1:0] hst_winfo_nlines;
+  wire hst_rsplit_err_valid;
+  wire [ERR_CODE_W-1:0] hst_rsplit_err_code;
+  wire [ERR_INFO_W-1:0] hst_rsplit_err_info;
+  wire hst_wsplit_err_valid;
+  wire [ERR_CODE_W-1:0] hst_wsplit_err_code;
+  wire [ERR_INFO_W-1:0] hst_wsplit_err_info;
+  wire [BURSTS-1:0] hst_rpend;
+  wire [BURSTS*LADDR_W-1:0] hst_rpend_first;
+  wire [BURSTS*LADDR_W-1:0] hst_rpend_last;
+  wire [POS_W-1:0] hst_racc_ptr;
+  wire [POS_W-1:0] hst_rdone_ptr;
+  wire hst_rsplit_done;
+  wire [BURSTS-1:0] hst_wpend;
+  wire [BURSTS*LADDR_W-1:0] hst_wpend_first;
+  wire [BURSTS*LADDR_W-1:0] hst_wpend_last;
+  wire [POS_W-1:0] hst_wacc_ptr;
+  wire [POS_W-1:0] hst_wdone_ptr;
+  wire hst_wsplit_done;
 
   iol_host_split #(
-      .LOGICAL_FRAMES(LOGICAL_FRAMES)
-  ) u_split (
+      .LOGICAL_FRAMES(LOGICAL_FRAMES),
+      .BUF_LINES     (RLINES),
+      .BUF_IDX_W     (RTAG_W)
+  ) u_rsplit (
       .clk                (clk),
       .rst_n              (rst_n),
       .hst_open           (hst_open),
-      .s_axi_awaddr       (s_axi_awaddr),
-      .s_axi_awlen        (s_axi_awlen),
-      .s_axi_awsize       (s_axi_awsize),
-      .s_axi_awburst      (s_axi_awburst),
-      .s_axi_awvalid      (s_axi_awvalid),
-      .s_axi_awready      (s_axi_awready),
-      .s_axi_araddr       (s_axi_araddr),
-      .s_axi_arlen        (s_axi_arlen),
-      .s_axi_arsize       (s_axi_arsize),
-      .s_axi_arburst      (s_axi_arburst),
-      .s_axi_arvalid      (s_axi_arvalid),
-      .s_axi_arready      (s_axi_arready),
-      .hst_rd_free_valid  (hst_rd_free_valid),
-      .hst_rd_free_idx    (hst_rd_free_idx),
-      .hst_wr_free_valid  (hst_wr_free_valid),
-      .hst_wr_free_idx    (hst_wr_free_idx),
-      .hst_ar_acc         (hst_ar_acc),
-      .hst_aw_acc         (hst_aw_acc),
-      .hst_rline_busy     (hst_rline_busy),
-      .hst_wline_busy     (hst_wline_busy),
-      .hst_lop_valid      (hst_lop_valid),
-      .hst_lop_write      (hst_lop_write),
-      .hst_lop_addr       (hst_lop_addr),
-      .hst_lop_buf        (hst_lop_buf),
-      .hst_lop_burst      (hst_lop_burst),
-      .hst_info_valid     (hst_info_valid),
-      .hst_info_write     (hst_info_write),
-      .hst_info_idx       (hst_info_idx),
-      .hst_info_resp      (hst_info_resp),
-      .hst_info_beat      (hst_info_beat),
-      .hst_info_len       (hst_info_len),
-      .hst_info_kmask     (hst_info_kmask),
-      .hst_info_nlines    (hst_info_nlines),
-      .hst_walloc_seq     (hst_walloc_seq),
-      .hst_split_err_valid(hst_split_err_valid),
-      .hst_split_err_code (hst_split_err_code),
-      .hst_split_err_info (hst_split_err_info)
+      .s_axi_axaddr       (s_axi_araddr),
+      .s_axi_axlen        (s_axi_arlen),
+      .s_axi_axsize       (s_axi_arsize),
+      .s_axi_axburst      (s_axi_arburst),
+      .s_axi_axvalid      (s_axi_arvalid),
+      .s_axi_axready      (s_axi_arready),
+      .hst_free_valid     (hst_rd_free_valid),
+      .hst_free_idx       (hst_rd_free_idx),
+      .hst_acc            (hst_ar_acc),
+      .hst_line_busy      (hst_rline_busy),
+      .hst_lop_valid      (hst_rlop_valid),
+      .hst_lop_addr       (hst_rlop_addr),
+      .hst_lop_buf        (hst_rlop_buf),
+      .hst_lop_burst      (hst_rlop_burst),
+      .hst_alloc_seq      (hst_ralloc_seq),
+      .hst_info_valid     (hst_rinfo_valid),
+      .hst_info_idx       (hst_rinfo_idx),
+      .hst_info_resp      (hst_rinfo_resp),
+      .hst_info_beat      (hst_rinfo_beat),
+      .hst_info_len       (hst_rinfo_len),
+      .hst_info_kmask     (hst_rinfo_kmask),
+      .hst_info_nlines    (hst_rinfo_nlines),
+      .hst_split_err_valid(hst_rsplit_err_valid),
+      .hst_split_err_code (hst_rsplit_err_code),
+      .hst_split_err_info (hst_rsplit_err_info),
+      .hst_pend           (hst_rpend),
+      .hst_pend_first     (hst_rpend_first),
+      .hst_pend_last      (hst_rpend_last),
+      .hst_acc_ptr        (hst_racc_ptr),
+      .hst_done_ptr       (hst_rdone_ptr),
+      .hst_done_valid     (hst_rsplit_done),
+      .hst_peer_pend      (hst_wpend),
+      .hst_peer_first     (hst_wpend_first),
+      .hst_peer_last      (hst_wpend_last),
+      .hst_peer_acc_ptr   (hst_wacc_ptr),
+      .hst_peer_done_ptr  (hst_wdone_ptr),
+      .hst_peer_done_valid(hst_wsplit_done)
   );
+
+  iol_host_split #(
+      .LOGICAL_FRAMES(LOGICAL_FRAMES),
+      .BUF_LINES     (WLINES),
+      .BUF_IDX_W     (WTAG_W)
+  ) u_wsplit (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .hst_open           (hst_open),
+      .s_axi_axaddr       (s_axi_awaddr),
+      .s_axi_axlen        (s_axi_awlen),
+      .s_axi_axsize       (s_axi_awsize),
+      .s_axi_axburst      (s_axi_awburst),
+      .s_axi_axvalid      (s_axi_awvalid),
+      .s_axi_axready      (s_axi_awready),
+      .hst_free_valid     (hst_wr_free_valid),
+      .hst_free_idx       (hst_wr_free_idx),
+      .hst_acc            (hst_aw_acc),
+      .hst_line_busy      (hst_wline_busy),
+      .hst_lop_valid      (hst_wlop_valid),
+      .hst_lop_addr       (hst_wlop_addr),
+      .hst_lop_buf        (hst_wlop_buf),
+      .hst_lop_burst      (hst_wlop_burst),
+      .hst_alloc_seq      (hst_walloc_seq),
+      .hst_info_valid     (hst_winfo_valid),
+      .hst_info_idx       (hst_winfo_idx),
+      .hst_info_resp      (hst_winfo_resp),
+      .hst_info_beat      (hst_winfo_beat),
+      .hst_info_len       (hst_winfo_len),
+      .hst_info_kmask     (hst_winfo_kmask),
+      .hst_info_nlines    (hst_winfo_nlines),
+      .hst_split_err_valid(hst_wsplit_err_valid),
+      .hst_split_err_code (hst_wsplit_err_code),
+      .hst_split_err_info (hst_wsplit_err_info),
+      .hst_pend           (hst_wpend),
+      .hst_pend_first     (hst_wpend_first),
+      .hst_pend_last      (hst_wpend_last),
+      .hst_acc_ptr        (hst_wacc_ptr),
+      .hst_done_ptr       (hst_wdone_ptr),
+      .hst_done_valid     (hst_wsplit_done),
+      .hst_peer_pend      (hst_rpend),
+      .hst_peer_first     (hst_rpend_first),
+      .hst_peer_last      (hst_rpend_last),
+      .hst_peer_acc_ptr   (hst_racc_ptr),
+      .hst_peer_done_ptr  (hst_rdone_ptr),
+      .hst_peer_done_valid(hst_rsplit_done)
+  );
+
+  // The read side counts beats, and its buffer index is the low part of the sequence
+  wire unused_host = &{1'b0, hst_ralloc_seq[WSEQ_W-1:RTAG_W], hst_rinfo_nlines};
+
+  // Latency time base
+  localparam LAT_W = HIST_LAT_W;
+  reg [LAT_W-1:0] time_q;
+  wire time_wrap = &time_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_q <= {LAT_W{1'b0}};
+    end else begin
+      time_q <= time_q + 1'b1;
+    end
+  end
 
   // Line table and directory operations
   wire hst_rdone_valid;
@@ -253,11 +354,15 @@ module iol_host (
   iol_host_table u_table (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .hst_lop_valid       (hst_lop_valid),
-      .hst_lop_write       (hst_lop_write),
-      .hst_lop_addr        (hst_lop_addr),
-      .hst_lop_buf         (hst_lop_buf),
-      .hst_lop_burst       (hst_lop_burst),
+      .hst_rlop_valid      (hst_rlop_valid),
+      .hst_rlop_addr       (hst_rlop_addr),
+      .hst_rlop_buf        (hst_rlop_buf),
+      .hst_ralloc_ptr      (hst_ralloc_seq[RTAG_W-1:0]),
+      .hst_wlop_valid      (hst_wlop_valid),
+      .hst_wlop_addr       (hst_wlop_addr),
+      .hst_wlop_buf        (hst_wlop_buf),
+      .hst_wlop_burst      (hst_wlop_burst),
+      .hst_walloc_ptr      (hst_walloc_seq[WTAG_W-1:0]),
       .hst_wline_busy      (hst_wline_busy),
       .hst_rdone_valid     (hst_rdone_valid),
       .hst_rdone_idx       (hst_rdone_idx),
@@ -292,47 +397,61 @@ module iol_host (
   );
 
   // Read side
+  wire hst_rlat_valid;
+  wire hst_rlat_miss;
+  wire [LAT_W-1:0] hst_rlat_cycles;
+
   iol_host_rd #(
       .HOST_ID_W(HOST_ID_W)
   ) u_rd (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .hst_ar_acc       (hst_ar_acc),
-      .s_axi_arid       (s_axi_arid),
-      .hst_rd_free_valid(hst_rd_free_valid),
-      .hst_rd_free_idx  (hst_rd_free_idx),
-      .hst_info_valid   (hst_info_valid && !hst_info_write),
-      .hst_info_idx     (hst_info_idx),
-      .hst_info_resp    (hst_info_resp),
-      .hst_info_beat    (hst_info_beat),
-      .hst_info_len     (hst_info_len),
-      .hst_info_kmask   (hst_info_kmask),
-      .hst_ralloc_valid (hst_lop_valid && !hst_lop_write),
-      .hst_ralloc_burst (hst_lop_burst),
-      .hst_ralloc_line  (hst_lop_buf),
-      .hst_rline_busy   (hst_rline_busy),
-      .hst_rdone_valid  (hst_rdone_valid),
-      .hst_rdone_idx    (hst_rdone_idx),
-      .drm_hrd_valid    (drm_hrd_valid),
-      .drm_hrd_tag      (drm_hrd_tag),
-      .drm_hrd_beat     (drm_hrd_beat),
-      .drm_hrd_data     (drm_hrd_data),
-      .drm_hrd_poison   (drm_hrd_poison),
-      .mis_hrd_valid    (mis_hrd_valid),
-      .mis_hrd_ready    (mis_hrd_ready),
-      .mis_hrd_tag      (mis_hrd_tag),
-      .mis_hrd_beat     (mis_hrd_beat),
-      .mis_hrd_data     (mis_hrd_data),
-      .mis_hrd_err      (mis_hrd_err),
-      .s_axi_rid        (s_axi_rid),
-      .s_axi_rdata      (s_axi_rdata),
-      .s_axi_rresp      (s_axi_rresp),
-      .s_axi_rlast      (s_axi_rlast),
-      .s_axi_rvalid     (s_axi_rvalid),
-      .s_axi_rready     (s_axi_rready)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .hst_ar_acc          (hst_ar_acc),
+      .s_axi_arid          (s_axi_arid),
+      .hst_rd_free_valid   (hst_rd_free_valid),
+      .hst_rd_free_idx     (hst_rd_free_idx),
+      .hst_info_valid      (hst_rinfo_valid),
+      .hst_info_idx        (hst_rinfo_idx),
+      .hst_info_resp       (hst_rinfo_resp),
+      .hst_info_beat       (hst_rinfo_beat),
+      .hst_info_len        (hst_rinfo_len),
+      .hst_info_kmask      (hst_rinfo_kmask),
+      .hst_ralloc_valid    (hst_rlop_valid),
+      .hst_ralloc_burst    (hst_rlop_burst),
+      .hst_ralloc_line     (hst_rlop_buf),
+      .hst_rline_busy      (hst_rline_busy),
+      .hst_rdone_valid     (hst_rdone_valid),
+      .hst_rdone_idx       (hst_rdone_idx),
+      .hst_time            (time_q),
+      .hst_time_wrap       (time_wrap),
+      .hst_rlat_valid      (hst_rlat_valid),
+      .hst_rlat_miss       (hst_rlat_miss),
+      .hst_rlat_cycles     (hst_rlat_cycles),
+      .mis_hst_replay_valid(mis_hst_replay_valid),
+      .mis_hst_replay_tag  (mis_hst_replay_tag),
+      .drm_hrd_valid       (drm_hrd_valid),
+      .drm_hrd_tag         (drm_hrd_tag),
+      .drm_hrd_beat        (drm_hrd_beat),
+      .drm_hrd_data        (drm_hrd_data),
+      .drm_hrd_poison      (drm_hrd_poison),
+      .mis_hrd_valid       (mis_hrd_valid),
+      .mis_hrd_ready       (mis_hrd_ready),
+      .mis_hrd_tag         (mis_hrd_tag),
+      .mis_hrd_beat        (mis_hrd_beat),
+      .mis_hrd_data        (mis_hrd_data),
+      .mis_hrd_err         (mis_hrd_err),
+      .s_axi_rid           (s_axi_rid),
+      .s_axi_rdata         (s_axi_rdata),
+      .s_axi_rresp         (s_axi_rresp),
+      .s_axi_rlast         (s_axi_rlast),
+      .s_axi_rvalid        (s_axi_rvalid),
+      .s_axi_rready        (s_axi_rready)
   );
 
   // Write side
+  wire hst_wlat_valid;
+  wire [LAT_W-1:0] hst_wlat_cycles;
+
   iol_host_wr #(
       .HOST_ID_W(HOST_ID_W)
   ) u_wr (
@@ -343,14 +462,14 @@ module iol_host (
       .s_axi_awid       (s_axi_awid),
       .hst_wr_free_valid(hst_wr_free_valid),
       .hst_wr_free_idx  (hst_wr_free_idx),
-      .hst_info_valid   (hst_info_valid && hst_info_write),
-      .hst_info_idx     (hst_info_idx),
-      .hst_info_resp    (hst_info_resp),
-      .hst_info_beat    (hst_info_beat),
-      .hst_info_len     (hst_info_len),
-      .hst_info_kmask   (hst_info_kmask),
-      .hst_info_nlines  (hst_info_nlines),
-      .hst_walloc_valid (hst_lop_valid && hst_lop_write),
+      .hst_info_valid   (hst_winfo_valid),
+      .hst_info_idx     (hst_winfo_idx),
+      .hst_info_resp    (hst_winfo_resp),
+      .hst_info_beat    (hst_winfo_beat),
+      .hst_info_len     (hst_winfo_len),
+      .hst_info_kmask   (hst_winfo_kmask),
+      .hst_info_nlines  (hst_winfo_nlines),
+      .hst_walloc_valid (hst_wlop_valid),
       .hst_walloc_seq   (hst_walloc_seq),
       .s_axi_wdata      (s_axi_wdata),
       .s_axi_wstrb      (s_axi_wstrb),
@@ -376,19 +495,27 @@ module iol_host (
       .s_axi_bid        (s_axi_bid),
       .s_axi_bresp      (s_axi_bresp),
       .s_axi_bvalid     (s_axi_bvalid),
-      .s_axi_bready     (s_axi_bready)
+      .s_axi_bready     (s_axi_bready),
+      .hst_time         (time_q),
+      .hst_time_wrap    (time_wrap),
+      .hst_wlat_valid   (hst_wlat_valid),
+      .hst_wlat_cycles  (hst_wlat_cycles)
   );
 
   // Error log events, one slot per source
   // A slot that is still full when its source fires again drops the new entry.
   wire [ERR_SLOTS-1:0] err_event = {
-    hst_cpl1_valid && hst_cpl1_err, hst_cpl0_valid && hst_cpl0_err, hst_split_err_valid
+    hst_cpl1_valid && hst_cpl1_err,
+    hst_cpl0_valid && hst_cpl0_err,
+    hst_wsplit_err_valid,
+    hst_rsplit_err_valid
   };
   wire [ERR_CODE_W+ERR_INFO_W-1:0] err_new[0:ERR_SLOTS-1];
 
-  assign err_new[0] = {hst_split_err_code, hst_split_err_info};
-  assign err_new[1] = {ERR_HOST_SLVERR, {(ERR_INFO_W - LFN_W) {1'b0}}, hst_cpl0_lfn};
-  assign err_new[2] = {ERR_HOST_SLVERR, {(ERR_INFO_W - LFN_W) {1'b0}}, hst_cpl1_lfn};
+  assign err_new[0] = {hst_rsplit_err_code, hst_rsplit_err_info};
+  assign err_new[1] = {hst_wsplit_err_code, hst_wsplit_err_info};
+  assign err_new[2] = {ERR_HOST_SLVERR, {(ERR_INFO_W - LFN_W) {1'b0}}, hst_cpl0_lfn};
+  assign err_new[3] = {ERR_HOST_SLVERR, {(ERR_INFO_W - LFN_W) {1'b0}}, hst_cpl1_lfn};
 
   reg [ERR_SLOTS-1:0] err_pend_q;
   reg [ERR_CODE_W+ERR_INFO_W-1:0] err_slot_q[0:ERR_SLOTS-1];
@@ -405,6 +532,8 @@ module iol_host (
       err_take[1] = 1'b1;
     end else if (err_pend_q[2]) begin
       err_take[2] = 1'b1;
+    end else if (err_pend_q[3]) begin
+      err_take[3] = 1'b1;
     end
   end
 
@@ -438,5 +567,58 @@ module iol_host (
   assign hst_err_valid = err_out_valid_q;
   assign hst_err_code  = err_out_q[ERR_CODE_W+ERR_INFO_W-1:ERR_INFO_W];
   assign hst_err_info  = err_out_q[ERR_INFO_W-1:0];
+
+  // Latency events, write events queued behind read events
+  // A write event that finds the queue full is dropped. The queue fills only while reads and
+  // writes both complete a burst in nearly every cycle.
+  localparam LAT_QUEUE_DEPTH = 4;
+  localparam LAT_COUNT_W = 3;
+
+  wire wlat_room;
+  wire wlat_out_valid;
+  wire [LAT_W-1:0] wlat_out_cycles;
+  wire [LAT_COUNT_W-1:0] wlat_count;
+
+  iol_fifo #(
+      .WIDTH(LAT_W),
+      .DEPTH(LAT_QUEUE_DEPTH)
+  ) u_wlat (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (hst_wlat_valid && wlat_room),
+      .in_ready (wlat_room),
+      .in_data  (hst_wlat_cycles),
+      .out_valid(wlat_out_valid),
+      .out_ready(!hst_rlat_valid),
+      .out_data (wlat_out_cycles),
+      .count    (wlat_count)
+  );
+
+  wire unused_wlat = &{1'b0, wlat_count};
+
+  reg lat_valid_q;
+  reg [HIST_PATH_W-1:0] lat_path_q;
+  reg [LAT_W-1:0] lat_cycles_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lat_valid_q  <= 1'b0;
+      lat_path_q   <= LAT_READ_HIT;
+      lat_cycles_q <= {LAT_W{1'b0}};
+    end else begin
+      lat_valid_q <= hst_rlat_valid || wlat_out_valid;
+      if (hst_rlat_valid) begin
+        lat_path_q   <= hst_rlat_miss ? LAT_READ_MISS : LAT_READ_HIT;
+        lat_cycles_q <= hst_rlat_cycles;
+      end else if (wlat_out_valid) begin
+        lat_path_q   <= LAT_WRITE;
+        lat_cycles_q <= wlat_out_cycles;
+      end
+    end
+  end
+
+  assign hst_lat_valid  = lat_valid_q;
+  assign hst_lat_path   = lat_path_q;
+  assign hst_lat_cycles = lat_cycles_q;
 
 endmodule

@@ -19,6 +19,13 @@ module iol_host_rd (
     hst_rline_busy,
     hst_rdone_valid,
     hst_rdone_idx,
+    hst_time,
+    hst_time_wrap,
+    hst_rlat_valid,
+    hst_rlat_miss,
+    hst_rlat_cycles,
+    mis_hst_replay_valid,
+    mis_hst_replay_tag,
     drm_hrd_valid,
     drm_hrd_tag,
     drm_hrd_beat,
@@ -50,7 +57,10 @@ module iol_host_rd (
   localparam OUTQ_DEPTH = 4;
   localparam OUTQ_PTR_W = 2;
   localparam OUTQ_CNT_W = 3;
-  localparam OUTQ_W = HOST_ID_W + DATA_W + 2 + 1;
+  localparam OUTQ_W = BURST_IDX_W + 1 + HOST_ID_W + DATA_W + 2 + 1;
+  localparam LAT_W = 24;
+  localparam EPOCH_W = 2;
+  localparam [EPOCH_W-1:0] EPOCH_OLD = 2'd2;
   localparam [1:0] RESP_OKAY = 2'd0;
   localparam [1:0] RESP_SLVERR = 2'd2;
 
@@ -72,6 +82,13 @@ module iol_host_rd (
   output [RLINES-1:0] hst_rline_busy;
   output hst_rdone_valid;
   output [RTAG_W-1:0] hst_rdone_idx;
+  input [LAT_W-1:0] hst_time;
+  input hst_time_wrap;
+  output hst_rlat_valid;
+  output hst_rlat_miss;
+  output [LAT_W-1:0] hst_rlat_cycles;
+  input mis_hst_replay_valid;
+  input [RTAG_W-1:0] mis_hst_replay_tag;
   input drm_hrd_valid;
   input [RTAG_W-1:0] drm_hrd_tag;
   input drm_hrd_beat;
@@ -101,6 +118,7 @@ module iol_host_rd (
   reg [BURSTS-1:0] b_first_q;
   reg [BURSTS-1:0] b_wrap_odd_q;
   reg [BURSTS-1:0] b_rdy_q;
+  reg [BURSTS-1:0] b_hold_q;
   reg [1:0] b_resp_q[0:BURSTS-1];
   reg [HOST_ID_W-1:0] b_id_q[0:BURSTS-1];
   reg [BURST_IDX_W-1:0] b_pred_q[0:BURSTS-1];
@@ -143,6 +161,7 @@ module iol_host_rd (
   reg s1_beat_q;
   reg [DATA_W-1:0] s1_data_q;
   reg s1_err_q;
+  reg s1_mis_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -150,8 +169,10 @@ module iol_host_rd (
       s1_tag_q   <= {RTAG_W{1'b0}};
       s1_beat_q  <= 1'b0;
       s1_err_q   <= 1'b0;
+      s1_mis_q   <= 1'b0;
     end else begin
       s1_valid_q <= drm_hrd_valid || skid_valid;
+      s1_mis_q   <= !drm_hrd_valid;
       if (drm_hrd_valid) begin
         s1_tag_q  <= drm_hrd_tag;
         s1_beat_q <= drm_hrd_beat;
@@ -186,6 +207,8 @@ module iol_host_rd (
   reg [RTAG_W-1:0] p1_line_q;
   reg p1_beat_q;
   reg p1_last_q;
+  reg p1_first_q;
+  reg [BURST_IDX_W-1:0] p1_idx_q;
 
   wire [OUTQ_CNT_W-1:0] outq_used = outq_count_q + {2'b00, p1_valid_q};
   wire pick_room = (outq_used <= 3'd2);
@@ -289,14 +312,18 @@ module iol_host_rd (
       p1_line_q  <= {RTAG_W{1'b0}};
       p1_beat_q  <= 1'b0;
       p1_last_q  <= 1'b0;
+      p1_first_q <= 1'b0;
+      p1_idx_q   <= {BURST_IDX_W{1'b0}};
     end else begin
       p1_valid_q <= pick;
       if (pick) begin
-        p1_id_q   <= b_id_q[pick_idx];
-        p1_resp_q <= b_resp_q[pick_idx];
-        p1_line_q <= p_line;
-        p1_beat_q <= b_beat_q[pick_idx];
-        p1_last_q <= p_last;
+        p1_id_q    <= b_id_q[pick_idx];
+        p1_resp_q  <= b_resp_q[pick_idx];
+        p1_line_q  <= p_line;
+        p1_beat_q  <= b_beat_q[pick_idx];
+        p1_last_q  <= p_last;
+        p1_first_q <= b_first_q[pick_idx];
+        p1_idx_q   <= pick_idx;
       end
     end
   end
@@ -306,9 +333,14 @@ module iol_host_rd (
       (l_err_q[p1_line_q][p1_beat_q] ? RESP_SLVERR : RESP_OKAY);
 
   // Queue writes, picked beat ahead of the bypass beat
-  wire [OUTQ_W-1:0] p1_entry = {p1_id_q, ram_rd_data, p1_resp, p1_last_q};
+  wire [OUTQ_W-1:0] p1_entry = {p1_idx_q, p1_first_q, p1_id_q, ram_rd_data, p1_resp, p1_last_q};
   wire [OUTQ_W-1:0] byp_entry = {
-    b_id_q[byp_idx], s1_data_q, s1_err_q ? RESP_SLVERR : RESP_OKAY, y_last
+    byp_idx,
+    b_first_q[byp_idx],
+    b_id_q[byp_idx],
+    s1_data_q,
+    s1_err_q ? RESP_SLVERR : RESP_OKAY,
+    y_last
   };
   wire outq_pop = s_axi_rvalid && s_axi_rready;
   wire [OUTQ_PTR_W-1:0] outq_wr_next = outq_wr_q + {1'b0, p1_valid_q};
@@ -339,7 +371,7 @@ module iol_host_rd (
   wire [OUTQ_W-1:0] outq_head = outq_q[outq_rd_q];
 
   assign s_axi_rvalid = (outq_count_q != {OUTQ_CNT_W{1'b0}});
-  assign s_axi_rid = outq_head[OUTQ_W-1-:HOST_ID_W];
+  assign s_axi_rid = outq_head[HOST_ID_W+DATA_W+2:DATA_W+3];
   assign s_axi_rdata = outq_head[3+:DATA_W];
   assign s_axi_rresp = outq_head[2:1];
   assign s_axi_rlast = outq_head[0];
@@ -355,7 +387,7 @@ module iol_host_rd (
     free_found = 1'b0;
     free_idx   = {BURST_IDX_W{1'b0}};
     for (i = BURSTS - 1; i >= 0; i = i - 1) begin
-      if (!b_valid_q[i] && !(free_valid_q && (free_idx_q == i[BURST_IDX_W-1:0]))) begin
+      if (!b_valid_q[i] && !b_hold_q[i] && !(free_valid_q && (free_idx_q == i[BURST_IDX_W-1:0]))) begin
         free_found = 1'b1;
         free_idx   = i[BURST_IDX_W-1:0];
       end
@@ -374,6 +406,78 @@ module iol_host_rd (
 
   assign hst_rd_free_valid = free_valid_q;
   assign hst_rd_free_idx   = free_idx_q;
+
+  // Read latency, AR handshake to the first R beat valid
+  // A burst index stays taken until its last beat pops from the output queue, because the
+  // latency fields of a burst are read there.
+  wire [BURST_IDX_W-1:0] head_idx = outq_head[OUTQ_W-1-:BURST_IDX_W];
+  wire head_first = outq_head[OUTQ_W-1-BURST_IDX_W];
+  reg [BURSTS-1:0] b_miss_q;
+  reg [LAT_W-1:0] b_start_q[0:BURSTS-1];
+  reg [EPOCH_W-1:0] b_epoch_q[0:BURSTS-1];
+  reg [LAT_W-1:0] b_lat_q[0:BURSTS-1];
+  reg head_seen_q;
+  reg rlat_valid_q;
+  reg rlat_miss_q;
+  reg [LAT_W-1:0] rlat_cycles_q;
+
+  wire first_shown = s_axi_rvalid && head_first && !head_seen_q;
+  wire burst_end = outq_pop && s_axi_rlast;
+  wire [LAT_W-1:0] head_elapsed = hst_time - b_start_q[head_idx];
+  wire head_saturated = (b_epoch_q[head_idx] >= EPOCH_OLD) ||
+      ((b_epoch_q[head_idx] != {EPOCH_W{1'b0}}) && (hst_time >= b_start_q[head_idx]));
+  wire [LAT_W-1:0] head_lat = head_saturated ? {LAT_W{1'b1}} : head_elapsed;
+  wire [RTAG_W-1:0] replay_tag = mis_hst_replay_tag;
+  wire [BURST_IDX_W-1:0] replay_owner = l_owner_q[replay_tag];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_hold_q      <= {BURSTS{1'b0}};
+      b_miss_q      <= {BURSTS{1'b0}};
+      head_seen_q   <= 1'b0;
+      rlat_valid_q  <= 1'b0;
+      rlat_miss_q   <= 1'b0;
+      rlat_cycles_q <= {LAT_W{1'b0}};
+      for (i = 0; i < BURSTS; i = i + 1) begin
+        b_start_q[i] <= {LAT_W{1'b0}};
+        b_epoch_q[i] <= {EPOCH_W{1'b0}};
+        b_lat_q[i]   <= {LAT_W{1'b0}};
+      end
+    end else begin
+      head_seen_q  <= s_axi_rvalid && !s_axi_rready;
+      rlat_valid_q <= burst_end;
+      if (burst_end) begin
+        rlat_miss_q   <= b_miss_q[head_idx];
+        rlat_cycles_q <= first_shown ? head_lat : b_lat_q[head_idx];
+      end
+      for (i = 0; i < BURSTS; i = i + 1) begin
+        if (hst_ar_acc && (free_idx_q == i[BURST_IDX_W-1:0])) begin
+          b_hold_q[i]  <= 1'b1;
+          b_miss_q[i]  <= 1'b0;
+          b_start_q[i] <= hst_time;
+          b_epoch_q[i] <= {{(EPOCH_W - 1) {1'b0}}, hst_time_wrap};
+        end else begin
+          if (burst_end && (head_idx == i[BURST_IDX_W-1:0])) begin
+            b_hold_q[i] <= 1'b0;
+          end
+          if ((s1_valid_q && s1_mis_q && (byp_idx == i[BURST_IDX_W-1:0])) ||
+              (mis_hst_replay_valid && (replay_owner == i[BURST_IDX_W-1:0]))) begin
+            b_miss_q[i] <= 1'b1;
+          end
+          if (hst_time_wrap && (b_epoch_q[i] < EPOCH_OLD)) begin
+            b_epoch_q[i] <= b_epoch_q[i] + 1'b1;
+          end
+          if (first_shown && (head_idx == i[BURST_IDX_W-1:0])) begin
+            b_lat_q[i] <= head_lat;
+          end
+        end
+      end
+    end
+  end
+
+  assign hst_rlat_valid  = rlat_valid_q;
+  assign hst_rlat_miss   = rlat_miss_q;
+  assign hst_rlat_cycles = rlat_cycles_q;
 
   // Older burst of the same ID
   reg [BURSTS-1:0] pred_match;

@@ -4,60 +4,59 @@ module iol_host_split (
     clk,
     rst_n,
     hst_open,
-    s_axi_awaddr,
-    s_axi_awlen,
-    s_axi_awsize,
-    s_axi_awburst,
-    s_axi_awvalid,
-    s_axi_awready,
-    s_axi_araddr,
-    s_axi_arlen,
-    s_axi_arsize,
-    s_axi_arburst,
-    s_axi_arvalid,
-    s_axi_arready,
-    hst_rd_free_valid,
-    hst_rd_free_idx,
-    hst_wr_free_valid,
-    hst_wr_free_idx,
-    hst_ar_acc,
-    hst_aw_acc,
-    hst_rline_busy,
-    hst_wline_busy,
+    s_axi_axaddr,
+    s_axi_axlen,
+    s_axi_axsize,
+    s_axi_axburst,
+    s_axi_axvalid,
+    s_axi_axready,
+    hst_free_valid,
+    hst_free_idx,
+    hst_acc,
+    hst_line_busy,
     hst_lop_valid,
-    hst_lop_write,
     hst_lop_addr,
     hst_lop_buf,
     hst_lop_burst,
+    hst_alloc_seq,
     hst_info_valid,
-    hst_info_write,
     hst_info_idx,
     hst_info_resp,
     hst_info_beat,
     hst_info_len,
     hst_info_kmask,
     hst_info_nlines,
-    hst_walloc_seq,
     hst_split_err_valid,
     hst_split_err_code,
-    hst_split_err_info
+    hst_split_err_info,
+    hst_pend,
+    hst_pend_first,
+    hst_pend_last,
+    hst_acc_ptr,
+    hst_done_ptr,
+    hst_done_valid,
+    hst_peer_pend,
+    hst_peer_first,
+    hst_peer_last,
+    hst_peer_acc_ptr,
+    hst_peer_done_ptr,
+    hst_peer_done_valid
 );
 
   parameter LOGICAL_FRAMES = 472446402;
+  parameter BUF_LINES = 128;
+  parameter BUF_IDX_W = 7;
 
   `include "iol_defs.vh"
 
   localparam BURST_IDX_W = 6;
-  localparam RLINES = 128;
-  localparam WLINES = 64;
+  localparam BURSTS = 64;
+  localparam POS_W = BURST_IDX_W + 1;
   localparam LADDR_W = LFN_W + LINE_W;
   localparam LINE_LSB = 6;
-  localparam STAMP_W = 9;
+  localparam BEAT_ADDR_W = LADDR_W + 1;
   localparam WSEQ_W = 9;
-  localparam QUEUE_DEPTH = 64;
   localparam NLINES_W = 9;
-  localparam QENT_W = STAMP_W + BURST_IDX_W;
-  localparam BURSTS = 64;
   localparam PARAM_W = HOST_ADDR_W + 8 + 3 + 2;
   localparam [LFN_W:0] LF_LIMIT = LOGICAL_FRAMES;
 
@@ -77,136 +76,84 @@ module iol_host_split (
   input clk;
   input rst_n;
   input hst_open;
-  input [HOST_ADDR_W-1:0] s_axi_awaddr;
-  input [7:0] s_axi_awlen;
-  input [2:0] s_axi_awsize;
-  input [1:0] s_axi_awburst;
-  input s_axi_awvalid;
-  output s_axi_awready;
-  input [HOST_ADDR_W-1:0] s_axi_araddr;
-  input [7:0] s_axi_arlen;
-  input [2:0] s_axi_arsize;
-  input [1:0] s_axi_arburst;
-  input s_axi_arvalid;
-  output s_axi_arready;
-  input hst_rd_free_valid;
-  input [BURST_IDX_W-1:0] hst_rd_free_idx;
-  input hst_wr_free_valid;
-  input [BURST_IDX_W-1:0] hst_wr_free_idx;
-  output hst_ar_acc;
-  output hst_aw_acc;
-  input [RLINES-1:0] hst_rline_busy;
-  input [WLINES-1:0] hst_wline_busy;
+  input [HOST_ADDR_W-1:0] s_axi_axaddr;
+  input [7:0] s_axi_axlen;
+  input [2:0] s_axi_axsize;
+  input [1:0] s_axi_axburst;
+  input s_axi_axvalid;
+  output s_axi_axready;
+  input hst_free_valid;
+  input [BURST_IDX_W-1:0] hst_free_idx;
+  output hst_acc;
+  input [BUF_LINES-1:0] hst_line_busy;
   output hst_lop_valid;
-  output hst_lop_write;
   output [LADDR_W-1:0] hst_lop_addr;
-  output [RTAG_W-1:0] hst_lop_buf;
+  output [BUF_IDX_W-1:0] hst_lop_buf;
   output [BURST_IDX_W-1:0] hst_lop_burst;
+  output [WSEQ_W-1:0] hst_alloc_seq;
   output hst_info_valid;
-  output hst_info_write;
   output [BURST_IDX_W-1:0] hst_info_idx;
   output [1:0] hst_info_resp;
   output hst_info_beat;
   output [7:0] hst_info_len;
   output [7:0] hst_info_kmask;
   output [NLINES_W-1:0] hst_info_nlines;
-  output [WSEQ_W-1:0] hst_walloc_seq;
   output hst_split_err_valid;
   output [ERR_CODE_W-1:0] hst_split_err_code;
   output [ERR_INFO_W-1:0] hst_split_err_info;
+  output [BURSTS-1:0] hst_pend;
+  output [BURSTS*LADDR_W-1:0] hst_pend_first;
+  output [BURSTS*LADDR_W-1:0] hst_pend_last;
+  output [POS_W-1:0] hst_acc_ptr;
+  output [POS_W-1:0] hst_done_ptr;
+  output hst_done_valid;
+  input [BURSTS-1:0] hst_peer_pend;
+  input [BURSTS*LADDR_W-1:0] hst_peer_first;
+  input [BURSTS*LADDR_W-1:0] hst_peer_last;
+  input [POS_W-1:0] hst_peer_acc_ptr;
+  input [POS_W-1:0] hst_peer_done_ptr;
+  input hst_peer_done_valid;
+
+  integer i;
 
   // Acceptance
-  wire ar_acc = s_axi_arvalid && s_axi_arready;
-  wire aw_acc = s_axi_awvalid && s_axi_awready;
+  wire acc = s_axi_axvalid && s_axi_axready;
 
-  assign s_axi_arready = hst_open && hst_rd_free_valid;
-  assign s_axi_awready = hst_open && hst_wr_free_valid;
-  assign hst_ar_acc = ar_acc;
-  assign hst_aw_acc = aw_acc;
+  assign s_axi_axready = hst_open && hst_free_valid;
+  assign hst_acc = acc;
 
-  reg [STAMP_W-1:0] stamp_q;
+  // Lines a new burst touches, the whole region for WRAP
+  wire [BEAT_ADDR_W-1:0] ax_beat = s_axi_axaddr[LINE_LSB-1+:BEAT_ADDR_W];
+  wire [BEAT_ADDR_W-1:0] ax_last_beat = ax_beat + {{(BEAT_ADDR_W - 8) {1'b0}}, s_axi_axlen};
+  wire [LADDR_W-1:0] ax_line = s_axi_axaddr[LINE_LSB+:LADDR_W];
+  wire [LADDR_W-1:0] ax_wrap_mask = {{(LADDR_W - 3) {1'b0}}, s_axi_axlen[3:1]};
+  wire ax_wrap = (s_axi_axburst == BURST_WRAP);
+  wire [LADDR_W-1:0] ax_first = ax_wrap ? (ax_line & ~ax_wrap_mask) : ax_line;
+  wire [LADDR_W-1:0] ax_last = ax_wrap ? (ax_line | ax_wrap_mask) : ax_last_beat[BEAT_ADDR_W-1:1];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stamp_q <= {STAMP_W{1'b0}};
-    end else if (ar_acc || aw_acc) begin
-      stamp_q <= stamp_q + 1'b1;
-    end
-  end
+  // Bursts by position, in acceptance order
+  reg [POS_W-1:0] acc_ptr_q;
+  reg [POS_W-1:0] head_ptr_q;
+  reg [POS_W-1:0] done_ptr_q;
+  reg [BURSTS-1:0] pend_q;
+  reg [BURSTS-1:0] slot_older_q;
+  reg [POS_W-1:0] slot_snap_q[0:BURSTS-1];
+  reg [BURST_IDX_W-1:0] slot_idx_q[0:BURSTS-1];
+  reg [PARAM_W-1:0] slot_param_q[0:BURSTS-1];
+  reg [BURSTS*LADDR_W-1:0] slot_first_q;
+  reg [BURSTS*LADDR_W-1:0] slot_last_q;
 
-  // Burst fields by burst index
-  reg [PARAM_W-1:0] ar_param_q[0:BURSTS-1];
-  reg [PARAM_W-1:0] aw_param_q[0:BURSTS-1];
+  wire [BURST_IDX_W-1:0] acc_slot = acc_ptr_q[BURST_IDX_W-1:0];
+  wire [BURST_IDX_W-1:0] head_slot = head_ptr_q[BURST_IDX_W-1:0];
+  wire queue_empty = (head_ptr_q == acc_ptr_q);
 
-  always @(posedge clk) begin
-    if (ar_acc) begin
-      ar_param_q[hst_rd_free_idx] <= {s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst};
-    end
-    if (aw_acc) begin
-      aw_param_q[hst_wr_free_idx] <= {s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst};
-    end
-  end
-
-  // Pending burst queues, index and stamp only
-  wire [QENT_W-1:0] ar_entry = {stamp_q, hst_rd_free_idx};
-  wire [QENT_W-1:0] aw_entry = {stamp_q, hst_wr_free_idx};
-  wire rq_in_ready;
-  wire rq_out_valid;
-  wire rq_out_ready;
-  wire [QENT_W-1:0] rq_out_data;
-  wire wq_in_ready;
-  wire wq_out_valid;
-  wire wq_out_ready;
-  wire [QENT_W-1:0] wq_out_data;
-  wire rq_push;
-  wire wq_push;
-  wire [6:0] rq_count;
-  wire [6:0] wq_count;
-
-  iol_fifo #(
-      .WIDTH(QENT_W),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_rq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (rq_push),
-      .in_ready (rq_in_ready),
-      .in_data  (ar_entry),
-      .out_valid(rq_out_valid),
-      .out_ready(rq_out_ready),
-      .out_data (rq_out_data),
-      .count    (rq_count)
-  );
-
-  iol_fifo #(
-      .WIDTH(QENT_W),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_wq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (wq_push),
-      .in_ready (wq_in_ready),
-      .in_data  (aw_entry),
-      .out_valid(wq_out_valid),
-      .out_ready(wq_out_ready),
-      .out_data (wq_out_data),
-      .count    (wq_count)
-  );
-
-  // Older queue head, the read first on equal stamps because those are unordered
-  wire [STAMP_W-1:0] rq_stamp = rq_out_data[QENT_W-1-:STAMP_W];
-  wire [STAMP_W-1:0] wq_stamp = wq_out_data[QENT_W-1-:STAMP_W];
-  wire [STAMP_W-1:0] stamp_diff = rq_stamp - wq_stamp;
-  wire head_read = rq_out_valid && (!wq_out_valid || stamp_diff[STAMP_W-1] ||
-                                    (stamp_diff == {STAMP_W{1'b0}}));
-  wire head_valid = rq_out_valid || wq_out_valid;
-  wire [BURST_IDX_W-1:0] head_idx = head_read ? rq_out_data[BURST_IDX_W-1:0] :
-      wq_out_data[BURST_IDX_W-1:0];
-  wire [PARAM_W-1:0] head_data = head_read ? ar_param_q[head_idx] : aw_param_q[head_idx];
+  // Peer bursts accepted before this one and not yet split
+  wire peer_older = (hst_peer_done_ptr != hst_peer_acc_ptr);
+  wire [BURSTS-1:0] peer_done_bit = hst_peer_done_valid ?
+      ({{(BURSTS - 1) {1'b0}}, 1'b1} << hst_peer_done_ptr[BURST_IDX_W-1:0]) : {BURSTS{1'b0}};
 
   // Current burst
   reg cur_valid_q;
-  reg cur_write_q;
   reg [BURST_IDX_W-1:0] cur_idx_q;
   reg [HOST_ADDR_W-1:0] cur_addr_q;
   reg [7:0] cur_len_q;
@@ -215,21 +162,46 @@ module iol_host_split (
   reg [1:0] cur_phase_q;
   reg [7:0] cur_k_q;
   reg [LADDR_W-1:0] cur_line_q;
+  reg [LADDR_W-1:0] cur_first_q;
+  reg [LADDR_W-1:0] cur_last_q;
+  reg cur_probe_q;
+  reg [POS_W-1:0] cur_snap_q;
+  reg [BURSTS-1:0] cur_conflict_q;
   reg last_bad_q;
 
   wire cur_done;
   wire cur_free = !cur_valid_q || cur_done;
-  wire queues_empty = !rq_out_valid && !wq_out_valid;
 
   // A new burst skips the queue when the splitter is free and nothing waits
-  wire bypass_ar = ar_acc && cur_free && queues_empty;
-  wire bypass_aw = aw_acc && cur_free && queues_empty && !ar_acc;
-  wire load_head = cur_free && head_valid;
+  wire bypass = acc && cur_free && queue_empty;
+  wire load_head = cur_free && !queue_empty;
+  wire load = bypass || load_head;
+  wire head_older = slot_older_q[head_slot] && (hst_peer_done_ptr != slot_snap_q[head_slot]);
 
-  assign rq_push = ar_acc && !bypass_ar;
-  assign wq_push = aw_acc && !bypass_aw;
-  assign rq_out_ready = load_head && head_read;
-  assign wq_out_ready = load_head && !head_read;
+  // Overlap with older peer bursts
+  // A bypassed burst is compared at acceptance, when every pending peer burst is older. A queued
+  // burst that had older peer bursts is compared one cycle after loading, against the peer
+  // positions below its snapshot.
+  wire probe = cur_valid_q && (cur_phase_q == PHASE_CHECK) && cur_probe_q;
+  wire [LADDR_W-1:0] probe_first = probe ? cur_first_q : ax_first;
+  wire [LADDR_W-1:0] probe_last = probe ? cur_last_q : ax_last;
+  wire [POS_W-1:0] older_count = cur_snap_q - hst_peer_done_ptr;
+  reg [BURSTS-1:0] overlap;
+  reg [BURSTS-1:0] older_mask;
+  reg [BURST_IDX_W-1:0] slot_age;
+
+  always @(*) begin
+    for (i = 0; i < BURSTS; i = i + 1) begin
+      overlap[i] = hst_peer_pend[i] &&
+          (probe_first <= hst_peer_last[i*LADDR_W+:LADDR_W]) &&
+          (hst_peer_first[i*LADDR_W+:LADDR_W] <= probe_last);
+      slot_age = i[BURST_IDX_W-1:0] - hst_peer_done_ptr[BURST_IDX_W-1:0];
+      older_mask[i] = !probe || ({1'b0, slot_age} < older_count);
+    end
+  end
+
+  wire [BURSTS-1:0] conflict_new = overlap & older_mask & ~peer_done_bit;
+  wire conflict = |cur_conflict_q;
 
   // Burst checks
   wire [LFN_W:0] first_lfn = {1'b0, cur_addr_q[LFN_LSB+:LFN_W]};
@@ -256,9 +228,10 @@ module iol_host_split (
     last_bad_q <= last_bad;
   end
 
-  wire decide = cur_valid_q && (((cur_phase_q == PHASE_CHECK) && !need_full) ||
+  wire check_more = need_full || cur_probe_q;
+  wire decide = cur_valid_q && (((cur_phase_q == PHASE_CHECK) && !check_more) ||
                                 (cur_phase_q == PHASE_WAIT));
-  wire range_bad = range_first || ((cur_phase_q == PHASE_WAIT) && last_bad_q);
+  wire range_bad = range_first || ((cur_phase_q == PHASE_WAIT) && need_full && last_bad_q);
   wire [1:0] decide_resp = range_bad ? RESP_DECERR : (slv_bad ? RESP_SLVERR : RESP_OKAY);
   wire decide_err = decide && (decide_resp != RESP_OKAY);
 
@@ -271,11 +244,10 @@ module iol_host_split (
       {LADDR_W{1'b1}};
 
   // Buffer line allocation in acceptance order
-  reg [7:0] ralloc_q;
-  reg [WSEQ_W-1:0] walloc_q;
-  wire buf_free = cur_write_q ? !hst_wline_busy[walloc_q[5:0]] : !hst_rline_busy[ralloc_q[6:0]];
+  reg [WSEQ_W-1:0] alloc_q;
+  wire buf_free = !hst_line_busy[alloc_q[BUF_IDX_W-1:0]];
   wire in_emit = (cur_phase_q == PHASE_EMIT) || (decide && (decide_resp == RESP_OKAY));
-  wire emit = cur_valid_q && in_emit && buf_free;
+  wire emit = cur_valid_q && in_emit && buf_free && !conflict;
   wire last_op = ({1'b0, cur_k_q} == (nlines - 1'b1));
 
   assign cur_done = decide_err || (emit && last_op);
@@ -283,50 +255,96 @@ module iol_host_split (
   // Next line address, wrapping inside a WRAP region
   wire [LADDR_W-1:0] next_line = (cur_line_q & ~line_mask) | ((cur_line_q + 1'b1) & line_mask);
 
+  // Positions and pending flags
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_ptr_q    <= {POS_W{1'b0}};
+      head_ptr_q   <= {POS_W{1'b0}};
+      done_ptr_q   <= {POS_W{1'b0}};
+      pend_q       <= {BURSTS{1'b0}};
+      slot_older_q <= {BURSTS{1'b0}};
+    end else begin
+      if (acc) begin
+        acc_ptr_q <= acc_ptr_q + 1'b1;
+      end
+      if (load) begin
+        head_ptr_q <= head_ptr_q + 1'b1;
+      end
+      if (cur_done) begin
+        done_ptr_q <= done_ptr_q + 1'b1;
+      end
+      for (i = 0; i < BURSTS; i = i + 1) begin
+        if (acc && (acc_slot == i[BURST_IDX_W-1:0])) begin
+          pend_q[i]       <= 1'b1;
+          slot_older_q[i] <= peer_older;
+        end else begin
+          if (cur_done && (done_ptr_q[BURST_IDX_W-1:0] == i[BURST_IDX_W-1:0])) begin
+            pend_q[i] <= 1'b0;
+          end
+          if (hst_peer_done_ptr == slot_snap_q[i]) begin
+            slot_older_q[i] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Burst fields by position
+  always @(posedge clk) begin
+    if (acc) begin
+      slot_param_q[acc_slot] <= {s_axi_axaddr, s_axi_axlen, s_axi_axsize, s_axi_axburst};
+      slot_idx_q[acc_slot] <= hst_free_idx;
+      slot_snap_q[acc_slot] <= hst_peer_acc_ptr;
+      slot_first_q[acc_slot*LADDR_W+:LADDR_W] <= ax_first;
+      slot_last_q[acc_slot*LADDR_W+:LADDR_W] <= ax_last;
+    end
+  end
+
+  wire [PARAM_W-1:0] head_data = slot_param_q[head_slot];
+
   // Load and advance
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cur_valid_q <= 1'b0;
-      cur_write_q <= 1'b0;
-      cur_idx_q   <= {BURST_IDX_W{1'b0}};
-      cur_phase_q <= PHASE_CHECK;
-      cur_k_q     <= 8'd0;
-      ralloc_q    <= 8'd0;
-      walloc_q    <= {WSEQ_W{1'b0}};
+      cur_valid_q    <= 1'b0;
+      cur_idx_q      <= {BURST_IDX_W{1'b0}};
+      cur_phase_q    <= PHASE_CHECK;
+      cur_k_q        <= 8'd0;
+      cur_probe_q    <= 1'b0;
+      cur_snap_q     <= {POS_W{1'b0}};
+      cur_conflict_q <= {BURSTS{1'b0}};
+      alloc_q        <= {WSEQ_W{1'b0}};
     end else begin
       if (emit) begin
-        if (cur_write_q) begin
-          walloc_q <= walloc_q + 1'b1;
-        end else begin
-          ralloc_q <= ralloc_q + 1'b1;
-        end
+        alloc_q <= alloc_q + 1'b1;
       end
       if (cur_free) begin
         cur_phase_q <= PHASE_CHECK;
         cur_k_q <= 8'd0;
-        if (bypass_ar) begin
-          cur_valid_q <= 1'b1;
-          cur_write_q <= 1'b0;
-          cur_idx_q   <= hst_rd_free_idx;
-        end else if (bypass_aw) begin
-          cur_valid_q <= 1'b1;
-          cur_write_q <= 1'b1;
-          cur_idx_q   <= hst_wr_free_idx;
+        cur_valid_q <= load;
+        if (bypass) begin
+          cur_idx_q      <= hst_free_idx;
+          cur_probe_q    <= 1'b0;
+          cur_conflict_q <= conflict_new;
         end else if (load_head) begin
-          cur_valid_q <= 1'b1;
-          cur_write_q <= !head_read;
-          cur_idx_q   <= head_idx;
-        end else begin
-          cur_valid_q <= 1'b0;
+          cur_idx_q      <= slot_idx_q[head_slot];
+          cur_probe_q    <= head_older;
+          cur_snap_q     <= slot_snap_q[head_slot];
+          cur_conflict_q <= {BURSTS{1'b0}};
         end
       end else begin
-        if ((cur_phase_q == PHASE_CHECK) && need_full) begin
+        if ((cur_phase_q == PHASE_CHECK) && check_more) begin
           cur_phase_q <= PHASE_WAIT;
         end else if (decide) begin
           cur_phase_q <= PHASE_EMIT;
         end
         if (emit) begin
           cur_k_q <= cur_k_q + 1'b1;
+        end
+        if (probe) begin
+          cur_probe_q    <= 1'b0;
+          cur_conflict_q <= conflict_new;
+        end else begin
+          cur_conflict_q <= cur_conflict_q & ~peer_done_bit;
         end
       end
     end
@@ -335,24 +353,22 @@ module iol_host_split (
   // Burst fields and line address
   always @(posedge clk) begin
     if (cur_free) begin
-      if (bypass_ar) begin
-        cur_addr_q  <= s_axi_araddr;
-        cur_len_q   <= s_axi_arlen;
-        cur_size_q  <= s_axi_arsize;
-        cur_burst_q <= s_axi_arburst;
-        cur_line_q  <= s_axi_araddr[LINE_LSB+:LADDR_W];
-      end else if (bypass_aw) begin
-        cur_addr_q  <= s_axi_awaddr;
-        cur_len_q   <= s_axi_awlen;
-        cur_size_q  <= s_axi_awsize;
-        cur_burst_q <= s_axi_awburst;
-        cur_line_q  <= s_axi_awaddr[LINE_LSB+:LADDR_W];
+      if (bypass) begin
+        cur_addr_q  <= s_axi_axaddr;
+        cur_len_q   <= s_axi_axlen;
+        cur_size_q  <= s_axi_axsize;
+        cur_burst_q <= s_axi_axburst;
+        cur_line_q  <= ax_line;
+        cur_first_q <= ax_first;
+        cur_last_q  <= ax_last;
       end else if (load_head) begin
         cur_addr_q  <= head_data[13+:HOST_ADDR_W];
         cur_len_q   <= head_data[5+:8];
         cur_size_q  <= head_data[2+:3];
         cur_burst_q <= head_data[1:0];
         cur_line_q  <= head_data[13+LINE_LSB+:LADDR_W];
+        cur_first_q <= slot_first_q[head_slot*LADDR_W+:LADDR_W];
+        cur_last_q  <= slot_last_q[head_slot*LADDR_W+:LADDR_W];
       end
     end else if (emit) begin
       cur_line_q <= next_line;
@@ -361,15 +377,13 @@ module iol_host_split (
 
   // Line operations
   assign hst_lop_valid = emit;
-  assign hst_lop_write = cur_write_q;
   assign hst_lop_addr = cur_line_q;
-  assign hst_lop_buf = cur_write_q ? {1'b0, walloc_q[5:0]} : ralloc_q[6:0];
+  assign hst_lop_buf = alloc_q[BUF_IDX_W-1:0];
   assign hst_lop_burst = cur_idx_q;
-  assign hst_walloc_seq = walloc_q;
+  assign hst_alloc_seq = alloc_q;
 
   // Burst decision to the response side
   assign hst_info_valid = decide;
-  assign hst_info_write = cur_write_q;
   assign hst_info_idx = cur_idx_q;
   assign hst_info_resp = decide_resp;
   assign hst_info_beat = cur_addr_q[5];
@@ -382,15 +396,14 @@ module iol_host_split (
   assign hst_split_err_code = (decide_resp == RESP_DECERR) ? ERR_HOST_DECERR : ERR_HOST_SLVERR;
   assign hst_split_err_info = cur_addr_q[43:12];
 
-  // Queue room is implied by the free burst indices
-  wire unused_split = &{
-    1'b0,
-    rq_in_ready,
-    wq_in_ready,
-    rq_count,
-    wq_count,
-    frame_beat_end[6:0],
-    last_addr[LFN_LSB-1:0]
-  };
+  // Pending bursts for the peer
+  assign hst_pend = pend_q;
+  assign hst_pend_first = slot_first_q;
+  assign hst_pend_last = slot_last_q;
+  assign hst_acc_ptr = acc_ptr_q;
+  assign hst_done_ptr = done_ptr_q;
+  assign hst_done_valid = cur_done;
+
+  wire unused_split = &{1'b0, frame_beat_end[6:0], last_addr[LFN_LSB-1:0], ax_last_beat[0]};
 
 endmodule

@@ -3,11 +3,15 @@
 module iol_host_table (
     clk,
     rst_n,
-    hst_lop_valid,
-    hst_lop_write,
-    hst_lop_addr,
-    hst_lop_buf,
-    hst_lop_burst,
+    hst_rlop_valid,
+    hst_rlop_addr,
+    hst_rlop_buf,
+    hst_ralloc_ptr,
+    hst_wlop_valid,
+    hst_wlop_addr,
+    hst_wlop_buf,
+    hst_wlop_burst,
+    hst_walloc_ptr,
     hst_wline_busy,
     hst_rdone_valid,
     hst_rdone_idx,
@@ -48,16 +52,20 @@ module iol_host_table (
   localparam WLINES = 64;
   localparam LADDR_W = LFN_W + LINE_W;
   localparam CNT_W = 8;
-  localparam RETRY_DEPTH = 256;
-  localparam RETRY_GAP = 3'd7;
+  localparam GAP_W = 3;
+  localparam [GAP_W-1:0] RETRY_GAP = 3'd7;
 
   input clk;
   input rst_n;
-  input hst_lop_valid;
-  input hst_lop_write;
-  input [LADDR_W-1:0] hst_lop_addr;
-  input [RTAG_W-1:0] hst_lop_buf;
-  input [BURST_IDX_W-1:0] hst_lop_burst;
+  input hst_rlop_valid;
+  input [LADDR_W-1:0] hst_rlop_addr;
+  input [RTAG_W-1:0] hst_rlop_buf;
+  input [RTAG_W-1:0] hst_ralloc_ptr;
+  input hst_wlop_valid;
+  input [LADDR_W-1:0] hst_wlop_addr;
+  input [WTAG_W-1:0] hst_wlop_buf;
+  input [BURST_IDX_W-1:0] hst_wlop_burst;
+  input [WTAG_W-1:0] hst_walloc_ptr;
   output [WLINES-1:0] hst_wline_busy;
   input hst_rdone_valid;
   input [RTAG_W-1:0] hst_rdone_idx;
@@ -97,6 +105,7 @@ module iol_host_table (
   reg [RLINES-1:0] r_blocked_q;
   reg [RLINES-1:0] r_issued_q;
   reg [RLINES-1:0] r_has_dep_q;
+  reg [RLINES-1:0] r_refused_q;
   reg [WTAG_W-1:0] r_wait_q[0:RLINES-1];
   reg [WTAG_W-1:0] r_dep_q[0:RLINES-1];
   reg [RLINES*LADDR_W-1:0] r_addr_q;
@@ -111,6 +120,7 @@ module iol_host_table (
   reg [WLINES-1:0] w_dir_done_q;
   reg [WLINES-1:0] w_hwr_done_q;
   reg [WLINES-1:0] w_err_q;
+  reg [WLINES-1:0] w_refused_q;
   reg [CNT_W-1:0] w_count_q[0:WLINES-1];
   reg [WTAG_W-1:0] w_wait_q[0:WLINES-1];
   reg [BURST_IDX_W-1:0] w_burst_q[0:WLINES-1];
@@ -142,30 +152,40 @@ module iol_host_table (
   assign hst_cpl1_lfn   = w_addr_q[drm_hwr_tag][LADDR_W-1:LINE_W];
 
   // Hazard check of a new line against the youngest write of its line
-  reg [WLINES-1:0] tail_match;
-  reg [WTAG_W-1:0] tail_idx;
+  // A read and a write that enter together never share a line unless their bursts were accepted
+  // in the same cycle, and those are unordered, so neither checks the other.
+  reg [WLINES-1:0] r_tail_match;
+  reg [WLINES-1:0] w_tail_match;
+  reg [WTAG_W-1:0] r_tail_idx;
+  reg [WTAG_W-1:0] w_tail_idx;
   reg [RLINES-1:0] read_match;
 
   always @(*) begin
-    tail_idx = {WTAG_W{1'b0}};
+    r_tail_idx = {WTAG_W{1'b0}};
+    w_tail_idx = {WTAG_W{1'b0}};
     for (i = 0; i < WLINES; i = i + 1) begin
-      tail_match[i] = w_valid_q[i] && w_tail_q[i] && (w_addr_q[i] == hst_lop_addr);
-      if (tail_match[i]) begin
-        tail_idx = tail_idx | i[WTAG_W-1:0];
+      r_tail_match[i] = w_valid_q[i] && w_tail_q[i] && (w_addr_q[i] == hst_rlop_addr);
+      w_tail_match[i] = w_valid_q[i] && w_tail_q[i] && (w_addr_q[i] == hst_wlop_addr);
+      if (r_tail_match[i]) begin
+        r_tail_idx = r_tail_idx | i[WTAG_W-1:0];
+      end
+      if (w_tail_match[i]) begin
+        w_tail_idx = w_tail_idx | i[WTAG_W-1:0];
       end
     end
     for (i = 0; i < RLINES; i = i + 1) begin
       read_match[i] = r_valid_q[i] && !r_has_dep_q[i] &&
-          (r_addr_q[i*LADDR_W+:LADDR_W] == hst_lop_addr);
+          (r_addr_q[i*LADDR_W+:LADDR_W] == hst_wlop_addr);
     end
   end
 
-  wire tail_hit = |tail_match;
-  wire tail_cpl = (cpl0 && (rsp_widx == tail_idx)) || (cpl1 && (drm_hwr_tag == tail_idx));
-  wire lop_blocked = tail_hit && !tail_cpl;
-  wire [WTAG_W-1:0] lop_widx = hst_lop_buf[WTAG_W-1:0];
-  wire lop_read = hst_lop_valid && !hst_lop_write;
-  wire lop_write = hst_lop_valid && hst_lop_write;
+  wire r_tail_cpl = (cpl0 && (rsp_widx == r_tail_idx)) || (cpl1 && (drm_hwr_tag == r_tail_idx));
+  wire w_tail_cpl = (cpl0 && (rsp_widx == w_tail_idx)) || (cpl1 && (drm_hwr_tag == w_tail_idx));
+  wire r_lop_blocked = (|r_tail_match) && !r_tail_cpl;
+  wire w_lop_blocked = (|w_tail_match) && !w_tail_cpl;
+  wire [WTAG_W-1:0] lop_widx = hst_wlop_buf;
+  wire lop_read = hst_rlop_valid;
+  wire lop_write = hst_wlop_valid;
 
   // Count older reads a new write waits for, one cycle after insertion
   reg h2_valid_q;
@@ -214,22 +234,47 @@ module iol_host_table (
   reg pick_write_q;
   reg [RTAG_W-1:0] pick_idx_q;
   reg prefer_write_q;
-  reg [2:0] retry_gap_q;
+  reg retry_turn_q;
+  reg [GAP_W-1:0] retry_gap_q;
 
-  wire retry_valid;
-  wire [TAG_W-1:0] retry_tag;
   wire [RLINES-1:0] r_grant;
   wire [WLINES-1:0] w_grant;
   wire r_any = |r_ready;
   wire w_any = |w_ready;
 
+  // Oldest refused operation of each kind, counted from the allocation pointer
+  reg [RLINES-1:0] r_age_mask;
+  reg [WLINES-1:0] w_age_mask;
+
+  always @(*) begin
+    for (i = 0; i < RLINES; i = i + 1) begin
+      r_age_mask[i] = (i[RTAG_W-1:0] >= hst_ralloc_ptr);
+    end
+    for (i = 0; i < WLINES; i = i + 1) begin
+      w_age_mask[i] = (i[WTAG_W-1:0] >= hst_walloc_ptr);
+    end
+  end
+
+  wire [RLINES-1:0] r_old_req = r_refused_q & r_age_mask;
+  wire [WLINES-1:0] w_old_req = w_refused_q & w_age_mask;
+  wire [RLINES-1:0] r_retry_req = (|r_old_req) ? r_old_req : r_refused_q;
+  wire [WLINES-1:0] w_retry_req = (|w_old_req) ? w_old_req : w_refused_q;
+  wire [RLINES-1:0] r_retry_grant = r_retry_req & (~r_retry_req + {{(RLINES - 1) {1'b0}}, 1'b1});
+  wire [WLINES-1:0] w_retry_grant = w_retry_req & (~w_retry_req + {{(WLINES - 1) {1'b0}}, 1'b1});
+  wire r_retry_any = |r_refused_q;
+  wire w_retry_any = |w_refused_q;
+
   reg dop_valid_q;
   wire dop_free = !dop_valid_q || hst_dop_ready;
-  wire fast_go = lop_read && !lop_blocked && dop_free;
+  wire fast_go = lop_read && !r_lop_blocked && dop_free;
   wire pick_go = pick_valid_q && dop_free && !fast_go;
   wire pick_free = !pick_valid_q || pick_go;
 
-  wire take_retry = pick_free && retry_valid && (retry_gap_q == 3'd0);
+  // Refused reads and writes take turns
+  wire retry_ready = pick_free && (retry_gap_q == {GAP_W{1'b0}});
+  wire take_retry_write = retry_ready && w_retry_any && (!r_retry_any || retry_turn_q);
+  wire take_retry_read = retry_ready && r_retry_any && !take_retry_write;
+  wire take_retry = take_retry_read || take_retry_write;
   wire take_read = pick_free && !take_retry && r_any && (!w_any || !prefer_write_q);
   wire take_write = pick_free && !take_retry && !take_read && w_any;
 
@@ -255,41 +300,31 @@ module iol_host_table (
 
   reg [RTAG_W-1:0] r_grant_idx;
   reg [WTAG_W-1:0] w_grant_idx;
+  reg [RTAG_W-1:0] r_retry_idx;
+  reg [WTAG_W-1:0] w_retry_idx;
 
   always @(*) begin
     r_grant_idx = {RTAG_W{1'b0}};
     w_grant_idx = {WTAG_W{1'b0}};
+    r_retry_idx = {RTAG_W{1'b0}};
+    w_retry_idx = {WTAG_W{1'b0}};
     for (i = 0; i < RLINES; i = i + 1) begin
       if (r_grant[i]) begin
         r_grant_idx = r_grant_idx | i[RTAG_W-1:0];
+      end
+      if (r_retry_grant[i]) begin
+        r_retry_idx = r_retry_idx | i[RTAG_W-1:0];
       end
     end
     for (i = 0; i < WLINES; i = i + 1) begin
       if (w_grant[i]) begin
         w_grant_idx = w_grant_idx | i[WTAG_W-1:0];
       end
+      if (w_retry_grant[i]) begin
+        w_retry_idx = w_retry_idx | i[WTAG_W-1:0];
+      end
     end
   end
-
-  // Refused operations wait here, oldest refusal first
-  wire retry_push = rsp_refused;
-  wire retry_in_ready;
-  wire [8:0] retry_count;
-
-  iol_fifo #(
-      .WIDTH(TAG_W),
-      .DEPTH(RETRY_DEPTH)
-  ) u_retry (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (retry_push),
-      .in_ready (retry_in_ready),
-      .in_data  (dir_hst_rsp_tag),
-      .out_valid(retry_valid),
-      .out_ready(take_retry),
-      .out_data (retry_tag),
-      .count    (retry_count)
-  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -297,13 +332,17 @@ module iol_host_table (
       pick_write_q   <= 1'b0;
       pick_idx_q     <= {RTAG_W{1'b0}};
       prefer_write_q <= 1'b0;
-      retry_gap_q    <= 3'd0;
+      retry_turn_q   <= 1'b0;
+      retry_gap_q    <= {GAP_W{1'b0}};
     end else begin
       if (pick_free) begin
         pick_valid_q <= take_retry || take_read || take_write;
-        if (take_retry) begin
-          pick_write_q <= retry_tag[TAG_W-1];
-          pick_idx_q   <= retry_tag[RTAG_W-1:0];
+        if (take_retry_write) begin
+          pick_write_q <= 1'b1;
+          pick_idx_q   <= {1'b0, w_retry_idx};
+        end else if (take_retry_read) begin
+          pick_write_q <= 1'b0;
+          pick_idx_q   <= r_retry_idx;
         end else if (take_read) begin
           pick_write_q <= 1'b0;
           pick_idx_q   <= r_grant_idx;
@@ -316,16 +355,17 @@ module iol_host_table (
         prefer_write_q <= take_read;
       end
       if (take_retry) begin
-        retry_gap_q <= RETRY_GAP;
-      end else if (retry_gap_q != 3'd0) begin
+        retry_turn_q <= take_retry_read;
+        retry_gap_q  <= RETRY_GAP;
+      end else if (retry_gap_q != {GAP_W{1'b0}}) begin
         retry_gap_q <= retry_gap_q - 1'b1;
       end
     end
   end
 
   // Byte mask of a picked write, read while the pick is registered
-  assign hst_bm_rd_en  = (take_retry && retry_tag[TAG_W-1]) || take_write;
-  assign hst_bm_rd_idx = take_retry ? retry_tag[WTAG_W-1:0] : w_grant_idx;
+  assign hst_bm_rd_en  = take_retry_write || take_write;
+  assign hst_bm_rd_idx = take_retry_write ? w_retry_idx : w_grant_idx;
 
   // Directory operation register
   reg dop_write_q;
@@ -347,8 +387,8 @@ module iol_host_table (
   always @(posedge clk) begin
     if (fast_go) begin
       dop_write_q <= 1'b0;
-      dop_addr_q  <= hst_lop_addr;
-      dop_tag_q   <= {1'b0, hst_lop_buf};
+      dop_addr_q  <= hst_rlop_addr;
+      dop_tag_q   <= {1'b0, hst_rlop_buf};
       dop_bmask_q <= {BYTE_MASK_W{1'b1}};
     end else if (pick_go) begin
       dop_write_q <= pick_write_q;
@@ -372,19 +412,26 @@ module iol_host_table (
       r_blocked_q <= {RLINES{1'b0}};
       r_issued_q  <= {RLINES{1'b0}};
       r_has_dep_q <= {RLINES{1'b0}};
+      r_refused_q <= {RLINES{1'b0}};
       for (i = 0; i < RLINES; i = i + 1) begin
         r_wait_q[i] <= {WTAG_W{1'b0}};
         r_dep_q[i]  <= {WTAG_W{1'b0}};
       end
     end else begin
       for (i = 0; i < RLINES; i = i + 1) begin
-        if (lop_read && (hst_lop_buf == i[RTAG_W-1:0])) begin
+        if (lop_read && (hst_rlop_buf == i[RTAG_W-1:0])) begin
           r_valid_q[i]   <= 1'b1;
-          r_blocked_q[i] <= lop_blocked;
-          r_wait_q[i]    <= tail_idx;
+          r_blocked_q[i] <= r_lop_blocked;
+          r_wait_q[i]    <= r_tail_idx;
           r_issued_q[i]  <= fast_go;
           r_has_dep_q[i] <= 1'b0;
+          r_refused_q[i] <= 1'b0;
         end else begin
+          if (rsp_refused && !rsp_write && (dir_hst_rsp_tag[RTAG_W-1:0] == i[RTAG_W-1:0])) begin
+            r_refused_q[i] <= 1'b1;
+          end else if (take_retry_read && r_retry_grant[i]) begin
+            r_refused_q[i] <= 1'b0;
+          end
           if (hst_rdone_valid && (hst_rdone_idx == i[RTAG_W-1:0])) begin
             r_valid_q[i] <= 1'b0;
           end
@@ -418,6 +465,7 @@ module iol_host_table (
       w_dir_done_q   <= {WLINES{1'b0}};
       w_hwr_done_q   <= {WLINES{1'b0}};
       w_err_q        <= {WLINES{1'b0}};
+      w_refused_q    <= {WLINES{1'b0}};
       for (i = 0; i < WLINES; i = i + 1) begin
         w_count_q[i] <= {CNT_W{1'b0}};
         w_wait_q[i]  <= {WTAG_W{1'b0}};
@@ -428,8 +476,8 @@ module iol_host_table (
         if (lop_write && (lop_widx == i[WTAG_W-1:0])) begin
           w_valid_q[i]      <= 1'b1;
           w_tail_q[i]       <= 1'b1;
-          w_blocked_q[i]    <= lop_blocked;
-          w_wait_q[i]       <= tail_idx;
+          w_blocked_q[i]    <= w_lop_blocked;
+          w_wait_q[i]       <= w_tail_idx;
           w_count_pend_q[i] <= 1'b1;
           w_count_q[i]      <= {CNT_W{1'b0}};
           w_data_q[i]       <= 1'b0;
@@ -437,10 +485,16 @@ module iol_host_table (
           w_dir_done_q[i]   <= 1'b0;
           w_hwr_done_q[i]   <= 1'b0;
           w_err_q[i]        <= 1'b0;
-          w_burst_q[i]      <= hst_lop_burst;
+          w_refused_q[i]    <= 1'b0;
+          w_burst_q[i]      <= hst_wlop_burst;
         end else begin
-          if (lop_write && tail_match[i]) begin
+          if (lop_write && w_tail_match[i]) begin
             w_tail_q[i] <= 1'b0;
+          end
+          if (rsp_refused && rsp_write && (rsp_widx == i[WTAG_W-1:0])) begin
+            w_refused_q[i] <= 1'b1;
+          end else if (take_retry_write && w_retry_grant[i]) begin
+            w_refused_q[i] <= 1'b0;
           end
           if ((cpl0 && (w_wait_q[i] == rsp_widx)) || (cpl1 && (w_wait_q[i] == drm_hwr_tag))) begin
             w_blocked_q[i] <= 1'b0;
@@ -472,16 +526,13 @@ module iol_host_table (
     end
   end
 
-  // Every entry has room in the retry queue
-  wire unused_table = &{1'b0, retry_in_ready, retry_count};
-
   // Line addresses
   always @(posedge clk) begin
     if (lop_read) begin
-      r_addr_q[hst_lop_buf*LADDR_W+:LADDR_W] <= hst_lop_addr;
+      r_addr_q[hst_rlop_buf*LADDR_W+:LADDR_W] <= hst_rlop_addr;
     end
     if (lop_write) begin
-      w_addr_q[lop_widx] <= hst_lop_addr;
+      w_addr_q[lop_widx] <= hst_wlop_addr;
     end
   end
 

@@ -41,7 +41,11 @@ module iol_host_wr (
     s_axi_bid,
     s_axi_bresp,
     s_axi_bvalid,
-    s_axi_bready
+    s_axi_bready,
+    hst_time,
+    hst_time_wrap,
+    hst_wlat_valid,
+    hst_wlat_cycles
 );
 
   parameter HOST_ID_W = 8;
@@ -58,6 +62,9 @@ module iol_host_wr (
   localparam WINFO_W = BURST_IDX_W + 2 + 1 + 8 + 8 + NLINES_W;
   localparam [1:0] RESP_OKAY = 2'd0;
   localparam [1:0] RESP_SLVERR = 2'd2;
+  localparam LAT_W = 24;
+  localparam EPOCH_W = 2;
+  localparam [EPOCH_W-1:0] EPOCH_OLD = 2'd2;
 
   input clk;
   input rst_n;
@@ -100,6 +107,10 @@ module iol_host_wr (
   output [1:0] s_axi_bresp;
   output s_axi_bvalid;
   input s_axi_bready;
+  input [LAT_W-1:0] hst_time;
+  input hst_time_wrap;
+  output hst_wlat_valid;
+  output [LAT_W-1:0] hst_wlat_cycles;
 
   integer i;
 
@@ -456,5 +467,44 @@ module iol_host_wr (
       end
     end
   end
+
+  // Write latency, AW handshake to B valid
+  // B turns valid the cycle after its pick, so one cycle is added to the time at the pick.
+  reg [LAT_W-1:0] b_start_q[0:BURSTS-1];
+  reg [EPOCH_W-1:0] b_epoch_q[0:BURSTS-1];
+  reg wlat_valid_q;
+  reg [LAT_W-1:0] wlat_cycles_q;
+
+  wire [LAT_W-1:0] pick_elapsed = hst_time - b_start_q[b_idx] + 1'b1;
+  wire pick_saturated = (b_epoch_q[b_idx] >= EPOCH_OLD) ||
+      ((b_epoch_q[b_idx] != {EPOCH_W{1'b0}}) && (hst_time >= b_start_q[b_idx])) ||
+      (pick_elapsed == {LAT_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wlat_valid_q  <= 1'b0;
+      wlat_cycles_q <= {LAT_W{1'b0}};
+      for (i = 0; i < BURSTS; i = i + 1) begin
+        b_start_q[i] <= {LAT_W{1'b0}};
+        b_epoch_q[i] <= {EPOCH_W{1'b0}};
+      end
+    end else begin
+      wlat_valid_q <= b_pick;
+      if (b_pick) begin
+        wlat_cycles_q <= pick_saturated ? {LAT_W{1'b1}} : pick_elapsed;
+      end
+      for (i = 0; i < BURSTS; i = i + 1) begin
+        if (hst_aw_acc && (free_idx_q == i[BURST_IDX_W-1:0])) begin
+          b_start_q[i] <= hst_time;
+          b_epoch_q[i] <= {{(EPOCH_W - 1) {1'b0}}, hst_time_wrap};
+        end else if (hst_time_wrap && (b_epoch_q[i] < EPOCH_OLD)) begin
+          b_epoch_q[i] <= b_epoch_q[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign hst_wlat_valid  = wlat_valid_q;
+  assign hst_wlat_cycles = wlat_cycles_q;
 
 endmodule
