@@ -3,6 +3,7 @@
 rtl/miss/iol_miss_rx.v
 rtl/miss/iol_miss_around.v
 rtl/miss/iol_miss_fill.v
+rtl/miss/iol_miss_events.v
 rtl/miss/iol_miss_replay.v
 rtl/miss/iol_miss.v
 -f dv/macro_models/macro_models.f

@@ -20,6 +20,9 @@ module tb_iol_miss;
   localparam int HEALTH_GOOD = 0;
   localparam int HEALTH_UNCORR = 1;
   localparam int HEALTH_CRC = 2;
+  localparam int HEALTH_STALE = 3;
+  localparam int STALE_TRIES = 4;
+  localparam int FILL_CLOSE_BOUND = 150;
 
   logic                       clk;
   logic                       rst_n;
@@ -207,6 +210,10 @@ module tb_iol_miss;
   // Fixed per run: mapping and media health
   bit                     mapped          [POOL];
   int                     health          [POOL];
+  bit   [   POISON_W-1:0] spare_poison    [POOL];
+
+  // Stale packets in a row per NAND read tag
+  int                     stale_tries     [int];
   int                     readers         [POOL];
 
   // DRAM contents and the expected host view, by beat address
@@ -247,6 +254,8 @@ module tb_iol_miss;
   int                     n_close;
   int                     n_poison_frames;
   int                     n_stale;
+  int                     n_stale_limit;
+  int                     n_spare_poison;
   int                     n_hrd;
   int                     n_resets;
   int                     n_refused;
@@ -418,8 +427,14 @@ module tb_iol_miss;
   function automatic logic [7:0] fill_byte(int i, int beat_in_frame, int byte_index);
     logic [DATA_W-1:0] b;
     if (!mapped[i] || health[i] != HEALTH_GOOD) return 8'h00;
+
     b = nand_beat(i, beat_in_frame);
     return b[8*byte_index+:8];
+  endfunction
+
+  // A packet that fails its CRC may leave its data in the bytes no host write covers
+  function automatic bit fill_defined(int i);
+    return !(mapped[i] && health[i] == HEALTH_CRC);
   endfunction
 
   function automatic logic [DATA_W-1:0] garbage(longint addr);
@@ -468,7 +483,9 @@ module tb_iol_miss;
         logic [DATA_W-1:0] want = shadow.exists(a) ? shadow[a] : dram_get(a);
         if (!commit_vmask[i][line]) begin
           for (int k = 0; k < 32; k++) begin
-            if (!bmask[i][line][32*b+k]) want[8*k+:8] = fill_byte(i, 2 * line + b, k);
+            if (!bmask[i][line][32*b+k]) begin
+              want[8*k+:8] = fill_defined(i) ? fill_byte(i, 2 * line + b, k) : dram_get(a) [8*k+:8];
+            end
           end
         end
         if (dram_get(a) !== want) begin
@@ -480,13 +497,15 @@ module tb_iol_miss;
     end
   endtask
 
+  // Beats a fill poisons: every uncovered one of a bad frame, or those its spare beat lists
   function automatic bit [POISON_W-1:0] poison_of(int i);
     bit [POISON_W-1:0] p = '0;
-    if (!mapped[i] || health[i] == HEALTH_GOOD) return p;
+    bit [POISON_W-1:0] listed = (health[i] == HEALTH_GOOD) ? spare_poison[i] : '1;
+    if (!mapped[i]) return p;
     for (int line = 0; line < LINES_PER_FRAME; line++) begin
       if (!commit_vmask[i][line]) begin
-        p[2*line]   = bmask[i][line][31:0] == 0;
-        p[2*line+1] = bmask[i][line][63:32] == 0;
+        p[2*line]   = listed[2*line] && bmask[i][line][31:0] == 0;
+        p[2*line+1] = listed[2*line+1] && bmask[i][line][63:32] == 0;
       end
     end
     return p;
@@ -518,6 +537,7 @@ module tb_iol_miss;
     wreq_frame_q.delete();
     dmb_q.delete();
     err_q.delete();
+    stale_tries.delete();
     pkt_active = 0;
   endtask
 
@@ -751,6 +771,7 @@ module tb_iol_miss;
       check_frame(i);
       for (int t = 0; t < 128; t++) if (tag_wait[t] && tag_lfn[t] == i) tag_ok[t] = 1;
       if (expect_poison[i] != 0) n_poison_frames++;
+      if (expect_poison[i] != 0 && health[i] == HEALTH_GOOD) n_spare_poison++;
       vmask[i]   = '1;
       fillq[i]   = 0;
       filling[i] = 0;
@@ -775,7 +796,9 @@ module tb_iol_miss;
       fail($sformatf("NAND read of unknown address %h", r.pfa));
       i = 0;
     end
-    if (health[i] == HEALTH_GOOD && fault < 8) begin
+    // Inject random stale packets short of the limit, and always for a stale frame
+    if (health[i] == HEALTH_GOOD && stale_tries[int'(r.tag)] == STALE_TRIES - 1) fault = 99;
+    if ((health[i] == HEALTH_GOOD && fault < 8) || health[i] == HEALTH_STALE) begin
       spare_lfn = lfn_of(i) ^ 29'h1;
       code = ERR_STALE;
     end
@@ -784,6 +807,7 @@ module tb_iol_miss;
     pkt[0][SP0_SEQ_LSB+:SEQ_W] = 64'(i + 1);
     pkt[0][SP0_TYPE_LSB+:SP0_TYPE_W] = PTYPE_DATA;
     pkt[1] = '0;
+    pkt[1][SP1_POISON_LSB+:POISON_W] = spare_poison[i];
     for (int k = 0; k < BEATS_PER_FRAME; k++) pkt[SPARE_BEATS+k] = nand_beat(i, k);
     crc = 32'hFFFF_FFFF;
     for (int k = 0; k < PACKET_BEATS; k++) crc = crc_beat(crc, pkt[k]);
@@ -801,12 +825,24 @@ module tb_iol_miss;
       for (int k = 0; k < PACKET_BEATS; k++) pkt[k] = garbage(0);
       code = ERR_UNCORRECTABLE;
     end
+    // A stale packet is logged only on the last try, which ends the read
+    if (code == ERR_STALE) begin
+      n_stale++;
+      stale_tries[int'(r.tag)]++;
+      if (stale_tries[int'(r.tag)] == STALE_TRIES) begin
+        stale_tries[int'(r.tag)] = 0;
+        n_stale_limit++;
+      end else begin
+        code = '0;
+      end
+    end else begin
+      stale_tries[int'(r.tag)] = 0;
+    end
     if (code != '0) begin
       err_t e;
       e.code = code;
       e.info = {3'b000, lfn_of(i)};
       err_q.push_back(e);
-      if (code == ERR_STALE) n_stale++;
     end
     pkt_user = '0;
     pkt_user[NRD_TAG_LSB+:NTAG_W] = r.tag;
@@ -825,6 +861,7 @@ module tb_iol_miss;
   longint last_dmb_due;
   longint last_progress;
   int reset_at[$];
+  int last_data_frame = -1;
   bit in_reset;
   bit first_after_reset;
   int rd_ready_pct;
@@ -899,6 +936,14 @@ module tb_iol_miss;
         if (mis_hrd_beat != 1'(tag_beats[t])) fail($sformatf("read-around tag %0d beat order", t));
         if (mapped[i] && health[i] != HEALTH_GOOD) begin
           if (!mis_hrd_err) fail($sformatf("read-around of bad frame %0d without error", i));
+        end else if (mapped[i] && spare_poison[i][2*line+tag_beats[t]]) begin
+          if (!mis_hrd_err) begin
+            fail($sformatf(
+                 "read-around of poisoned beat %0d of frame %0d without error",
+                 2 * line + tag_beats[t],
+                 i
+                 ));
+          end
         end else begin
           logic [DATA_W-1:0] want = mapped[i] ? nand_beat(i, 2 * line + tag_beats[t]) : '0;
           if (mis_hrd_err) fail($sformatf("read-around of frame %0d with error", i));
@@ -1016,12 +1061,18 @@ module tb_iol_miss;
       w.len   = int'(mis_dmq_len) + 1;
       w.tag   = mis_dmq_tag;
       w.beats = 0;
+      // Two frames can share a poison map beat, and the poison write follows its own data writes
       for (int i = 0; i < POOL; i++) begin
         if (mis_dmq_addr >= frame_addr(i) && mis_dmq_addr < frame_addr(i) + 4096) frame = i;
         if (mis_dmq_addr == poison_beat_addr(
                 i
-            ) && filling[i] && expect_poison[i] != 0 && !poison_seen[i])
+            ) && filling[i] && expect_poison[i] != 0 && !poison_seen[i] &&
+                (frame < 0 || i == last_data_frame))
           frame = i;
+      end
+      for (int i = 0; i < POOL; i++) begin
+        if (mis_dmq_addr >= frame_addr(i) && mis_dmq_addr < frame_addr(i) + 4096)
+          last_data_frame = i;
       end
       if (frame < 0) fail($sformatf("DRAM write to unexpected address %h", mis_dmq_addr));
       else write_pending[frame]++;
@@ -1065,7 +1116,11 @@ module tb_iol_miss;
                  ));
           end
           for (int k = 0; k < 32; k++) begin
-            if (mis_dmw_strb[k] && mis_dmw_data[8*k+:8] !== fill_byte(frame, 2 * line + b, k)) begin
+            if (fill_defined(
+                    frame
+                ) && mis_dmw_strb[k] && mis_dmw_data[8*k+:8] !== fill_byte(
+                    frame, 2 * line + b, k
+                )) begin
               fail($sformatf(
                    "frame %0d line %0d beat %0d byte %0d data %h, expected %h",
                    frame,
@@ -1255,20 +1310,35 @@ module tb_iol_miss;
   longint fill_sum;
   longint fill_max;
   int fill_count;
+  bit fill_bound_on;
+  longint fill_bound_max;
+  int fill_bound_count;
   always @(posedge clk) begin
-    // Measure packet end to close response, for data fills
-    if (rst_n && dut.done_fill && dut.rx_done_kind == 2'd0) fill_start[dut.done_id] = cycle;
+    // Measure from the last beat of a fill's packet to its close
+    if (rst_n && sch_mis_rd_valid && mis_rd_ready && sch_mis_rd_last &&
+        dut.u_rx.rx_client_q == NCLIENT_FILL) begin
+      fill_start[dut.u_rx.rx_index_q[$clog2(MISS_ENTRIES)-1:0]] = cycle;
+    end
+    if (!rst_n) for (int k = 0; k < MISS_ENTRIES; k++) fill_start[k] = 0;
     if (rst_n && dut.fill_close_valid && fill_start[dut.fill_event_id] != 0) begin
       longint d;
       d = cycle - fill_start[dut.fill_event_id];
       fill_sum += d;
       fill_count++;
       if (d > fill_max) fill_max = d;
+      if (fill_bound_on) begin
+        fill_bound_count++;
+        if (d > fill_bound_max) fill_bound_max = d;
+        if (d > FILL_CLOSE_BOUND) begin
+          fail($sformatf(
+               "fill of entry %0d closed %0d cycles after its last beat", dut.fill_event_id, d));
+        end
+      end
       fill_start[dut.fill_event_id] = 0;
     end
     if (rst_n && dut.s0_open && dut.s0_lfn == dut.ent_lfn_q[dut.rp_id] && dut.u_replay.rp_state_q != 0)
       n_reopen++;
-    if (rst_n && dut.s2_part_q && dut.s2_bypass_q) n_bypass++;
+    if (rst_n && dut.s2_part_q && dut.u_events.s2_bypass_q) n_bypass++;
     if (rst_n && dut.s1_orphan) n_orphan++;
     if (rst_n && dut.s2_part_q && dut.ent_state_q[dut.s2_addr_q[dut.BM_ADDR_W-1:LINE_W]] == 4'd9) begin
       n_drain_wait++;
@@ -1296,6 +1366,12 @@ module tb_iol_miss;
       health[i] = HEALTH_GOOD;
       if (i % 7 == 3) health[i] = HEALTH_UNCORR;
       if (i % 11 == 5) health[i] = HEALTH_CRC;
+      if (i % 13 == 8) health[i] = HEALTH_STALE;
+      spare_poison[i] = '0;
+      if (i % 5 == 1 && health[i] == HEALTH_GOOD) begin
+        for (int k = 0; k < 6; k++) spare_poison[i][$urandom_range(POISON_W-1)] = 1'b1;
+        spare_poison[i][20] = 1'b1;
+      end
     end
     // Frame 3 is mapped and uncorrectable for the directed case
     mapped[3] = 1;
@@ -1359,6 +1435,23 @@ module tb_iol_miss;
     end
     wait_quiet("reopen storm");
 
+    // Directed: fills one at a time with a DRAM that never waits, each closing within the bound
+    $display("tb_iol_miss: directed fill close bound, %0d cycles after the last beat",
+             FILL_CLOSE_BOUND);
+    set_phase(1);
+    fill_bound_on = 1;
+    for (int i = 0; i < POOL; i++) begin
+      if (!mapped[i]) continue;
+      directed_q.push_back('{3, i, 0, '0});
+      directed_q.push_back('{0, i, (3 * i) % LINES_PER_FRAME, '0});
+      wait_quiet("fill bound");
+    end
+    fill_bound_on = 0;
+    if (fill_bound_count == 0) fail("no fill measured against the bound");
+    $display("tb_iol_miss: %0d fills, last beat to close at most %0d cycles", fill_bound_count,
+             fill_bound_max);
+    set_phase(0);
+
     // Random traffic in phases, with resets in mid-traffic
     for (int r = 0; r < resets; r++) reset_at.push_back($urandom_range(cycles / 4, cycles));
     reset_at.sort();
@@ -1386,7 +1479,8 @@ module tb_iol_miss;
       if (readers[i] != 0) fail($sformatf("frame %0d left with %0d readers", i, readers[i]));
     end
     if (err_q.size() != 0) fail($sformatf("%0d error log entries missing", err_q.size()));
-    if (n_close == 0 || n_around == 0 || n_poison_frames == 0 || n_stale == 0) begin
+    if (n_close == 0 || n_around == 0 || n_poison_frames == 0 || n_stale == 0 ||
+        n_stale_limit == 0 || n_spare_poison == 0) begin
       fail("traffic did not reach every case");
     end
     $display(
@@ -1394,11 +1488,14 @@ module tb_iol_miss;
         n_new, n_wait, n_around, n_part, n_replay, n_close, n_poison_frames, n_stale, n_refused,
         n_resets);
     $display(
+        "tb_iol_miss: reads failed after %0d stale tries %0d, fills with spare-beat poison %0d",
+        STALE_TRIES, n_stale_limit, n_spare_poison);
+    $display(
         "tb_iol_miss: merged masks bypassed %0d, orphan replays %0d, merges during drain %0d, reopened while replaying %0d",
         n_bypass, n_orphan, n_drain_wait, n_reopen);
     if (fill_count != 0) begin
       $display(
-          "tb_iol_miss: data fill from packet end to close: mean %0d, max %0d cycles over %0d fills",
+          "tb_iol_miss: NAND fill from last beat to close: mean %0d, max %0d cycles over %0d fills",
           fill_sum / fill_count, fill_max, fill_count);
     end
     if (errors != 0) $fatal(1, "FAIL: tb_iol_miss: %0d errors", errors);

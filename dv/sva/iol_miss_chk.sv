@@ -65,7 +65,7 @@ module iol_miss_chk #(
     input logic                            s0_hit,
     input logic [$clog2(MISS_ENTRIES)-1:0] s0_hit_id,
     input logic [        MISS_ENTRIES-1:0] ent_free_vec,
-    input logic [                     3:0] ent_state_q [MISS_ENTRIES],
+    input logic [                     3:0] ent_state_q  [MISS_ENTRIES],
     input logic                            s1_wait,
     input logic [                     6:0] s1_rtag_q,
     input logic                            s1_orphan,
@@ -81,11 +81,22 @@ module iol_miss_chk #(
     input logic [                     7:0] rx_tag,
     input logic                            dop_wait,
     input logic [                     6:0] ctx_out0,
-    input logic [                     6:0] ctx_out1
+    input logic [                     6:0] ctx_out1,
+    input logic                            rx_head_valid,
+    input logic [$clog2(MISS_ENTRIES)-1:0] head_id,
+    input logic [        MISS_ENTRIES-1:0] ent_release_q,
+    input logic [        MISS_ENTRIES-1:0] ent_early_q,
+    input logic                            fill_read,
+    input logic                            fill_arrived,
+    input logic                            fill_free,
+    input logic                            fill_free_buf,
+    input logic [                     1:0] rx_buf_busy
+
 );
 
   localparam logic [2:0] MEV_READ_AROUND = 3'd2;
   localparam logic [2:0] MEV_PART_MERGE = 3'd3;
+  localparam logic [3:0] ES_NAND_WAIT = 4'd4;
   localparam logic [3:0] ES_WRITING = 4'd10;
   localparam logic [3:0] DOP_FILL_CLOSE = 4'd3;
   localparam int DFLAG_POISON = 1;
@@ -190,6 +201,24 @@ module iol_miss_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       drm_mis_dmb_valid |-> (drm_mis_dmb_tag[0] ? ctx_out1 : ctx_out0) != 0);
 
+  // A fill starts at a packet head only for an entry that waits for that packet
+  a_head_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_head_valid |-> ent_state_q[head_id] == ES_NAND_WAIT);
+
+  // The fill reads only frame buffer beats that have arrived, and frees only a busy buffer
+  a_fill_reads_arrived :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_read |-> fill_arrived);
+  a_fill_frees_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_free |-> rx_buf_busy[fill_free_buf]);
+
+  // An early fill releases its reader count before the entry can be freed
+  a_release_before_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ent_release_q != 0 |-> (ent_release_q & ent_free_vec) == 0);
+  a_release_early_only :
+  assert property (@(posedge clk) disable iff (!rst_n) (ent_release_q & ~ent_early_q) == 0);
+
   // Controls are known
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -237,5 +266,18 @@ bind iol_miss iol_miss_chk #(
     .rp_match (u_replay.rp_match),
     .rp_fire  (u_replay.rp_fire),
     .rp_tag   (u_replay.rp_tag),
+    .evq_in_ready(u_events.evq_in_ready),
+    .arq_in_ready(u_events.arq_in_ready),
+    .evq_pop(u_events.evq_pop),
+    .s0_code(u_events.s0_code),
+    .s0_new(u_events.s0_new),
+    .s0_hit(u_events.s0_hit),
+    .s0_hit_id(u_events.s0_hit_id),
+    .s2_bypass_q(u_events.s2_bypass_q),
+    .fill_read(u_fill.fb_rd_en),
+    .fill_arrived(u_fill.we_arrived),
+    .fill_free(u_fill.fb_free_valid),
+    .fill_free_buf(u_fill.fb_free_id),
+    .rx_buf_busy(u_rx.rx_buf_busy_q),
     .*
 );

@@ -193,18 +193,15 @@ module iol_miss (
   // Unit sizes
   localparam EID_W = $clog2(MISS_ENTRIES);
   localparam INDEX_W = NTAG_W - NCLIENT_W;
-  localparam BM_DEPTH = MISS_ENTRIES * LINES_PER_FRAME;
   localparam BM_ADDR_W = EID_W + LINE_W;
   localparam FB_ADDR_W = 8;
   localparam INFLIGHT_W = 5;
   localparam [NCLIENT_W-1:0] MTAG_RELEASE = 3'd7;
 
-  // Event queue
-  localparam EVQ_DEPTH = 8;
-  localparam EVQ_CNT_W = 4;
-  localparam EVQ_SPACE = 5;
-  localparam EV_W = MEV_W + LFN_W + WAY_W + LINE_W + TAG_W + BYTE_MASK_W;
-  localparam AR_W = LFN_W + LINE_W + RTAG_W;
+  // A read that finds a stale address on this many NAND reads in a row fails
+  localparam STALE_TRIES = 4;
+  localparam TRY_W = $clog2(STALE_TRIES);
+  localparam [TRY_W-1:0] LAST_TRY = STALE_TRIES[TRY_W-1:0] - 1'b1;
 
   // Entry states
   localparam ES_W = 4;
@@ -234,15 +231,19 @@ module iol_miss (
   localparam [RXK_W-1:0] RXK_STALE = 2'd2;
 
   // Entry table
-  reg     [       ES_W-1:0] ent_state_q[0:MISS_ENTRIES-1];
-  reg     [      LFN_W-1:0] ent_lfn_q  [0:MISS_ENTRIES-1];
-  reg     [      WAY_W-1:0] ent_way_q  [0:MISS_ENTRIES-1];
-  reg     [      PFA_W-1:0] ent_pfa_q  [0:MISS_ENTRIES-1];
-  reg     [     KIND_W-1:0] ent_kind_q [0:MISS_ENTRIES-1];
-  reg                       ent_buf_q  [0:MISS_ENTRIES-1];
-  reg     [LINE_MASK_W-1:0] ent_lmask_q[0:MISS_ENTRIES-1];
+  reg     [        ES_W-1:0] ent_state_q   [0:MISS_ENTRIES-1];
+  reg     [       LFN_W-1:0] ent_lfn_q     [0:MISS_ENTRIES-1];
+  reg     [       WAY_W-1:0] ent_way_q     [0:MISS_ENTRIES-1];
+  reg     [       PFA_W-1:0] ent_pfa_q     [0:MISS_ENTRIES-1];
+  reg     [      KIND_W-1:0] ent_kind_q    [0:MISS_ENTRIES-1];
+  reg                        ent_buf_q     [0:MISS_ENTRIES-1];
+  reg     [MISS_ENTRIES-1:0] ent_early_q;
+  reg     [MISS_ENTRIES-1:0] ent_ended_q;
+  reg     [MISS_ENTRIES-1:0] ent_release_q;
+  reg     [ LINE_MASK_W-1:0] ent_lmask_q   [0:MISS_ENTRIES-1];
+  reg     [       TRY_W-1:0] ent_tries_q   [0:MISS_ENTRIES-1];
 
-  integer                   e;
+  integer                    e;
 
   // Find the lowest set bit of an entry vector
   function [EID_W-1:0] lowest_entry;
@@ -259,201 +260,80 @@ module iol_miss (
   endfunction
 
 
-  // Queue read-arounds apart, so a full read-around table never holds up
-  // the entry events that a fill drain waits for.
-  wire                 ev_around = dir_mis_code == MEV_READ_AROUND;
-  wire                 evq_in_ready;
-  wire                 evq_valid;
-  wire [     EV_W-1:0] evq_data;
-  wire [EVQ_CNT_W-1:0] evq_count;
-  wire                 evq_pop;
-  wire                 arq_in_ready;
-  wire                 arq_valid;
-  wire [     AR_W-1:0] arq_data;
-  wire [EVQ_CNT_W-1:0] arq_count;
-  wire                 arq_pop;
-  reg                  evq_space_q;
-  reg                  init_q;
-
-  iol_fifo #(
-      .WIDTH(EV_W),
-      .DEPTH(EVQ_DEPTH)
-  ) u_event_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(dir_mis_valid && !ev_around),
-      .in_ready(evq_in_ready),
-      .in_data({dir_mis_code, dir_mis_lfn, dir_mis_way, dir_mis_line, dir_mis_tag, dir_mis_bmask}),
-      .out_valid(evq_valid),
-      .out_ready(evq_pop),
-      .out_data(evq_data),
-      .count(evq_count)
-  );
-
-  iol_fifo #(
-      .WIDTH(AR_W),
-      .DEPTH(EVQ_DEPTH)
-  ) u_around_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (dir_mis_valid && ev_around),
-      .in_ready (arq_in_ready),
-      .in_data  ({dir_mis_lfn, dir_mis_line, dir_mis_tag[RTAG_W-1:0]}),
-      .out_valid(arq_valid),
-      .out_ready(arq_pop),
-      .out_data (arq_data),
-      .count    (arq_count)
-  );
-
-  wire [EVQ_CNT_W-1:0] evq_taken = evq_count + {{(EVQ_CNT_W - 1) {1'b0}}, dir_mis_valid};
-  wire [EVQ_CNT_W-1:0] arq_taken = arq_count + {{(EVQ_CNT_W - 1) {1'b0}}, dir_mis_valid};
-
-  // Report space one cycle late, so count the event arriving now
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      init_q      <= 1'b0;
-      evq_space_q <= 1'b0;
-    end else begin
-      init_q <= 1'b1;
-      evq_space_q <= init_q && (EVQ_DEPTH - evq_taken >= EVQ_SPACE) &&
-          (EVQ_DEPTH - arq_taken >= EVQ_SPACE);
-    end
-  end
-
-  // Stage 0: match the frame, open entries
-  wire [       MEV_W-1:0] s0_code;
-  wire [       LFN_W-1:0] s0_lfn;
-  wire [       WAY_W-1:0] s0_way;
-  wire [      LINE_W-1:0] s0_line;
-  wire [       TAG_W-1:0] s0_tag;
-  wire [ BYTE_MASK_W-1:0] s0_bmask;
-  reg  [MISS_ENTRIES-1:0] s0_match;
-  reg  [MISS_ENTRIES-1:0] ent_free_vec;
-  reg  [MISS_ENTRIES-1:0] ent_open_vec;
-  wire                    aro_free_valid;
-
-  assign {s0_code, s0_lfn, s0_way, s0_line, s0_tag, s0_bmask} = evq_data;
+  // Event front end
+  reg  [      MISS_ENTRIES-1:0] ent_free_vec;
+  reg  [      MISS_ENTRIES-1:0] ent_open_vec;
+  reg  [MISS_ENTRIES*LFN_W-1:0] ent_lfn_flat;
+  wire                          s0_open;
+  wire [             EID_W-1:0] s0_free_id;
+  wire [             LFN_W-1:0] s0_lfn;
+  wire [             WAY_W-1:0] s0_way;
+  wire                          aro_free_valid;
+  wire                          aro_open;
+  wire [             LFN_W-1:0] arq_lfn;
+  wire [            LINE_W-1:0] arq_line;
+  wire [            RTAG_W-1:0] arq_rtag;
+  wire                          s1_wait;
+  wire                          s1_orphan;
+  wire [             EID_W-1:0] s1_id_q;
+  wire [            RTAG_W-1:0] s1_rtag_q;
+  wire                          s2_part_q;
+  wire [         BM_ADDR_W-1:0] s2_addr_q;
+  wire                          s2_valid_q;
+  wire [        INFLIGHT_W-1:0] ev_inflight;
+  wire                          fill_bm_req;
+  wire                          fill_bm_grant;
+  wire [         BM_ADDR_W-1:0] fill_bm_addr;
+  wire [       BYTE_MASK_W-1:0] bm_rd_data;
 
   always @(*) begin
     for (e = 0; e < MISS_ENTRIES; e = e + 1) begin
       ent_free_vec[e] = ent_state_q[e] == ES_FREE;
       ent_open_vec[e] = ent_state_q[e] != ES_FREE && ent_state_q[e] != ES_CLOSED &&
           ent_state_q[e] != ES_REPLAY;
-      s0_match[e] = ent_open_vec[e] && ent_lfn_q[e] == s0_lfn;
+      ent_lfn_flat[e*LFN_W+:LFN_W] = ent_lfn_q[e];
     end
   end
 
-  wire             s0_new = s0_code == MEV_READ_NEW || s0_code == MEV_PART_NEW;
-  wire             s0_hit = |s0_match;
-  wire [EID_W-1:0] s0_hit_id = lowest_entry(s0_match);
-  wire [EID_W-1:0] s0_free_id = lowest_entry(ent_free_vec);
-  wire             s0_open = evq_pop && s0_new && (|ent_free_vec);
-
-  // Entry events never stall
-  assign evq_pop = evq_valid;
-
-  // Read-arounds take a free slot
-  wire [ LFN_W-1:0] arq_lfn;
-  wire [LINE_W-1:0] arq_line;
-  wire [RTAG_W-1:0] arq_rtag;
-  wire              aro_open = arq_valid && aro_free_valid;
-
-  assign {arq_lfn, arq_line, arq_rtag} = arq_data;
-  assign arq_pop = aro_open;
-
-  // Stage 1: record waiters, read the byte mask
-  reg                   s1_valid_q;
-  reg [      MEV_W-1:0] s1_code_q;
-  reg [      EID_W-1:0] s1_id_q;
-  reg                   s1_hit_q;
-  reg [     LINE_W-1:0] s1_line_q;
-  reg [     RTAG_W-1:0] s1_rtag_q;
-  reg [BYTE_MASK_W-1:0] s1_bmask_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s1_valid_q <= 1'b0;
-    end else begin
-      s1_valid_q <= evq_pop;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (evq_pop) begin
-      s1_code_q  <= s0_code;
-      s1_id_q    <= s0_new ? s0_free_id : s0_hit_id;
-      s1_hit_q   <= s0_new ? (|ent_free_vec) : s0_hit;
-      s1_line_q  <= s0_line;
-      s1_rtag_q  <= s0_tag[RTAG_W-1:0];
-      s1_bmask_q <= s0_bmask;
-    end
-  end
-
-  wire                 s1_wait = s1_valid_q && s1_hit_q &&
-      (s1_code_q == MEV_READ_NEW || s1_code_q == MEV_READ_WAIT);
-  wire s1_orphan = s1_valid_q && !s1_hit_q && s1_code_q == MEV_READ_WAIT;
-  wire                 s1_part = s1_valid_q && s1_hit_q && (|s1_bmask_q) &&
-      (s1_code_q == MEV_PART_NEW || s1_code_q == MEV_PART_MERGE);
-  wire [BM_ADDR_W-1:0] s1_bm_addr = {s1_id_q, s1_line_q};
-  wire [LINE_MASK_W-1:0] s1_lmask = ent_lmask_q[s1_id_q];
-
-  // Stage 2: merge and write the byte mask
-  reg s2_valid_q;
-  reg s2_part_q;
-  reg [BM_ADDR_W-1:0] s2_addr_q;
-  reg [BYTE_MASK_W-1:0] s2_bmask_q;
-  reg s2_lm_q;
-  reg s2_bypass_q;
-  reg [BYTE_MASK_W-1:0] s3_wdata_q;
-
-  wire [BYTE_MASK_W-1:0] bm_rd_data;
-  wire [BYTE_MASK_W-1:0] s2_old = s2_bypass_q ? s3_wdata_q :
-      (s2_lm_q ? bm_rd_data : {BYTE_MASK_W{1'b0}});
-  wire [BYTE_MASK_W-1:0] s2_wdata = s2_old | s2_bmask_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s2_valid_q <= 1'b0;
-      s2_part_q  <= 1'b0;
-    end else begin
-      s2_valid_q <= s1_valid_q;
-      s2_part_q  <= s1_part;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (s1_valid_q) begin
-      s2_addr_q   <= s1_bm_addr;
-      s2_bmask_q  <= s1_bmask_q;
-      s2_lm_q     <= s1_lmask[s1_line_q];
-      s2_bypass_q <= s2_part_q && s2_addr_q == s1_bm_addr;
-    end
-    if (s2_part_q) begin
-      s3_wdata_q <= s2_wdata;
-    end
-  end
-
-  // Byte-mask RAM, events first
-  wire                 fill_bm_req;
-  wire [BM_ADDR_W-1:0] fill_bm_addr;
-  wire                 fill_bm_grant = !s1_part;
-
-  iol_ram_1r1w #(
-      .DEPTH(BM_DEPTH),
-      .WIDTH(BYTE_MASK_W)
-  ) u_byte_mask (
-      .clk    (clk),
-      .rd_en  (s1_part || fill_bm_req),
-      .rd_addr(s1_part ? s1_bm_addr : fill_bm_addr),
-      .rd_data(bm_rd_data),
-      .wr_en  (s2_part_q),
-      .wr_addr(s2_addr_q),
-      .wr_data(s2_wdata)
+  iol_miss_events #(
+      .MISS_ENTRIES(MISS_ENTRIES)
+  ) u_events (
+      .clk(clk),
+      .rst_n(rst_n),
+      .dir_mis_valid(dir_mis_valid),
+      .dir_mis_code(dir_mis_code),
+      .dir_mis_lfn(dir_mis_lfn),
+      .dir_mis_way(dir_mis_way),
+      .dir_mis_line(dir_mis_line),
+      .dir_mis_tag(dir_mis_tag),
+      .dir_mis_bmask(dir_mis_bmask),
+      .mis_dir_space(mis_dir_space),
+      .ent_open_vec(ent_open_vec),
+      .ent_free_vec(ent_free_vec),
+      .ent_lfn(ent_lfn_flat),
+      .s1_lmask(ent_lmask_q[s1_id_q]),
+      .s0_open(s0_open),
+      .s0_free_id(s0_free_id),
+      .s0_lfn(s0_lfn),
+      .s0_way(s0_way),
+      .aro_free_valid(aro_free_valid),
+      .aro_open(aro_open),
+      .arq_lfn(arq_lfn),
+      .arq_line(arq_line),
+      .arq_rtag(arq_rtag),
+      .s1_wait(s1_wait),
+      .s1_orphan(s1_orphan),
+      .s1_id_q(s1_id_q),
+      .s1_rtag_q(s1_rtag_q),
+      .s2_part_q(s2_part_q),
+      .s2_addr_q(s2_addr_q),
+      .s2_valid_q(s2_valid_q),
+      .ev_inflight(ev_inflight),
+      .fill_bm_req(fill_bm_req),
+      .fill_bm_grant(fill_bm_grant),
+      .fill_bm_addr(fill_bm_addr),
+      .bm_rd_data(bm_rd_data)
   );
-
-  // Events still to be applied, for the fill drain
-  wire [INFLIGHT_W-1:0] ev_inflight = {1'b0, evq_count} + {4'b0000, dir_mis_valid && !ev_around} +
-      {4'b0000, s1_valid_q} + {4'b0000, s2_valid_q};
 
   // Waiters and replay
   reg [MISS_ENTRIES-1:0] ent_closed_vec;
@@ -464,7 +344,7 @@ module iol_miss (
 
   always @(*) begin
     for (e = 0; e < MISS_ENTRIES; e = e + 1) begin
-      ent_closed_vec[e] = ent_state_q[e] == ES_CLOSED;
+      ent_closed_vec[e] = ent_state_q[e] == ES_CLOSED && !ent_release_q[e];
     end
   end
 
@@ -499,7 +379,7 @@ module iol_miss (
   always @(*) begin
     for (e = 0; e < MISS_ENTRIES; e = e + 1) begin
       ent_map_vec[e] = ent_state_q[e] == ES_LOOKUP || ent_state_q[e] == ES_RELEASE ||
-          ent_state_q[e] == ES_STALE;
+          ent_state_q[e] == ES_STALE || ent_release_q[e];
       ent_nrd_vec[e] = ent_state_q[e] == ES_READ;
       ent_job_vec[e] = ent_state_q[e] == ES_JOB;
     end
@@ -653,6 +533,16 @@ module iol_miss (
   wire                 done_fill = rx_done_valid && rx_done_client == NCLIENT_FILL &&
       ent_state_q[done_id] == ES_NAND_WAIT;
 
+  // Fills that start at the head of their packet
+  wire [INDEX_W-1:0] rx_index;
+  wire [NCLIENT_W-1:0] rx_client;
+  wire rx_head_valid;
+  wire rx_head_buf;
+  wire rx_head_poison;
+  wire [EID_W-1:0] head_id = rx_index[EID_W-1:0];
+  wire done_early = rx_done_valid && rx_done_client == NCLIENT_FILL && ent_early_q[done_id] &&
+      ent_state_q[done_id] != ES_FREE && ent_state_q[done_id] != ES_NAND_WAIT;
+
   wire fill_commit_valid;
   wire fill_drained_valid;
   wire fill_close_valid;
@@ -666,7 +556,28 @@ module iol_miss (
         ent_state_q[e] <= ES_FREE;
         ent_lmask_q[e] <= {LINE_MASK_W{1'b0}};
       end
+      ent_release_q <= {MISS_ENTRIES{1'b0}};
+      ent_early_q   <= {MISS_ENTRIES{1'b0}};
+      ent_ended_q   <= {MISS_ENTRIES{1'b0}};
     end else begin
+      // An early fill ends with its packet, every other fill is complete when queued
+      if (s0_open) begin
+        ent_early_q[s0_free_id] <= 1'b0;
+      end
+      if (rsp_fill) begin
+        ent_ended_q[rsp_id] <= 1'b1;
+      end
+      if (done_fill) begin
+        ent_ended_q[done_id] <= 1'b1;
+      end
+      if (rx_head_valid) begin
+        ent_early_q[head_id] <= 1'b1;
+        ent_ended_q[head_id] <= 1'b0;
+      end
+      if (done_early) begin
+        ent_ended_q[done_id] <= 1'b1;
+      end
+
       if (s0_open) begin
         ent_state_q[s0_free_id] <= ES_LOOKUP;
         ent_lmask_q[s0_free_id] <= {LINE_MASK_W{1'b0}};
@@ -674,12 +585,20 @@ module iol_miss (
       if (s2_part_q) begin
         ent_lmask_q[s2_addr_q[BM_ADDR_W-1:LINE_W]][s2_addr_q[LINE_W-1:0]] <= 1'b1;
       end
-      if (map_take_ent) begin
+      if (map_take_ent && ent_release_q[map_id]) begin
+        ent_release_q[map_id] <= 1'b0;
+      end else if (map_take_ent) begin
         case (map_id_state)
           ES_LOOKUP:  ent_state_q[map_id] <= ES_LOOKUP_WAIT;
           ES_RELEASE: ent_state_q[map_id] <= ES_JOB;
           default:    ent_state_q[map_id] <= ES_LOOKUP;
         endcase
+      end
+      if (rx_head_valid) begin
+        ent_state_q[head_id] <= ES_JOB;
+      end
+      if (done_early) begin
+        ent_release_q[done_id] <= 1'b1;
       end
       if (rsp_fill) begin
         ent_state_q[rsp_id] <= map_mis_rsp_mapped ? ES_READ : ES_JOB;
@@ -713,8 +632,12 @@ module iol_miss (
 
   always @(posedge clk) begin
     if (s0_open) begin
-      ent_lfn_q[s0_free_id] <= s0_lfn;
-      ent_way_q[s0_free_id] <= s0_way;
+      ent_lfn_q[s0_free_id]   <= s0_lfn;
+      ent_way_q[s0_free_id]   <= s0_way;
+      ent_tries_q[s0_free_id] <= {TRY_W{1'b0}};
+    end
+    if (done_fill && rx_done_kind == RXK_STALE) begin
+      ent_tries_q[done_id] <= ent_tries_q[done_id] + 1'b1;
     end
     if (rsp_fill) begin
       ent_pfa_q[rsp_id]  <= map_mis_rsp_pfa;
@@ -724,15 +647,30 @@ module iol_miss (
       ent_kind_q[done_id] <= (rx_done_kind == RXK_GOOD) ? KIND_DATA : KIND_POISON;
       ent_buf_q[done_id]  <= rx_done_buf;
     end
+    if (rx_head_valid) begin
+      ent_kind_q[head_id] <= rx_head_poison ? KIND_POISON : KIND_DATA;
+      ent_buf_q[head_id]  <= rx_head_buf;
+    end
+    if (done_early && rx_done_kind != RXK_GOOD) begin
+      ent_kind_q[done_id] <= KIND_POISON;
+    end
   end
 
   // Packet receiver
-  wire [INDEX_W-1:0] rx_index;
-  wire [NCLIENT_W-1:0] rx_client;
   wire [LFN_W-1:0] aro_rx_lfn;
   wire [LINE_W-1:0] aro_rx_line;
+  wire aro_rx_last_try;
   wire [    LFN_W-1:0] rx_exp_lfn = (rx_client == NCLIENT_AROUND) ? aro_rx_lfn :
       ent_lfn_q[rx_index[EID_W-1:0]];
+  wire rx_last_try = (rx_client == NCLIENT_AROUND) ? aro_rx_last_try :
+      (ent_tries_q[rx_index[EID_W-1:0]] == LAST_TRY);
+  wire [1:0] rx_buf_full;
+  wire rx_fill_active;
+  wire rx_fill_buf;
+  wire [7:0] rx_fill_next;
+  wire [POISON_W-1:0] fb_poison0;
+  wire [POISON_W-1:0] fb_poison1;
+  wire [1:0] rx_capt_poison;
   wire fb_rd_en;
   wire [FB_ADDR_W-1:0] fb_rd_addr;
   wire [DATA_W-1:0] fb_rd_data;
@@ -754,6 +692,14 @@ module iol_miss (
       .rx_client       (rx_client),
       .rx_exp_lfn      (rx_exp_lfn),
       .rx_around_line  (aro_rx_line),
+      .rx_last_try     (rx_last_try),
+      .rx_head_valid   (rx_head_valid),
+      .rx_head_buf     (rx_head_buf),
+      .rx_head_poison  (rx_head_poison),
+      .rx_buf_full     (rx_buf_full),
+      .rx_fill_active  (rx_fill_active),
+      .rx_fill_buf     (rx_fill_buf),
+      .rx_fill_next    (rx_fill_next),
       .rx_done_valid   (rx_done_valid),
       .rx_done_client  (rx_done_client),
       .rx_done_index   (rx_done_index),
@@ -764,8 +710,11 @@ module iol_miss (
       .fb_rd_data      (fb_rd_data),
       .fb_free_valid   (fb_free_valid),
       .fb_free_id      (fb_free_id),
+      .fb_poison0      (fb_poison0),
+      .fb_poison1      (fb_poison1),
       .rx_capt_beat0   (rx_capt_beat0),
       .rx_capt_beat1   (rx_capt_beat1),
+      .rx_capt_poison  (rx_capt_poison),
       .rx_capt_release (rx_capt_release),
       .mis_err_valid   (mis_err_valid),
       .mis_err_code    (mis_err_code),
@@ -773,7 +722,9 @@ module iol_miss (
   );
 
   // Read-arounds
-  iol_miss_around u_around (
+  iol_miss_around #(
+      .STALE_TRIES(STALE_TRIES)
+  ) u_around (
       .clk            (clk),
       .rst_n          (rst_n),
       .aro_open_valid (aro_open),
@@ -798,11 +749,13 @@ module iol_miss (
       .rx_index       (rx_index),
       .aro_rx_lfn     (aro_rx_lfn),
       .aro_rx_line    (aro_rx_line),
+      .aro_rx_last_try(aro_rx_last_try),
       .rx_done_valid  (rx_done_valid && rx_done_client == NCLIENT_AROUND),
       .rx_done_index  (rx_done_index),
       .rx_done_kind   (rx_done_kind),
       .rx_capt_beat0  (rx_capt_beat0),
       .rx_capt_beat1  (rx_capt_beat1),
+      .rx_capt_poison (rx_capt_poison),
       .rx_capt_release(rx_capt_release),
       .mis_hrd_valid  (mis_hrd_valid),
       .mis_hrd_ready  (mis_hrd_ready),
@@ -828,6 +781,15 @@ module iol_miss (
       .fill_job_way      (ent_way_q[job_id]),
       .fill_job_kind     (ent_kind_q[job_id]),
       .fill_job_buf      (ent_buf_q[job_id]),
+      .fill_job_early    (ent_early_q[job_id]),
+      .fill_job_ended    (ent_ended_q[job_id]),
+      .fill_end_valid    (done_early),
+      .fill_end_id       (done_id),
+      .fill_end_poison   (rx_done_kind != RXK_GOOD),
+      .rx_buf_full       (rx_buf_full),
+      .rx_fill_active    (rx_fill_active),
+      .rx_fill_buf       (rx_fill_buf),
+      .rx_fill_next      (rx_fill_next),
       .fill_ev_inflight  (ev_inflight),
       .fill_ev_retire    (s2_valid_q),
       .fill_commit_valid (fill_commit_valid),
@@ -845,6 +807,8 @@ module iol_miss (
       .fb_rd_data        (fb_rd_data),
       .fb_free_valid     (fb_free_valid),
       .fb_free_id        (fb_free_id),
+      .fb_poison0        (fb_poison0),
+      .fb_poison1        (fb_poison1),
       .mis_dop_valid     (mis_dop_valid),
       .mis_dop_ready     (mis_dop_ready),
       .mis_dop_code      (mis_dop_code),
@@ -876,10 +840,9 @@ module iol_miss (
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_inputs = &{1'b0, drm_mis_dmr_valid, drm_mis_dmr_data, drm_mis_dmr_last,
       drm_mis_dmr_tag, dir_mis_rsp_way, dir_mis_rsp_lfn, dir_mis_rsp_dmask, dir_mis_rsp_flags,
-      evq_in_ready, arq_in_ready, s0_tag[TAG_W-1:RTAG_W], map_mis_rsp_ok, drm_mis_dmb_tag[TAG_W-1:1]};
+      map_mis_rsp_ok, drm_mis_dmb_tag[TAG_W-1:1]};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign mis_dir_space = evq_space_q;
 
   assign mis_map_valid = map_valid_q;
   assign mis_map_code = map_code_q;

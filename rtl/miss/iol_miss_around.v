@@ -29,11 +29,13 @@ module iol_miss_around (
     rx_index,
     aro_rx_lfn,
     aro_rx_line,
+    aro_rx_last_try,
     rx_done_valid,
     rx_done_index,
     rx_done_kind,
     rx_capt_beat0,
     rx_capt_beat1,
+    rx_capt_poison,
     rx_capt_release,
     // host read data
     mis_hrd_valid,
@@ -44,9 +46,13 @@ module iol_miss_around (
     mis_hrd_err
 );
 
+  parameter STALE_TRIES = 4;
+
   `include "iol_defs.vh"
   `include "iol_nand.vh"
 
+  localparam TRY_W = $clog2(STALE_TRIES);
+  localparam [TRY_W-1:0] LAST_TRY = STALE_TRIES[TRY_W-1:0] - 1'b1;
   localparam SLOTS = 32;
   localparam ASLOT_W = 5;
   localparam INDEX_W = NTAG_W - NCLIENT_W;
@@ -102,11 +108,13 @@ module iol_miss_around (
   input [INDEX_W-1:0] rx_index;
   output [LFN_W-1:0] aro_rx_lfn;
   output [LINE_W-1:0] aro_rx_line;
+  output aro_rx_last_try;
   input rx_done_valid;
   input [INDEX_W-1:0] rx_done_index;
   input [RXK_W-1:0] rx_done_kind;
   input [DATA_W-1:0] rx_capt_beat0;
   input [DATA_W-1:0] rx_capt_beat1;
+  input [1:0] rx_capt_poison;
   output rx_capt_release;
 
   output mis_hrd_valid;
@@ -116,16 +124,19 @@ module iol_miss_around (
   output [DATA_W-1:0] mis_hrd_data;
   output mis_hrd_err;
 
-  reg [  AS_W-1:0] as_state_q     [0:SLOTS-1];
-  reg [ LFN_W-1:0] as_lfn_q       [0:SLOTS-1];
-  reg [LINE_W-1:0] as_line_q      [0:SLOTS-1];
-  reg [RTAG_W-1:0] as_rtag_q      [0:SLOTS-1];
-  reg [ PFA_W-1:0] as_pfa_q       [0:SLOTS-1];
+  reg [  AS_W-1:0] as_state_q       [0:SLOTS-1];
+  reg [ LFN_W-1:0] as_lfn_q         [0:SLOTS-1];
+  reg [LINE_W-1:0] as_line_q        [0:SLOTS-1];
+  reg [RTAG_W-1:0] as_rtag_q        [0:SLOTS-1];
+  reg [ PFA_W-1:0] as_pfa_q         [0:SLOTS-1];
+  reg [ TRY_W-1:0] as_tries_q       [0:SLOTS-1];
 
   reg [  SS_W-1:0] as_send_q;
   reg              as_send_zero_q;
   reg [RTAG_W-1:0] as_send_tag_q;
   reg              as_send_err_q;
+  reg [       1:0] as_send_poison_q;
+  reg [       1:0] as_pend_poison_q;
   reg              as_pend_q;
   reg [RTAG_W-1:0] as_pend_tag_q;
   reg              as_pend_err_q;
@@ -227,9 +238,22 @@ module iol_miss_around (
 
   always @(posedge clk) begin
     if (aro_open_valid) begin
-      as_lfn_q[as_free_slot]  <= aro_open_lfn;
-      as_line_q[as_free_slot] <= aro_open_line;
-      as_rtag_q[as_free_slot] <= aro_open_rtag;
+      as_lfn_q[as_free_slot]   <= aro_open_lfn;
+      as_line_q[as_free_slot]  <= aro_open_line;
+      as_rtag_q[as_free_slot]  <= aro_open_rtag;
+      as_tries_q[as_free_slot] <= {TRY_W{1'b0}};
+    end
+    if (rx_done_valid && as_state_q[as_done_slot] == AS_NAND_WAIT && rx_done_kind == RXK_STALE) begin
+      as_tries_q[as_done_slot] <= as_tries_q[as_done_slot] + 1'b1;
+    end
+    if (rx_done_valid && as_state_q[as_done_slot] == AS_NAND_WAIT && rx_done_kind != RXK_STALE) begin
+      as_pend_poison_q <= rx_capt_poison;
+    end
+    if (as_send_q == SS_IDLE && as_pend_q) begin
+      as_send_poison_q <= as_pend_poison_q;
+    end
+    if (as_send_q == SS_IDLE && !as_pend_q && as_start_zero) begin
+      as_send_poison_q <= 2'b00;
     end
     if (aro_rsp_valid && as_state_q[as_rsp_slot] == AS_LOOKUP_WAIT) begin
       as_pfa_q[as_rsp_slot] <= aro_rsp_pfa;
@@ -297,12 +321,14 @@ module iol_miss_around (
 
   assign aro_rx_lfn = as_lfn_q[rx_index[ASLOT_W-1:0]];
   assign aro_rx_line = as_line_q[rx_index[ASLOT_W-1:0]];
+  assign aro_rx_last_try = as_tries_q[rx_index[ASLOT_W-1:0]] == LAST_TRY;
   assign rx_capt_release = as_send_last && !as_send_zero_q;
 
   assign mis_hrd_valid = as_send_q != SS_IDLE;
   assign mis_hrd_tag = as_send_tag_q;
   assign mis_hrd_beat = as_send_q == SS_BEAT1;
-  assign mis_hrd_err = as_send_err_q;
+  assign mis_hrd_err = as_send_err_q ||
+      ((as_send_q == SS_BEAT1) ? as_send_poison_q[1] : as_send_poison_q[0]);
   assign mis_hrd_data    = as_send_zero_q ? {DATA_W{1'b0}} :
       ((as_send_q == SS_BEAT1) ? rx_capt_beat1 : rx_capt_beat0);
 

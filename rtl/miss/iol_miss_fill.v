@@ -13,6 +13,16 @@ module iol_miss_fill (
     fill_job_way,
     fill_job_kind,
     fill_job_buf,
+    fill_job_early,
+    fill_job_ended,
+    // end of an early fill's packet
+    fill_end_valid,
+    fill_end_id,
+    fill_end_poison,
+    rx_buf_full,
+    rx_fill_active,
+    rx_fill_buf,
+    rx_fill_next,
     // event drain
     fill_ev_inflight,
     fill_ev_retire,
@@ -34,6 +44,8 @@ module iol_miss_fill (
     fb_rd_data,
     fb_free_valid,
     fb_free_id,
+    fb_poison0,
+    fb_poison1,
     // directory operations
     mis_dop_valid,
     mis_dop_ready,
@@ -78,10 +90,13 @@ module iol_miss_fill (
   localparam OUT_W = 7;
   localparam BEAT_ADDR_LSB = 5;
   localparam HALF_BYTES = 16;
+  localparam RX_BEAT_W = 8;
+  localparam [RX_BEAT_W-1:0] FIRST_DATA_BEAT = 8'd2;
 
   // Fill kinds
   localparam KIND_W = 2;
   localparam [KIND_W-1:0] KIND_DATA = 2'd0;
+  localparam [KIND_W-1:0] KIND_ZERO = 2'd1;
   localparam [KIND_W-1:0] KIND_POISON = 2'd2;
 
   // Context states
@@ -126,6 +141,16 @@ module iol_miss_fill (
   input [WAY_W-1:0] fill_job_way;
   input [KIND_W-1:0] fill_job_kind;
   input fill_job_buf;
+  input fill_job_early;
+  input fill_job_ended;
+
+  input fill_end_valid;
+  input [EID_W-1:0] fill_end_id;
+  input fill_end_poison;
+  input [1:0] rx_buf_full;
+  input rx_fill_active;
+  input rx_fill_buf;
+  input [RX_BEAT_W-1:0] rx_fill_next;
 
   input [INFLIGHT_W-1:0] fill_ev_inflight;
   input fill_ev_retire;
@@ -147,6 +172,8 @@ module iol_miss_fill (
   input [DATA_W-1:0] fb_rd_data;
   output fb_free_valid;
   output fb_free_id;
+  input [POISON_W-1:0] fb_poison0;
+  input [POISON_W-1:0] fb_poison1;
 
   output mis_dop_valid;
   input mis_dop_ready;
@@ -186,6 +213,8 @@ module iol_miss_fill (
   reg     [ INFLIGHT_W-1:0] cx_drain_q   [0:NUM_CTX-1];
   reg     [      OUT_W-1:0] cx_out_q     [0:NUM_CTX-1];
   reg                       cx_poison_q  [0:NUM_CTX-1];
+  reg     [    NUM_CTX-1:0] cx_ended_q;
+  reg     [    NUM_CTX-1:0] cx_own_q;
 
   // Directory operation in flight
   reg                       dop_valid_q;
@@ -210,6 +239,7 @@ module iol_miss_fill (
   reg     [LINE_MASK_W-1:0] we_lmask_q;
   reg     [     KIND_W-1:0] we_kind_q;
   reg                       we_buf_q;
+  reg                       we_own_q;
   reg     [      EID_W-1:0] we_id_q;
   reg                       we_beat_q;
   reg     [     BASE_W-1:0] we_frame_q;
@@ -238,6 +268,16 @@ module iol_miss_fill (
       end
     end
   endfunction
+
+  // Match the end of an early fill's packet to its job or context
+  wire job_end = fill_end_valid && fill_end_id == fill_job_id;
+  reg [NUM_CTX-1:0] cx_end;
+
+  always @(*) begin
+    for (c = 0; c < NUM_CTX; c = c + 1) begin
+      cx_end[c] = fill_end_valid && cx_state_q[c] != CX_FREE && cx_id_q[c] == fill_end_id;
+    end
+  end
 
   // Pick contexts
   wire cx_free0 = cx_state_q[0] == CX_FREE;
@@ -287,9 +327,14 @@ module iol_miss_fill (
   wire we_space = ({1'b0, dmq_count} + {3'b000, p1_valid_q} < DMQ_DEPTH) &&
       ({1'b0, dmw_count} + {3'b000, p1_valid_q} < DMW_DEPTH);
   wire we_need_bm = !we_beat_q && we_lmask_q[we_line];
-  wire we_try = we_state_q == WE_RUN && we_more && we_space;
+  // Follow the packet into the frame buffer until it has ended
+  wire [RX_BEAT_W-1:0] we_beat_index = {1'b0, we_line, we_beat_q};
+  wire we_ended = cx_ended_q[we_ctx_q];
+  wire we_arrived = we_ended || rx_buf_full[we_buf_q] ||
+      (rx_fill_active && rx_fill_buf == we_buf_q && we_beat_index + FIRST_DATA_BEAT < rx_fill_next);
+  wire we_try = we_state_q == WE_RUN && we_more && we_space && we_arrived;
   wire we_issue = we_try && (!we_need_bm || fill_bm_grant);
-  wire we_flush = we_state_q == WE_RUN && !we_more && !p1_valid_q;
+  wire we_flush = we_state_q == WE_RUN && !we_more && !p1_valid_q && we_ended;
 
   // Beat data and strobes
   wire [BYTE_MASK_W-1:0] p1_bmask = p1_beat_q ? we_bm_hold_q : (p1_lm_q ? fill_bm_data : {BYTE_MASK_W{1'b0}});
@@ -297,8 +342,13 @@ module iol_miss_fill (
   wire [DATA_W-1:0] p1_data = (we_kind_q == KIND_DATA) ? fb_rd_data : {DATA_W{1'b0}};
   wire [DRAM_ADDR_W-1:0] p1_addr = {we_frame_q, p1_line_q, 6'b000000};
 
+  // Poison a written beat that no host byte covers, if the packet failed or its spare beat lists it
+  wire [POISON_W-1:0] we_restored = we_buf_q ? fb_poison1 : fb_poison0;
+  wire [POISON_W-1:0] we_pfinal = we_pmask_q & ((we_kind_q == KIND_POISON) ? {POISON_W{1'b1}} :
+      we_restored);
+
   // Poison map beat
-  wire we_poison_go = we_state_q == WE_POISON && (|we_pmask_q) && dmq_in_ready && dmw_in_ready;
+  wire we_poison_go = we_state_q == WE_POISON && (|we_pfinal) && dmq_in_ready && dmw_in_ready;
   wire [STRB_W-1:0] we_pstrb = we_phalf_q ? {{HALF_BYTES{1'b1}}, {HALF_BYTES{1'b0}}} :
       {{HALF_BYTES{1'b0}}, {HALF_BYTES{1'b1}}};
 
@@ -306,7 +356,7 @@ module iol_miss_fill (
   assign dmw_push = p1_valid_q || we_poison_go;
   assign dmq_in = we_poison_go ? {we_paddr_q, LEN_BEAT, {(TAG_W - 1) {1'b0}}, we_ctx_q} :
       {p1_addr, LEN_LINE, {(TAG_W - 1) {1'b0}}, we_ctx_q};
-  assign dmw_in = we_poison_go ? {{2{we_pmask_q}}, we_pstrb, 1'b1} : {p1_data, ~p1_half, p1_beat_q};
+  assign dmw_in = we_poison_go ? {{2{we_pfinal}}, we_pstrb, 1'b1} : {p1_data, ~p1_half, p1_beat_q};
 
   // Frame and poison map addresses of the starting job
   wire [FIDX_W-1:0] we_start_fidx = {cx_lfn_q[we_pick][SET_BITS-1:0], cx_way_q[we_pick]};
@@ -323,6 +373,8 @@ module iol_miss_fill (
         cx_out_q[c]    <= {OUT_W{1'b0}};
         cx_poison_q[c] <= 1'b0;
       end
+      cx_ended_q   <= {NUM_CTX{1'b0}};
+      cx_own_q     <= {NUM_CTX{1'b0}};
       dop_valid_q  <= 1'b0;
       dop_wait_q   <= 1'b0;
       dop_ctx_q    <= 1'b0;
@@ -339,6 +391,13 @@ module iol_miss_fill (
       if (job_take) begin
         cx_state_q[job_ctx]  <= CX_COMMIT;
         cx_poison_q[job_ctx] <= 1'b0;
+        cx_ended_q[job_ctx]  <= fill_job_ended || job_end;
+        cx_own_q[job_ctx]    <= fill_job_early || fill_job_kind == KIND_DATA;
+      end
+      for (c = 0; c < NUM_CTX; c = c + 1) begin
+        if (cx_end[c]) begin
+          cx_ended_q[c] <= 1'b1;
+        end
       end
 
       // Send one directory operation at a time
@@ -408,11 +467,16 @@ module iol_miss_fill (
 
   // Latch job and operation payloads
   always @(posedge clk) begin
+    for (c = 0; c < NUM_CTX; c = c + 1) begin
+      if (cx_end[c] && fill_end_poison) begin
+        cx_kind_q[c] <= KIND_POISON;
+      end
+    end
     if (job_take) begin
       cx_id_q[job_ctx]   <= fill_job_id;
       cx_lfn_q[job_ctx]  <= fill_job_lfn;
       cx_way_q[job_ctx]  <= fill_job_way;
-      cx_kind_q[job_ctx] <= fill_job_kind;
+      cx_kind_q[job_ctx] <= (job_end && fill_end_poison) ? KIND_POISON : fill_job_kind;
       cx_buf_q[job_ctx]  <= fill_job_buf;
     end
     if (dop_rsp_ok && cx_state_q[dop_ctx_q] == CX_COMMIT_WAIT) begin
@@ -462,11 +526,11 @@ module iol_miss_fill (
             end
           end
           if (we_flush) begin
-            we_state_q <= (we_kind_q == KIND_POISON) ? WE_POISON : WE_END;
+            we_state_q <= (we_kind_q == KIND_ZERO) ? WE_END : WE_POISON;
           end
         end
         WE_POISON: begin
-          if (!(|we_pmask_q) || we_poison_go) begin
+          if (!(|we_pfinal) || we_poison_go) begin
             we_state_q <= WE_END;
           end
         end
@@ -487,10 +551,14 @@ module iol_miss_fill (
   end
 
   always @(posedge clk) begin
+    if (we_state_q != WE_IDLE && cx_end[we_ctx_q] && fill_end_poison) begin
+      we_kind_q <= KIND_POISON;
+    end
     if (we_start) begin
       we_lmask_q <= fill_lmask;
-      we_kind_q  <= cx_kind_q[we_pick];
+      we_kind_q  <= (cx_end[we_pick] && fill_end_poison) ? KIND_POISON : cx_kind_q[we_pick];
       we_buf_q   <= cx_buf_q[we_pick];
+      we_own_q   <= cx_own_q[we_pick];
       we_id_q    <= cx_id_q[we_pick];
       we_frame_q <= we_start_frame;
       we_paddr_q <= {we_start_pbeat, {BEAT_ADDR_LSB{1'b0}}};
@@ -505,8 +573,8 @@ module iol_miss_fill (
     if (p1_valid_q && !p1_beat_q) begin
       we_bm_hold_q <= p1_bmask;
     end
-    if (p1_valid_q && we_kind_q == KIND_POISON) begin
-      we_pmask_q[{p1_line_q, p1_beat_q}] <= ~(|p1_half);
+    if (p1_valid_q) begin
+      we_pmask_q[{p1_line_q, p1_beat_q}] <= !(|p1_half);
     end
   end
 
@@ -551,7 +619,7 @@ module iol_miss_fill (
   assign fill_bm_addr = {we_id_q, we_line};
   assign fb_rd_en = we_issue && we_kind_q == KIND_DATA;
   assign fb_rd_addr = {we_buf_q, we_line, we_beat_q};
-  assign fb_free_valid = we_state_q == WE_END && we_kind_q == KIND_DATA;
+  assign fb_free_valid = we_state_q == WE_END && we_own_q;
   assign fb_free_id = we_buf_q;
 
   assign mis_dop_valid = dop_valid_q;

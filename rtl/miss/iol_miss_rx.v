@@ -14,6 +14,15 @@ module iol_miss_rx (
     rx_client,
     rx_exp_lfn,
     rx_around_line,
+    rx_last_try,
+    // early fill start
+    rx_head_valid,
+    rx_head_buf,
+    rx_head_poison,
+    rx_buf_full,
+    rx_fill_active,
+    rx_fill_buf,
+    rx_fill_next,
     // packet outcome
     rx_done_valid,
     rx_done_client,
@@ -26,9 +35,12 @@ module iol_miss_rx (
     fb_rd_data,
     fb_free_valid,
     fb_free_id,
+    fb_poison0,
+    fb_poison1,
     // read-around capture
     rx_capt_beat0,
     rx_capt_beat1,
+    rx_capt_poison,
     rx_capt_release,
     // error log
     mis_err_valid,
@@ -65,7 +77,15 @@ module iol_miss_rx (
   output [NCLIENT_W-1:0] rx_client;
   input [LFN_W-1:0] rx_exp_lfn;
   input [LINE_W-1:0] rx_around_line;
+  input rx_last_try;
 
+  output rx_head_valid;
+  output rx_head_buf;
+  output rx_head_poison;
+  output [1:0] rx_buf_full;
+  output rx_fill_active;
+  output rx_fill_buf;
+  output [BEAT_W-1:0] rx_fill_next;
   output rx_done_valid;
   output [NCLIENT_W-1:0] rx_done_client;
   output [INDEX_W-1:0] rx_done_index;
@@ -77,9 +97,12 @@ module iol_miss_rx (
   output [DATA_W-1:0] fb_rd_data;
   input fb_free_valid;
   input fb_free_id;
+  output [POISON_W-1:0] fb_poison0;
+  output [POISON_W-1:0] fb_poison1;
 
   output [DATA_W-1:0] rx_capt_beat0;
   output [DATA_W-1:0] rx_capt_beat1;
+  output [1:0] rx_capt_poison;
   input rx_capt_release;
 
   output mis_err_valid;
@@ -96,12 +119,17 @@ module iol_miss_rx (
   reg [1:0] rx_buf_busy_q;
   reg rx_capt_busy_q;
   reg rx_check_q;
+  reg rx_head_q;
+  reg rx_early_q;
+  reg [1:0] rx_buf_full_q;
   reg [CRC_W-1:0] rx_crc_q;
   reg [CRC_W-1:0] rx_crc_stored_q;
   reg [SP0_LFN_W-1:0] rx_lfn_q;
   reg [SP0_TYPE_W-1:0] rx_type_q;
   reg [DATA_W-1:0] rx_capt0_q;
   reg [DATA_W-1:0] rx_capt1_q;
+  reg [1:0] rx_capt_poison_q;
+  reg [POISON_W-1:0] rx_poison_q[0:1];
 
   reg rx_done_valid_q;
   reg [NCLIENT_W-1:0] rx_done_client_q;
@@ -134,6 +162,17 @@ module iol_miss_rx (
       .crc_out(rx_crc_next)
   );
 
+  // Check the spare fields
+  wire rx_crc_ok = (~rx_crc_q) == rx_crc_stored_q;
+  wire rx_erased = rx_type_q == PTYPE_ERASED;
+  wire rx_lfn_ok = rx_lfn_q == {{(SP0_LFN_W - LFN_W) {1'b0}}, rx_exp_lfn};
+  wire rx_type_ok = rx_type_q == PTYPE_DATA;
+
+  // Start a fill at the head of its packet unless a mismatch there may still mean a retry
+  wire rx_head_match = rx_lfn_ok && rx_type_ok;
+  wire rx_head_start = rx_head_q && rx_client_q == NCLIENT_FILL &&
+      (rx_uncorr_q || rx_head_match || rx_last_try);
+
   // Track the packet
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -147,9 +186,16 @@ module iol_miss_rx (
       rx_buf_busy_q  <= 2'b00;
       rx_capt_busy_q <= 1'b0;
       rx_check_q     <= 1'b0;
+      rx_head_q      <= 1'b0;
+      rx_early_q     <= 1'b0;
+      rx_buf_full_q  <= 2'b00;
     end else begin
       rx_init_q  <= 1'b1;
       rx_check_q <= rx_beat && sch_mis_rd_last;
+      rx_head_q  <= rx_first;
+      if (rx_head_q) begin
+        rx_early_q <= rx_head_start;
+      end
 
       if (rx_beat) begin
         rx_active_q <= !sch_mis_rd_last;
@@ -163,7 +209,7 @@ module iol_miss_rx (
       end
 
       // Free buffers of dropped packets and of finished writes
-      if (rx_check_q && rx_client_q == NCLIENT_FILL && rx_kind != RXK_GOOD) begin
+      if (rx_check_q && rx_client_q == NCLIENT_FILL && rx_kind != RXK_GOOD && !rx_early_q) begin
         rx_buf_busy_q[rx_buf_q] <= 1'b0;
       end
       if (fb_free_valid) begin
@@ -172,6 +218,10 @@ module iol_miss_rx (
       if (rx_first && rx_user_client == NCLIENT_FILL) begin
         rx_buf_q <= rx_free_pick;
         rx_buf_busy_q[rx_free_pick] <= 1'b1;
+        rx_buf_full_q[rx_free_pick] <= 1'b0;
+      end
+      if (rx_beat && sch_mis_rd_last && rx_client_q == NCLIENT_FILL) begin
+        rx_buf_full_q[rx_buf_q] <= 1'b1;
       end
 
       // Hold the read-around capture until it is sent
@@ -196,6 +246,14 @@ module iol_miss_rx (
     end
     if (rx_beat && rx_active_q && rx_beat_q == 8'd1) begin
       rx_crc_stored_q <= sch_mis_rd_data[SP1_CRC_LSB+:CRC_W];
+    end
+
+    // Keep the spare poison mask with the frame buffer or the captured line
+    if (rx_beat && rx_active_q && rx_beat_q == 8'd1 && rx_client_q == NCLIENT_FILL) begin
+      rx_poison_q[rx_buf_q] <= sch_mis_rd_data[SP1_POISON_LSB+:POISON_W];
+    end
+    if (rx_beat && rx_active_q && rx_beat_q == 8'd1 && rx_client_q == NCLIENT_AROUND) begin
+      rx_capt_poison_q <= sch_mis_rd_data[SP1_POISON_LSB+{rx_around_line, 1'b0}+:2];
     end
     if (rx_beat && rx_active_q && rx_client_q == NCLIENT_AROUND) begin
       if (rx_beat_q == FIRST_DATA_BEAT + {1'b0, rx_around_line, 1'b0}) begin
@@ -227,19 +285,16 @@ module iol_miss_rx (
   );
 
   // Classify the finished packet
-  wire rx_crc_ok = (~rx_crc_q) == rx_crc_stored_q;
-  wire rx_erased = rx_type_q == PTYPE_ERASED;
-  wire rx_lfn_ok = rx_lfn_q == {{(SP0_LFN_W - LFN_W) {1'b0}}, rx_exp_lfn};
-  wire rx_type_ok = rx_type_q == PTYPE_DATA;
   wire rx_stale = rx_erased || (rx_crc_ok && !(rx_lfn_ok && rx_type_ok));
 
+  // A stale packet on the last try ends the read as poisoned
   always @(*) begin
     rx_kind = RXK_GOOD;
     rx_code = ERR_UNCORRECTABLE;
     if (rx_uncorr_q) begin
       rx_kind = RXK_POISON;
     end else if (rx_stale) begin
-      rx_kind = RXK_STALE;
+      rx_kind = rx_last_try ? RXK_POISON : RXK_STALE;
       rx_code = ERR_STALE;
     end else if (!rx_crc_ok) begin
       rx_kind = RXK_POISON;
@@ -255,7 +310,7 @@ module iol_miss_rx (
     end else begin
       rx_done_valid_q <= rx_check_q &&
           (rx_client_q == NCLIENT_FILL || rx_client_q == NCLIENT_AROUND);
-      rx_err_valid_q <= rx_check_q && rx_kind != RXK_GOOD;
+      rx_err_valid_q <= rx_check_q && rx_kind != RXK_GOOD && rx_kind != RXK_STALE;
     end
   end
 
@@ -273,6 +328,13 @@ module iol_miss_rx (
   assign mis_rd_ready   = rx_ready;
   assign rx_index       = rx_index_q;
   assign rx_client      = rx_client_q;
+  assign rx_head_valid  = rx_head_start;
+  assign rx_head_buf    = rx_buf_q;
+  assign rx_head_poison = rx_uncorr_q || !rx_head_match;
+  assign rx_buf_full    = rx_buf_full_q;
+  assign rx_fill_active = rx_active_q && rx_client_q == NCLIENT_FILL;
+  assign rx_fill_buf    = rx_buf_q;
+  assign rx_fill_next   = rx_beat_q;
   assign rx_done_valid  = rx_done_valid_q;
   assign rx_done_client = rx_done_client_q;
   assign rx_done_index  = rx_done_index_q;
@@ -280,6 +342,9 @@ module iol_miss_rx (
   assign rx_done_kind   = rx_done_kind_q;
   assign rx_capt_beat0  = rx_capt0_q;
   assign rx_capt_beat1  = rx_capt1_q;
+  assign rx_capt_poison = rx_capt_poison_q;
+  assign fb_poison0     = rx_poison_q[0];
+  assign fb_poison1     = rx_poison_q[1];
   assign mis_err_valid  = rx_err_valid_q;
   assign mis_err_code   = rx_err_code_q;
   assign mis_err_info   = rx_err_info_q;
