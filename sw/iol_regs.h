@@ -28,6 +28,7 @@
 #define IOL_REG_BASE_STAGING 0x06Cu
 #define IOL_REG_BASE_JOURNAL 0x070u
 #define IOL_REG_BASE_POISON 0x074u
+#define IOL_REG_BASE_SEQ 0x078u
 #define IOL_REG_DIRTY_FRAMES 0x080u
 #define IOL_REG_DIRTY_LINES 0x084u
 #define IOL_REG_FREE_BLOCKS 0x088u
@@ -36,12 +37,22 @@
 #define IOL_REG_CACHE_GEOMETRY 0x094u
 #define IOL_REG_BLOCK_SELECT 0x098u
 #define IOL_REG_BLOCK_INFO 0x09Cu
+#define IOL_REG_RECOVERY_STATUS 0x0B0u
+#define IOL_REG_RECOVERY_CYCLES 0x0B4u
+#define IOL_REG_GC_BLOCKS 0x0C0u
+#define IOL_REG_GC_FRAMES 0x0C4u
+#define IOL_REG_HOST_FRAMES 0x0C8u
 #define IOL_REG_ERRLOG_STATUS 0x100u
 #define IOL_REG_ERRLOG_ENTRY 0x104u
 #define IOL_REG_ERRLOG_INFO 0x108u
 #define IOL_REG_ERRLOG_POP 0x10Cu
 #define IOL_REG_HIST_CTRL 0x200u
+#define IOL_REG_HIST_MAX 0x210u
 #define IOL_REG_HIST_BASE 0x400u
+
+/* Histogram addresses for a path and bin */
+#define IOL_HIST_MAX(path) (IOL_REG_HIST_MAX + 4u * (path))
+#define IOL_HIST_BIN(path, bin) (IOL_REG_HIST_BASE + 64u * (path) + 4u * (bin))
 
 /* Values and fields */
 #define IOL_ID_VALUE 0x494F4C31u
@@ -56,12 +67,38 @@
 #define IOL_IRQ_ERRLOG_OVERFLOW (1u << 1)
 #define IOL_IRQ_DRAIN_DONE (1u << 2)
 #define IOL_IRQ_BLOCK_RETIRED (1u << 3)
+#define IOL_IRQ_POWER_ERROR (1u << 4)
+#define IOL_IRQ_RESERVE (1u << 5)
+#define IOL_IRQ_UNCORRECTABLE (1u << 6)
+#define IOL_IRQ_FLUSH_DONE (1u << 7)
+#define IOL_IRQ_ALL 0xFFu
+#define IOL_HIST_CTRL_SNAPSHOT (1u << 0)
+#define IOL_HIST_CTRL_FREEZE (1u << 1)
 #define IOL_ERRLOG_COUNT(status) ((status) & 0x1Fu)
 #define IOL_ERRLOG_OVERFLOW(status) (((status) >> 8) & 1u)
 #define IOL_ERRLOG_CODE(entry) ((entry) & 0xFu)
 #define IOL_ERRLOG_SOURCE(entry) (((entry) >> 4) & 0xFu)
 #define IOL_BLOCK_INFO_VALID(info) ((info) & 0xFFFFu)
 #define IOL_BLOCK_INFO_STATE(info) (((info) >> 16) & 0xFu)
+
+/* Recovery states */
+enum iol_recovery_state {
+  IOL_RECOVERY_NONE = 0,
+  IOL_RECOVERY_RUNNING = 1,
+  IOL_RECOVERY_RECOVERED = 2,
+  IOL_RECOVERY_FORMATTED = 3,
+  IOL_RECOVERY_ERROR = 4
+};
+
+/* Histogram paths */
+enum iol_hist_path {
+  IOL_HIST_READ_HIT = 0,
+  IOL_HIST_READ_MISS = 1,
+  IOL_HIST_WRITE = 2,
+  IOL_HIST_NAND_READ = 3
+};
+#define IOL_HIST_PATHS 4u
+#define IOL_HIST_BINS 16u
 
 /* Error codes */
 enum iol_error_code {
@@ -78,6 +115,18 @@ enum iol_error_code {
 /* Largest line budget for a frame budget d and a program time in cycles */
 static inline uint32_t iol_line_budget_max(uint32_t d, uint32_t t_prog) {
   return (uint32_t)((((uint64_t)d + 127u) / 128u + 1u) * t_prog / 2u);
+}
+
+/* Histogram bin of a latency in cycles */
+static inline uint32_t iol_hist_bin(uint32_t cycles) {
+  uint32_t bin = 0;
+  while (bin < 15u && cycles >= (16u << bin)) ++bin;
+  return bin;
+}
+
+/* Write amplification as a ratio of two counters, zero before the first host frame */
+static inline double iol_write_amplification(uint32_t gc_frames, uint32_t host_frames) {
+  return host_frames ? ((double)gc_frames + (double)host_frames) / (double)host_frames : 0.0;
 }
 
 #endif

@@ -35,6 +35,7 @@ module iol_regs (
     reg_base_staging,
     reg_base_journal,
     reg_base_poison,
+    reg_base_seq,
     // status
     dir_dirty_frames,
     dir_dirty_lines,
@@ -65,6 +66,23 @@ module iol_regs (
     map_err_valid,
     map_err_code,
     map_err_info,
+    // interrupt sources
+    blk_reserve_low,
+    pwr_drain_done,
+    pwr_drain_error,
+    pwr_rec_state,
+    // counters
+    gc_vic_done_valid,
+    pgw_gc_done_valid,
+    pgw_gc_done_ok,
+    pgw_evc_done_valid,
+    pgw_evc_done_ok,
+    // latency events
+    hst_lat_valid,
+    hst_lat_path,
+    hst_lat_cycles,
+    sch_lat_valid,
+    sch_lat_cycles,
     // interrupt
     irq
 );
@@ -117,6 +135,7 @@ module iol_regs (
   output [BASE_W-1:0] reg_base_staging;
   output [BASE_W-1:0] reg_base_journal;
   output [BASE_W-1:0] reg_base_poison;
+  output [BASE_W-1:0] reg_base_seq;
 
   input [FRAME_ID_W:0] dir_dirty_frames;
   input [FRAME_ID_W+LINE_W:0] dir_dirty_lines;
@@ -148,6 +167,23 @@ module iol_regs (
   input [ERR_CODE_W-1:0] map_err_code;
   input [ERR_INFO_W-1:0] map_err_info;
 
+  input blk_reserve_low;
+  input pwr_drain_done;
+  input pwr_drain_error;
+  input [REC_STATE_W-1:0] pwr_rec_state;
+
+  input gc_vic_done_valid;
+  input pgw_gc_done_valid;
+  input pgw_gc_done_ok;
+  input pgw_evc_done_valid;
+  input pgw_evc_done_ok;
+
+  input hst_lat_valid;
+  input [HIST_PATH_W-1:0] hst_lat_path;
+  input [HIST_LAT_W-1:0] hst_lat_cycles;
+  input sch_lat_valid;
+  input [HIST_LAT_W-1:0] sch_lat_cycles;
+
   output irq;
 
   localparam LOG_DEPTH = 16;
@@ -160,13 +196,9 @@ module iol_regs (
   localparam LOG2_BLOCKS = $clog2(BLOCKS);
   localparam LOG2_PAGES = $clog2(PAGES);
   localparam LOG2_SETS = $clog2(NUM_SETS);
-
-  // Interrupt status bits
-  localparam IRQ_LOG = 0;
-  localparam IRQ_OVERFLOW = 1;
-  localparam IRQ_DRAIN = 2;
-  localparam IRQ_RETIRED = 3;
-  localparam IRQ_W = 4;
+  localparam COUNT_W = 32;
+  localparam [31:0] IRQ_MASK = (32'd1 << IRQ_W) - 1;
+  localparam [31:0] HIST_CTRL_MASK = 32'd1 << HIST_CTRL_FREEZE;
 
   // APB phases
   wire setup = psel && !penable;
@@ -214,7 +246,9 @@ module iol_regs (
   reg [31:0] base_staging_q;
   reg [31:0] base_journal_q;
   reg [31:0] base_poison_q;
+  reg [31:0] base_seq_q;
   reg [31:0] block_select_q;
+  reg [31:0] hist_ctrl_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -237,11 +271,13 @@ module iol_regs (
       base_staging_q <= RST_BASE_STAGING;
       base_journal_q <= RST_BASE_JOURNAL;
       base_poison_q <= RST_BASE_POISON;
+      base_seq_q <= RST_BASE_SEQ;
       block_select_q <= 32'd0;
+      hist_ctrl_q <= 32'd0;
     end else if (wr_access) begin
       case (addr)
         REG_CTRL: ctrl_q <= merge(ctrl_q, pwdata, wmask & 32'h0000_0007);
-        REG_IRQ_ENABLE: irq_enable_q <= merge(irq_enable_q, pwdata, wmask & 32'h0000_000F);
+        REG_IRQ_ENABLE: irq_enable_q <= merge(irq_enable_q, pwdata, wmask & IRQ_MASK);
         REG_FRAME_BUDGET: frame_budget_q <= merge(frame_budget_q, pwdata, wmask);
         REG_FRAME_HIGH: frame_high_q <= merge(frame_high_q, pwdata, wmask);
         REG_LINE_BUDGET: line_budget_q <= merge(line_budget_q, pwdata, wmask);
@@ -259,7 +295,9 @@ module iol_regs (
         REG_BASE_STAGING: base_staging_q <= merge(base_staging_q, pwdata, wmask);
         REG_BASE_JOURNAL: base_journal_q <= merge(base_journal_q, pwdata, wmask);
         REG_BASE_POISON: base_poison_q <= merge(base_poison_q, pwdata, wmask);
+        REG_BASE_SEQ: base_seq_q <= merge(base_seq_q, pwdata, wmask);
         REG_BLOCK_SELECT: block_select_q <= merge(block_select_q, pwdata, wmask);
+        REG_HIST_CTRL: hist_ctrl_q <= merge(hist_ctrl_q, pwdata, wmask & HIST_CTRL_MASK);
         default: ;
       endcase
     end
@@ -286,6 +324,7 @@ module iol_regs (
   assign reg_base_staging = base_staging_q[BASE_W-1:0];
   assign reg_base_journal = base_journal_q[BASE_W-1:0];
   assign reg_base_poison = base_poison_q[BASE_W-1:0];
+  assign reg_base_seq = base_seq_q[BASE_W-1:0];
   assign reg_query_block = block_select_q[BLOCK_ID_W-1:0];
 
   // Error log sources
@@ -374,28 +413,115 @@ module iol_regs (
       .count(log_count)
   );
 
-  // Interrupt status
+  // Interrupt events
   reg [IRQ_W-1:0] irq_status_q;
+  reg flush_ack_q;
+  reg [REC_STATE_W-1:0] rec_state_q;
+  reg [NUM_SOURCES-1:0] source_uncorr;
+  reg [NUM_SOURCES-1:0] source_program_fail;
+  integer code_source;
   wire log_overflow = (|held_drop) || (|held_q && !log_in_ready && |source_valid);
-  wire block_retired = blk_err_valid && (blk_err_code == ERR_PROGRAM_FAIL);
+  wire rec_failed = (pwr_rec_state == REC_ERROR) && (rec_state_q != REC_ERROR);
+  wire flush_done = evc_flush_ack && !flush_ack_q;
   wire irq_clear_write = wr_access && (addr == REG_IRQ_STATUS);
   wire [IRQ_W-1:0] irq_clear = irq_clear_write ? (pwdata[IRQ_W-1:0] & wmask[IRQ_W-1:0]) :
       {IRQ_W{1'b0}};
+  reg [IRQ_W-1:0] irq_event;
 
+  always @(*) begin
+    for (code_source = 0; code_source < NUM_SOURCES; code_source = code_source + 1) begin
+      source_uncorr[code_source] = source_valid[code_source] &&
+          (source_entry[code_source][ERR_INFO_W+:ERR_CODE_W] == ERR_UNCORRECTABLE);
+      source_program_fail[code_source] = source_valid[code_source] &&
+          (source_entry[code_source][ERR_INFO_W+:ERR_CODE_W] == ERR_PROGRAM_FAIL);
+    end
+  end
+
+  always @(*) begin
+    irq_event = {IRQ_W{1'b0}};
+    irq_event[IRQ_ERRLOG_OVERFLOW] = log_overflow;
+    irq_event[IRQ_DRAIN_DONE] = pwr_drain_done;
+    irq_event[IRQ_BLOCK_RETIRED] = |source_program_fail;
+    irq_event[IRQ_POWER_ERROR] = (pwr_drain_done && pwr_drain_error) || rec_failed;
+    irq_event[IRQ_UNCORRECTABLE] = |source_uncorr;
+    irq_event[IRQ_FLUSH_DONE] = flush_done;
+  end
+
+  // Level bits follow their condition, event bits stick until cleared
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       irq_status_q <= {IRQ_W{1'b0}};
+      flush_ack_q  <= 1'b0;
+      rec_state_q  <= REC_NONE;
     end else begin
-      irq_status_q[IRQ_LOG] <= log_out_valid;
-      irq_status_q[IRQ_OVERFLOW] <= (irq_status_q[IRQ_OVERFLOW] & ~irq_clear[IRQ_OVERFLOW]) |
-          log_overflow;
-      irq_status_q[IRQ_DRAIN] <= 1'b0;
-      irq_status_q[IRQ_RETIRED] <= (irq_status_q[IRQ_RETIRED] & ~irq_clear[IRQ_RETIRED]) |
-          block_retired;
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_event;
+      irq_status_q[IRQ_ERRLOG] <= log_out_valid;
+      irq_status_q[IRQ_RESERVE] <= blk_reserve_low;
+      flush_ack_q <= evc_flush_ack;
+      rec_state_q <= pwr_rec_state;
     end
   end
 
   assign irq = |(irq_status_q & irq_enable_q[IRQ_W-1:0]);
+
+  // Recovery time
+  reg [COUNT_W-1:0] rec_cycles_q;
+  wire rec_running = pwr_rec_state == REC_RUNNING;
+  wire rec_started = rec_running && (rec_state_q != REC_RUNNING);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_cycles_q <= {COUNT_W{1'b0}};
+    end else if (rec_started) begin
+      rec_cycles_q <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
+    end else if (rec_running && !(&rec_cycles_q)) begin
+      rec_cycles_q <= rec_cycles_q + 1'b1;
+    end
+  end
+
+  // Program counters
+  reg [COUNT_W-1:0] gc_blocks_q;
+  reg [COUNT_W-1:0] gc_frames_q;
+  reg [COUNT_W-1:0] host_frames_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gc_blocks_q   <= {COUNT_W{1'b0}};
+      gc_frames_q   <= {COUNT_W{1'b0}};
+      host_frames_q <= {COUNT_W{1'b0}};
+    end else begin
+      if (gc_vic_done_valid) begin
+        gc_blocks_q <= gc_blocks_q + 1'b1;
+      end
+      if (pgw_gc_done_valid && pgw_gc_done_ok) begin
+        gc_frames_q <= gc_frames_q + 1'b1;
+      end
+      if (pgw_evc_done_valid && pgw_evc_done_ok) begin
+        host_frames_q <= host_frames_q + 1'b1;
+      end
+    end
+  end
+
+  // Latency histograms
+  wire hist_snapshot = wr_access && (addr == REG_HIST_CTRL) && pstrb[0] &&
+      pwdata[HIST_CTRL_SNAPSHOT];
+  wire hist_rd_hit;
+  wire [31:0] hist_rd_data;
+
+  iol_regs_hist u_hist (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hst_lat_valid(hst_lat_valid),
+      .hst_lat_path(hst_lat_path),
+      .hst_lat_cycles(hst_lat_cycles),
+      .sch_lat_valid(sch_lat_valid),
+      .sch_lat_cycles(sch_lat_cycles),
+      .hist_freeze(hist_ctrl_q[HIST_CTRL_FREEZE]),
+      .hist_snapshot(hist_snapshot),
+      .hist_rd_addr(addr),
+      .hist_rd_hit(hist_rd_hit),
+      .hist_rd_data(hist_rd_data)
+  );
 
   // Read data, decoded in the setup phase
   reg [31:0] read_value;
@@ -430,6 +556,7 @@ module iol_regs (
       REG_BASE_STAGING: read_value = base_staging_q;
       REG_BASE_JOURNAL: read_value = base_journal_q;
       REG_BASE_POISON: read_value = base_poison_q;
+      REG_BASE_SEQ: read_value = base_seq_q;
       REG_DIRTY_FRAMES: read_value = {{(32 - FRAME_BUDGET_W) {1'b0}}, dir_dirty_frames};
       REG_DIRTY_LINES: read_value = {{(32 - LINE_BUDGET_W) {1'b0}}, dir_dirty_lines};
       REG_FREE_BLOCKS: read_value = {{(32 - BLOCK_ID_W - 1) {1'b0}}, blk_free_blocks};
@@ -442,17 +569,23 @@ module iol_regs (
       REG_BLOCK_SELECT: read_value = block_select_q;
       REG_BLOCK_INFO:
       read_value = {12'd0, blk_query_state, {(16 - VCOUNT_W) {1'b0}}, map_query_vcount};
-      REG_ERRLOG_STATUS: read_value = {23'd0, irq_status_q[IRQ_OVERFLOW], 3'd0, log_count};
+      REG_RECOVERY_STATUS: read_value = {{(32 - REC_STATE_W) {1'b0}}, pwr_rec_state};
+      REG_RECOVERY_CYCLES: read_value = rec_cycles_q;
+      REG_GC_BLOCKS: read_value = gc_blocks_q;
+      REG_GC_FRAMES: read_value = gc_frames_q;
+      REG_HOST_FRAMES: read_value = host_frames_q;
+      REG_ERRLOG_STATUS: read_value = {23'd0, irq_status_q[IRQ_ERRLOG_OVERFLOW], 3'd0, log_count};
       REG_ERRLOG_ENTRY:
       read_value = log_out_valid ?
           {24'd0, log_out_entry[ENTRY_W-1-:SOURCE_W], log_out_entry[ERR_INFO_W+:ERR_CODE_W]} :
           32'd0;
       REG_ERRLOG_INFO: read_value = log_out_valid ? log_out_entry[ERR_INFO_W-1:0] : 32'd0;
       REG_ERRLOG_POP: read_value = 32'd0;
+      REG_HIST_CTRL: read_value = hist_ctrl_q;
       default: begin
-        // Histogram window reads as zero until the histograms are built
-        read_hit   = (addr >= REG_HIST_CTRL);
-        read_value = 32'd0;
+        // Unlisted histogram addresses read as zero without an error
+        read_hit   = (addr >= REG_HIST_CTRL) && (addr <= REG_HIST_END);
+        read_value = hist_rd_hit ? hist_rd_data : 32'd0;
       end
     endcase
   end
