@@ -49,12 +49,15 @@ module iol_block_chk #(
     input logic alloc_rsp,
     input logic alloc_ok,
     input logic vic_ok,
-    input logic init_busy_q
+    input logic init_busy_q,
+    input logic pwr_blk_go,
+    input logic init_skip
 );
 
   localparam logic [2:0] ST_OPEN = 3'd1;
   localparam logic [2:0] ST_CLOSED = 3'd2;
   localparam logic [2:0] ST_RETIRING = 3'd4;
+  localparam logic [2:0] ST_UNKNOWN = 3'd6;
   localparam logic [3:0] OPC_PRES = 4'd1;
   localparam logic [3:0] OPC_ERASE_DONE = 4'd4;
 
@@ -102,6 +105,11 @@ module iol_block_chk #(
   a_erase_idle_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
       erase_issue && !p1_flag_q |-> t_state == ST_CLOSED && t_idle && !t_held);
+  a_init_erase_unknown :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      erase_issue && p1_flag_q |-> t_state == ST_UNKNOWN && pwr_blk_go);
+  a_init_skip_used :
+  assert property (@(posedge clk) disable iff (!rst_n) init_skip |-> t_state != ST_UNKNOWN);
   a_erase_done_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
       p1_valid_q && p1_code_q == OPC_ERASE_DONE |-> erasing_q[d1]);

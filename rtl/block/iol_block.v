@@ -54,9 +54,17 @@ module iol_block (
     blk_gc_vic_rsp_pfa,
     gc_vic_done_valid,
     gc_vic_done_pfa,
+    // recovery
+    blk_table_ready,
+    pwr_blk_go,
+    pwr_mark_valid,
+    blk_pwr_mark_ready,
+    pwr_mark_block,
+    pwr_mark_kind,
     // status
     blk_gc_need,
     blk_free_blocks,
+    blk_reserve_low,
     blk_ready,
     reg_query_block,
     blk_query_state,
@@ -127,8 +135,16 @@ module iol_block (
   input gc_vic_done_valid;
   input [PFA_W-1:0] gc_vic_done_pfa;
 
+  output blk_table_ready;
+  input pwr_blk_go;
+  input pwr_mark_valid;
+  output blk_pwr_mark_ready;
+  input [BLOCK_ID_W-1:0] pwr_mark_block;
+  input [1:0] pwr_mark_kind;
+
   output [NUM_DIES-1:0] blk_gc_need;
   output [BLOCK_ID_W:0] blk_free_blocks;
+  output blk_reserve_low;
   output blk_ready;
   input [BLOCK_ID_W-1:0] reg_query_block;
   output [3:0] blk_query_state;
@@ -161,6 +177,12 @@ module iol_block (
   localparam [ST_W-1:0] ST_RETIRING = 3'd4;
   localparam [ST_W-1:0] ST_BAD = 3'd5;
   localparam [ST_W-1:0] ST_UNKNOWN = 3'd6;
+  localparam [ST_W-1:0] ST_DRAIN = 3'd7;
+
+  // Block states found by recovery
+  localparam [1:0] MARK_DATA = 2'd0;
+  localparam [1:0] MARK_DRAIN = 2'd1;
+  localparam [1:0] MARK_RELEASE = 2'd2;
 
   // Block lists per die: valid-count bins, erase candidates, retiring blocks
   localparam NBINS = 8;
@@ -193,6 +215,7 @@ module iol_block (
   localparam [OPC_W-1:0] OPC_INSERT = 4'd7;
   localparam [OPC_W-1:0] OPC_RESERVE = 4'd8;
   localparam [OPC_W-1:0] OPC_QUERY = 4'd9;
+  localparam [OPC_W-1:0] OPC_MARK = 4'd10;
 
   // Queue entry widths
   localparam VC_W = BLOCK_ID_W + VCOUNT_W + 1;
@@ -361,6 +384,34 @@ module iol_block (
       .vic_pop(vic_pop)
   );
 
+  // Block state from recovery, one at a time
+  reg mark_q;
+  reg [BLOCK_ID_W-1:0] mark_block_q;
+  reg [1:0] mark_kind_q;
+  wire take_mark;
+  wire [DIE_W-1:0] mark_die = mark_block_q[BLOCK_ID_W-1:BLK_W];
+  wire [BLK_IDX_W-1:0] mark_blk = mark_block_q[BLK_IDX_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_q <= 1'b0;
+    end else if (pwr_mark_valid && !mark_q) begin
+      mark_q <= 1'b1;
+    end else if (take_mark) begin
+      mark_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pwr_mark_valid && !mark_q) begin
+      mark_block_q <= pwr_mark_block;
+      mark_kind_q  <= pwr_mark_kind;
+    end
+  end
+
+  assign blk_pwr_mark_ready = !mark_q;
+  assign blk_table_ready = !init_busy_q;
+
   // Per-die state
   reg [NUM_DIES-1:0] erasing_q;
   reg [BLK_IDX_W-1:0] erasing_blk_q[0:NUM_DIES-1];
@@ -455,8 +506,9 @@ module iol_block (
   wire [BLK_IDX_W-1:0] vdone_blk = vdone_data[PFA_BLK_LSB+:BLK_IDX_W];
   wire [DIE_W-1:0] alloc_pwr_die = alloc_pwr_data[DIE_W-1:0];
 
-  wire erase_from_init = (init_ptr_q[erase_die_q] != ALL_BLOCKS);
-  wire erase_candidate = !init_busy_q && !erasing_q[erase_die_q] &&
+  // Blank blocks are erased only once recovery has marked the used ones
+  wire erase_from_init = pwr_blk_go && (init_ptr_q[erase_die_q] != ALL_BLOCKS);
+  wire erase_candidate = !init_busy_q && !erasing_q[erase_die_q] && pwr_blk_go &&
       (erase_from_init || erase_nonempty);
   wire reserve_needed;
   wire reserve_candidate = !init_busy_q && reserve_needed;
@@ -483,14 +535,18 @@ module iol_block (
   wire take_vdone = slot_after_pres && vdone_valid && !conflict(
       vdone_die, vdone_blk, 1'b0, p1_busy, p1_die_q, p1_blk_q
   );
-  wire take_alloc_pwr = slot_after_pres && !take_vdone && alloc_pwr_valid && !conflict(
+  assign take_mark = slot_after_pres && !take_vdone && mark_q && !conflict(
+      mark_die, mark_blk, 1'b0, p1_busy, p1_die_q, p1_blk_q
+  );
+  wire take_alloc_pwr = slot_after_pres && !take_vdone && !take_mark && alloc_pwr_valid && !conflict(
       alloc_pwr_die, p1_blk_q, 1'b1, p1_busy, p1_die_q, p1_blk_q
   );
-  wire take_alloc_pgw = slot_after_pres && !take_vdone && !take_alloc_pwr && alloc_pgw_valid &&
+  wire take_alloc_pgw = slot_after_pres && !take_vdone && !take_mark && !take_alloc_pwr && alloc_pgw_valid &&
       !conflict(
       alloc_pgw_die, p1_blk_q, 1'b1, p1_busy, p1_die_q, p1_blk_q
   );
-  wire slot_after_alloc = slot_after_pres && !take_vdone && !take_alloc_pwr && !take_alloc_pgw;
+  wire slot_after_alloc = slot_after_pres && !take_vdone && !take_mark && !take_alloc_pwr &&
+      !take_alloc_pgw;
   wire vic_list_valid = (vic_list_q != LIST_NONE);
   wire take_vpick = slot_after_alloc && (vic_state_q == VIC_PICK) && !conflict(
       vic_die_q, p1_blk_q, 1'b1, p1_busy, p1_die_q, p1_blk_q
@@ -573,6 +629,11 @@ module iol_block (
       p0_code = OPC_VIC_DONE;
       p0_die  = vdone_die;
       p0_blk  = vdone_data[PFA_BLK_LSB+:BLK_IDX_W];
+    end else if (take_mark) begin
+      p0_code = OPC_MARK;
+      p0_die  = mark_die;
+      p0_blk  = mark_blk;
+      p0_list = {2'b00, mark_kind_q};
     end else if (take_alloc_pwr) begin
       p0_code   = OPC_ALLOC;
       p0_die    = alloc_pwr_die;
@@ -623,7 +684,7 @@ module iol_block (
       .rd_data(tbl_rd),
       .wr_en(tbl_we || init_busy_q),
       .wr_addr(init_busy_q ? init_addr_q : tbl_wa),
-      .wr_data(init_busy_q ? {ST_UNKNOWN, LIST_NONE, 2'b00, {VCOUNT_W{1'b0}}} : tbl_wd)
+      .wr_data(init_busy_q ? {ST_UNKNOWN, LIST_NONE, 2'b01, {VCOUNT_W{1'b0}}} : tbl_wd)
   );
 
   iol_ram_1r1w #(
@@ -688,6 +749,7 @@ module iol_block (
   reg vic_rsp;
   reg vic_ok;
   reg erase_issue;
+  reg init_skip;
   reg erase_done;
   reg erase_fail;
   reg reserve_fill;
@@ -730,6 +792,7 @@ module iol_block (
     vic_rsp = 1'b0;
     vic_ok = 1'b0;
     erase_issue = 1'b0;
+    init_skip = 1'b0;
     erase_done = 1'b0;
     erase_fail = 1'b0;
     reserve_fill = 1'b0;
@@ -797,11 +860,38 @@ module iol_block (
           end
         end
         OPC_ERASE_START: begin
-          erase_issue = 1'b1;
-          list_pop = !p1_flag_q;
-          list_sel = LIST_ERASE;
-          tbl_we = 1'b1;
-          tbl_wd = {ST_ERASING, LIST_NONE, 2'b01, {VCOUNT_W{1'b0}}};
+          if (!p1_flag_q || (t_state == ST_UNKNOWN)) begin
+            erase_issue = 1'b1;
+            list_pop = !p1_flag_q;
+            list_sel = LIST_ERASE;
+            tbl_we = 1'b1;
+            tbl_wd = {ST_ERASING, LIST_NONE, 2'b01, {VCOUNT_W{1'b0}}};
+          end else begin
+            // A block that holds data joins its list instead of being erased
+            init_skip = 1'b1;
+            if ((t_state == ST_CLOSED) && t_held) begin
+              target = list_for(ST_CLOSED, t_idle, t_vcount);
+              tbl_we = 1'b1;
+              tbl_wd = {ST_CLOSED, target, 1'b0, t_idle, t_vcount};
+              list_insert = (target != LIST_NONE);
+              list_sel = target;
+            end
+          end
+        end
+        OPC_MARK: begin
+          if ((p1_list_q[1:0] == MARK_RELEASE) && (t_state == ST_DRAIN)) begin
+            target = list_for(ST_CLOSED, t_idle, t_vcount);
+            tbl_we = 1'b1;
+            tbl_wd = {ST_CLOSED, target, 1'b0, t_idle, t_vcount};
+            list_insert = (target != LIST_NONE);
+            list_sel = target;
+          end else if ((p1_list_q[1:0] == MARK_DATA) && (t_state == ST_UNKNOWN)) begin
+            tbl_we = 1'b1;
+            tbl_wd = {ST_CLOSED, LIST_NONE, 1'b1, t_idle, t_vcount};
+          end else if ((p1_list_q[1:0] == MARK_DRAIN) && (t_state == ST_UNKNOWN)) begin
+            tbl_we = 1'b1;
+            tbl_wd = {ST_DRAIN, LIST_NONE, 1'b0, t_idle, t_vcount};
+          end
         end
         OPC_ERASE_DONE: begin
           erase_done = 1'b1;
@@ -918,6 +1008,9 @@ module iol_block (
           init_ptr_q[d1] <= init_ptr_q[d1] + 1'b1;
         end
       end
+      if (init_skip) begin
+        init_ptr_q[d1] <= init_ptr_q[d1] + 1'b1;
+      end
       if (erase_done) begin
         erasing_q[d1] <= 1'b0;
       end
@@ -1024,7 +1117,8 @@ module iol_block (
       vic_rsp_valid_q <= vic_rsp;
       err_valid_q <= erase_fail;
       if (p1_valid_q && (p1_code_q == OPC_QUERY)) begin
-        query_state_q <= t_state;
+        // A held drain block shows as closed
+        query_state_q <= (t_state == ST_DRAIN) ? ST_CLOSED : t_state;
       end
     end
   end
@@ -1108,6 +1202,7 @@ module iol_block (
       .candidate_die(reserve_die_q),
       .candidate_needs_reserve(reserve_needed),
       .blk_free_blocks(blk_free_blocks),
+      .blk_reserve_low(blk_reserve_low),
       .blk_ready(ready_q),
       .blk_gc_need(blk_gc_need)
   );

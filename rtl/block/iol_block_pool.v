@@ -26,6 +26,7 @@ module iol_block_pool (
     candidate_needs_reserve,
     // status
     blk_free_blocks,
+    blk_reserve_low,
     blk_ready,
     blk_gc_need
 );
@@ -64,6 +65,7 @@ module iol_block_pool (
   output candidate_needs_reserve;
 
   output [BLOCK_ID_W:0] blk_free_blocks;
+  output blk_reserve_low;
   output blk_ready;
   output [NUM_DIES-1:0] blk_gc_need;
 
@@ -136,6 +138,8 @@ module iol_block_pool (
   // Raise ready once every die holds its reserves, and GC demand between the watermarks
   reg [NUM_DIES-1:0] die_stocked;
   reg [NUM_DIES-1:0] gc_need_q;
+  reg [NUM_DIES-1:0] die_low;
+  reg reserve_low_q;
   reg ready_q;
   integer stock_index;
   integer need_index;
@@ -148,11 +152,21 @@ module iol_block_pool (
     end
   end
 
+  integer low_index;
+
+  always @(*) begin
+    for (low_index = 0; low_index < NUM_DIES; low_index = low_index + 1) begin
+      die_low[low_index] = ({{(BLK_W + 1 - FREE_CNT_W) {1'b0}}, count_q[low_index]} <= reg_gc_reserve);
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ready_q   <= 1'b0;
+      ready_q <= 1'b0;
       gc_need_q <= {NUM_DIES{1'b0}};
+      reserve_low_q <= 1'b0;
     end else begin
+      reserve_low_q <= ready_q && (|die_low);
       if (&die_stocked) begin
         ready_q <= 1'b1;
       end
@@ -166,7 +180,8 @@ module iol_block_pool (
     end
   end
 
-  assign blk_ready   = ready_q;
+  assign blk_ready = ready_q;
+  assign blk_reserve_low = reserve_low_q;
   assign blk_gc_need = gc_need_q;
 
 endmodule

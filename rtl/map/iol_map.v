@@ -67,6 +67,12 @@ module iol_map (
     map_pwr_rsp_mapped,
     map_pwr_rsp_pfa,
     map_pwr_rsp_ok,
+    // recovery count changes
+    pwr_cnt_valid,
+    map_pwr_cnt_ready,
+    pwr_cnt_old_valid,
+    pwr_cnt_old_block,
+    pwr_cnt_new_block,
     // DRAM
     map_dmq_valid,
     drm_map_dmq_ready,
@@ -92,6 +98,7 @@ module iol_map (
     map_blk_vc_idle,
     // status
     map_ready,
+    map_count_idle,
     reg_query_block,
     map_query_vcount,
     // error log
@@ -180,6 +187,12 @@ module iol_map (
   output [PFA_W-1:0] map_pwr_rsp_pfa;
   output map_pwr_rsp_ok;
 
+  input pwr_cnt_valid;
+  output map_pwr_cnt_ready;
+  input pwr_cnt_old_valid;
+  input [BLOCK_ID_W-1:0] pwr_cnt_old_block;
+  input [BLOCK_ID_W-1:0] pwr_cnt_new_block;
+
   output map_dmq_valid;
   input drm_map_dmq_ready;
   output map_dmq_write;
@@ -204,6 +217,7 @@ module iol_map (
   output map_blk_vc_idle;
 
   output map_ready;
+  output map_count_idle;
   input [BLOCK_ID_W-1:0] reg_query_block;
   output [VCOUNT_W-1:0] map_query_vcount;
 
@@ -683,14 +697,22 @@ module iol_map (
 
   wire count_job_valid = s2_do && (s2_first_sub[0] || s2_second_sub[0]);
 
+  // Recovery rebuilds L2P in DRAM itself and sends its count changes here, in slots the pipeline leaves
+  wire [SUB_W-1:0] pwr_first_sub = {pwr_cnt_old_block, DELTA_DOWN, DELTA_NONE, pwr_cnt_old_valid};
+  wire [SUB_W-1:0] pwr_second_sub = {pwr_cnt_new_block, DELTA_UP, DELTA_NONE, 1'b1};
+  wire pwr_cnt_take = pwr_cnt_valid && map_pwr_cnt_ready;
+
+  assign map_pwr_cnt_ready = ready_q && !count_job_valid && job_ready && (job_count < JOB_LIMIT);
+  assign map_count_idle = (job_count == {JOB_COUNT_W{1'b0}});
+
   iol_map_count #(
       .NUM_DIES(NUM_DIES),
       .BLOCKS  (BLOCKS)
   ) u_count (
       .clk(clk),
       .rst_n(rst_n),
-      .job_valid(count_job_valid),
-      .job_data({s2_first_sub, s2_second_sub}),
+      .job_valid(count_job_valid || pwr_cnt_take),
+      .job_data(count_job_valid ? {s2_first_sub, s2_second_sub} : {pwr_first_sub, pwr_second_sub}),
       .job_ready(job_ready),
       .job_count(job_count),
       .clear_start(1'b1),

@@ -270,7 +270,10 @@ module iol_map_count (
         vc_count_q <= vcount_new_c1;
         vc_idle_q <= (vcount_new_c1 == {VCOUNT_W{1'b0}}) && (rcount_new_c1 == {RCOUNT_W{1'b0}});
       end
-      if (query_c1_q) begin
+      // Every count reads zero until the clear is done, because the RAM still holds the old counts
+      if (!clear_done_q) begin
+        query_vcount_q <= {VCOUNT_W{1'b0}};
+      end else if (query_c1_q) begin
         query_vcount_q <= vcount_c1;
       end
     end
