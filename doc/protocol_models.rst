@@ -49,9 +49,12 @@ miss handler        one entry: byte mask per half line, L2P lookup with reader c
 evictor             start (sets ``CLEANING``), copy of the lines valid at start at any time before
                     the program, hole lookup and read, program, unconditional L2P update,
                     completion that clears the dirty mask unless ``REDIRTY``
-garbage collector   victim choice, L2P check, directory probe, then drop, copy (pinned until the
-                    copy read), merge (NAND frame plus dirty lines, sets ``CLEANING``) or NAND
-                    read, then program, CAS on the victim address and merge completion
+garbage collector   victim choice, L2P check, directory probe, then one of: cleaning of a fully
+                    dirty frame from the cache (sets ``CLEANING``, checks L2P again, never reads
+                    the old copy), copy of a clean frame (pinned until its CAS, and one program
+                    failure whose reissue reads the way again), merge (NAND frame plus dirty
+                    lines, sets ``CLEANING``, checks L2P again) or NAND read; then program, CAS
+                    on the victim address and the completion of a cleaning or merge
 mapping             L2P entry with compare-and-swap, valid counts moved in the same step, reader
                     counts
 NAND                three blocks of one frame slot each, erased or programmed, and a block is
@@ -121,20 +124,19 @@ Sizes and run times
 -------------------
 
 The figures below were measured by one run of ``make model`` on two threads of
-a shared, heavily loaded machine. The whole run, with the build of every
-checker, took 3 minutes 41 seconds. An earlier run of the same configurations
-took up to twice as long for each, so ``dir_pipe`` is the one closest to the
-limit.
+a machine shared with other builds. The whole run, with the build of every
+checker, took 4 minutes 55 seconds.
 
 ============================= ===================================================== ========== ========
 Configuration                 Size                                                  States     Time (s)
 ============================= ===================================================== ========== ========
-host_line                     1 frame, 2 lines of 2 halves, 1 way, 1 miss entry,    565,659    21
+host_line                     1 frame, 2 lines of 2 halves, 1 way, 1 miss entry,    456,416    18
                               1 cleaning job, 1 GC victim, 3 blocks, flush and
                               reset
-dir_pipe                      1 set, 2 ways, 2 frames, all 8 operations             1,249,441  78
-dir_pipe_replace              1 set, 2 ways, 3 frames, all but GC probe and unpin   621,589    47
-dir_pipe_two_sets             2 sets, 1 way, 1 frame per set, host and cleaning     55,161     1
+host_line_evictor_cleans      as host_line, fully dirty frames left to the evictor  454,104    17
+dir_pipe                      1 set, 2 ways, 2 frames, all 8 operations             1,249,441  80
+dir_pipe_replace              1 set, 2 ways, 3 frames, all but GC probe and unpin   621,589    46
+dir_pipe_two_sets             2 sets, 1 way, 1 frame per set, host and cleaning     55,161     2
                               operations
 ============================= ===================================================== ========== ========
 
@@ -172,11 +174,14 @@ in both models where both cover it.
    and abandoning the merge if the frame has moved, also removes the
    counterexample, because nothing but the owner of ``CLEANING`` and the GC can
    move the mapping.
-4. The GC never maps a fully dirty frame to unmapped. It leaves the frame in
-   place, the victim keeps its valid count until the frame is cleaned and the
-   unconditional update moves it, and only then can the victim be erased
-   (counterexamples 3 and 4). The GC should ask the evictor to clean such a
-   frame first, so that the victim is freed in bounded time.
+4. The GC never maps a fully dirty frame to unmapped (counterexamples 3 and
+   4). It cleans the frame itself on its own stream: it sets ``CLEANING``,
+   checks L2P again, copies every line from the cache without reading the old
+   copy, and its CAS on the victim address moves the valid count. Leaving the
+   frame to the evictor (``host_line_evictor_cleans``) is also safe for the
+   data, but the evictor writes on the host stream, which gets no pages while
+   the free pool is at the GC reserve, so the victim could never be freed. The
+   model has no free-block reserve and does not show that starvation.
 5. The fill takes its snapshot of invalid lines and byte masks at the commit,
    and host writes to the lines of that snapshot are refused until the close
    (counterexample 5).
@@ -214,6 +219,13 @@ in both models where both cover it.
     has no flag set, and is refused when there is none. A read of an invalid
     line of a frame that already has ``FILLQ`` set changes nothing in the
     directory.
+17. A way that the GC copies from the cache stays ``PINNED`` until its CAS,
+    not only until its copy has been read, because a program failure is
+    reissued at a new page and reads the valid lines from the way again
+    (counterexample 10).
+18. A merge checks L2P again after it has set ``CLEANING`` and gives the frame
+    up if it has moved (rule 3). Both this check and the kept dirty mask are
+    adopted.
 
 Counterexamples
 ---------------
@@ -265,6 +277,15 @@ each should become a directed test.
    overwrites the second half of the acknowledged line. The property "every
    host read would return the latest acknowledged write" fails.
 
+10. Pin released at the copy read (``host_line_cx_unpin``, rule 17 removed).
+    The host writes both lines, and the evictor cleans them to block C. The GC
+    takes C as victim, finds it mapped, probes a clean resident frame, pins it
+    and copies both lines, and the pin is released. A competing frame replaces
+    the way. The GC programs block B, the program fails, and the reissue reads
+    the way again, which now holds another frame's data. The check "GC copied
+    a line with no data" fails, where the page writer would have programmed the
+    other frame's data under this frame's address.
+
 In the directory cases below, reads of one frame F enter on consecutive
 clocks, and the directory is empty at the start. The first read installs F
 in the compare stage, and with every bypass in place each later read finds F
@@ -302,8 +323,11 @@ The host line model leaves out:
 * the DRAM port: DRAM writes and reads are done in the step of the directory
   operation that issues them, so the one-ID write ordering is assumed;
 * read-arounds, PLRU, the dirty budgets and demand cleaning;
-* page pairs, page order in a block, program and erase failures, read retry,
-  poison and uncorrectable reads;
+* page pairs, page order in a block, erase failures, read retry, poison and
+  uncorrectable reads, and program failures other than one failure of a GC
+  copy;
+* the streams and the free-block reserve, so the starvation that made the GC
+  clean fully dirty frames itself is not shown;
 * the journal, checkpoints and the open-block scan of recovery: an L2P update
   is durable in the step that makes it, and recovery never maps a programmed
   page whose update was not made;

@@ -16,10 +16,12 @@ const
   CLEAN_REFUSES_FILL: true;
   CLOSE_SETS_REDIRTY: true;
   MERGE_KEEPS_DIRTY_ON_FAIL: true;
-  MERGE_RECHECKS_MAP: false;
+  MERGE_RECHECKS_MAP: true;
   DROP_WAITS_FOR_CLEAN: true;
   DROP_SKIPS_CLEANING: false;
   FILL_COMMIT_SNAPSHOT: true;
+  GC_CLEANS_DIRTY: true;
+  PIN_UNTIL_CAS: true;
 
   -- Flush and reset double the state count
   WITH_RESET: true;
@@ -84,7 +86,8 @@ type
     dest: block_t;
   end;
 
-  gc_phase_t: enum { GC_IDLE, GC_CHECK, GC_PROBE, GC_DROP, GC_COPY_READ, GC_MERGE_READ, GC_NAND_READ, GC_PROGRAM, GC_CAS, GC_MERGE_DONE };
+  gc_phase_t: enum { GC_IDLE, GC_CHECK, GC_PROBE, GC_DROP, GC_COPY_READ, GC_MERGE_READ, GC_CLEAN_READ, GC_NAND_READ,
+                     GC_PROGRAM, GC_CAS, GC_MERGE_DONE };
   gc_rec_t: record
     phase: gc_phase_t;
     victim: block_t;
@@ -92,6 +95,8 @@ type
     merge_lines: array[line_t] of boolean;
     stage: frame_data_t;
     is_merge: boolean;
+    is_copy: boolean;
+    reissued: boolean;
     cas_ok: boolean;
   end;
 
@@ -296,6 +301,8 @@ begin
   undefine gc.merge_lines;
   undefine gc.stage;
   undefine gc.is_merge;
+  undefine gc.is_copy;
+  undefine gc.reissued;
   undefine gc.cas_ok;
 end;
 
@@ -695,7 +702,21 @@ rule "GC probes the directory"
 ==>
 begin
   gc.is_merge := false;
-  if way.holds & frame_fully_dirty() & !(DROP_SKIPS_CLEANING & way.cleaning) then
+  gc.is_copy := false;
+  gc.reissued := false;
+  if GC_CLEANS_DIRTY & way.holds & frame_fully_dirty() & !way.cleaning & !way.fill_pending then
+    -- Clean the frame on the GC stream, never reading its old copy
+    way.cleaning := true;
+    way.redirty := false;
+    gc.is_merge := true;
+    if !(map.mapped & map.home = gc.victim) then
+      finish_cleaning(false);
+      release_reader(gc.victim);
+      idle_gc();
+    else
+      gc.phase := GC_CLEAN_READ;
+    end;
+  elsif !GC_CLEANS_DIRTY & way.holds & frame_fully_dirty() & !(DROP_SKIPS_CLEANING & way.cleaning) then
     if DROP_WAITS_FOR_CLEAN then
       -- Leave the frame for the evictor
       release_reader(gc.victim);
@@ -706,6 +727,7 @@ begin
   elsif way.holds & frame_clean_full() & !has_mask(0) & !has_mask(1)
         & !way.fill_pending & !way.cleaning then
     way.pinned := true;
+    gc.is_copy := true;
     gc.phase := GC_COPY_READ;
   elsif way.holds & frame_dirty() & !way.cleaning
         & !(CLEAN_REFUSES_FILL & way.fill_pending) then
@@ -742,7 +764,7 @@ rule "GC copies a resident frame"
   gc.phase = GC_COPY_READ
 ==>
 begin
-  if !way.holds | !way.pinned then
+  if PIN_UNTIL_CAS & (!way.holds | !way.pinned) then
     error "GC copy read from a way that is not pinned";
   end;
   for l: line_t do
@@ -753,7 +775,27 @@ begin
       gc.stage[l][h] := cache[l][h];
     end;
   end;
-  way.pinned := false;
+  if !PIN_UNTIL_CAS & way.holds then
+    way.pinned := false;
+  end;
+  gc.phase := GC_PROGRAM;
+end;
+
+rule "GC reads the dirty frame from the cache"
+  gc.phase = GC_CLEAN_READ
+==>
+begin
+  if !way.holds | !way.cleaning then
+    error "GC cleaning read from a way that is not cleaning";
+  end;
+  for l: line_t do
+    for h: half_t do
+      if cache[l][h] = FOREIGN then
+        error "GC cleaning copied a line with no data";
+      end;
+      gc.stage[l][h] := cache[l][h];
+    end;
+  end;
   gc.phase := GC_PROGRAM;
 end;
 
@@ -806,6 +848,18 @@ ruleset b: block_t do
   end;
 end;
 
+-- A failed program is reissued at a new page and reads its cache lines again
+rule "GC program fails"
+  gc.phase = GC_CAS & gc.is_copy & !gc.reissued
+==>
+begin
+  nand[gc.dest].state := CLOSED;
+  erase_dead_blocks();
+  undefine gc.dest;
+  gc.reissued := true;
+  gc.phase := GC_COPY_READ;
+end;
+
 rule "GC swaps the mapping"
   gc.phase = GC_CAS
 ==>
@@ -819,6 +873,12 @@ begin
   end;
   nand[gc.dest].state := CLOSED;
   release_reader(gc.victim);
+  if gc.is_copy & PIN_UNTIL_CAS then
+    if !way.holds | !way.pinned then
+      error "GC unpin of a way that is not pinned";
+    end;
+    way.pinned := false;
+  end;
   if gc.is_merge then
     gc.phase := GC_MERGE_DONE;
   else

@@ -105,13 +105,18 @@ check host_line host_line.m pass
 check host_line_cx_fill_close host_line.m "a clean line equals its durable copy" \
   CLEAN_REFUSES_FILL=false CLOSE_SETS_REDIRTY=false
 check host_line_cx_merge_cas host_line.m "a clean line equals its durable copy" \
-  MERGE_KEEPS_DIRTY_ON_FAIL=false
+  MERGE_KEEPS_DIRTY_ON_FAIL=false MERGE_RECHECKS_MAP=false
 check host_line_cx_drop host_line.m "a clean line equals its durable copy" \
-  DROP_WAITS_FOR_CLEAN=false
+  GC_CLEANS_DIRTY=false DROP_WAITS_FOR_CLEAN=false
 check host_line_cx_drop_after_flush host_line.m "the durable copy is never older than the last flush" \
-  DROP_WAITS_FOR_CLEAN=false DROP_SKIPS_CLEANING=true
+  GC_CLEANS_DIRTY=false DROP_WAITS_FOR_CLEAN=false DROP_SKIPS_CLEANING=true
 check host_line_cx_fill_snapshot host_line.m "every host read would return the latest acknowledged write" \
   FILL_COMMIT_SNAPSHOT=false
+check host_line_cx_unpin host_line.m "GC copied a line with no data" \
+  PIN_UNTIL_CAS=false
+
+# The rules before the GC cleaned fully dirty frames itself
+check host_line_evictor_cleans host_line.m pass GC_CLEANS_DIRTY=false
 
 # Directory pipeline, all operations on two frames, replacement with three
 # frames, and two sets of one way
