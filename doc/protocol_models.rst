@@ -277,15 +277,6 @@ each should become a directed test.
    overwrites the second half of the acknowledged line. The property "every
    host read would return the latest acknowledged write" fails.
 
-10. Pin released at the copy read (``host_line_cx_unpin``, rule 17 removed).
-    The host writes both lines, and the evictor cleans them to block C. The GC
-    takes C as victim, finds it mapped, probes a clean resident frame, pins it
-    and copies both lines, and the pin is released. A competing frame replaces
-    the way. The GC programs block B, the program fails, and the reissue reads
-    the way again, which now holds another frame's data. The check "GC copied
-    a line with no data" fails, where the page writer would have programmed the
-    other frame's data under this frame's address.
-
 In the directory cases below, reads of one frame F enter on consecutive
 clocks, and the directory is empty at the start. The first read installs F
 in the compare stage, and with every bypass in place each later read finds F
@@ -310,6 +301,18 @@ and changes nothing.
    and compares while the first is in the write-back stage. It takes that
    update as if it belonged to set 1, finds a hit and changes nothing, where
    the shadow misses and installs the frame.
+
+The rule that a copied way stays pinned until its CAS added one more host line
+case.
+
+10. Pin released at the copy read (``host_line_cx_unpin``, rule 17 removed).
+    The host writes both lines, and the evictor cleans them to block C. The GC
+    takes C as victim, finds it mapped, probes a clean resident frame, pins it
+    and copies both lines, and the pin is released. A competing frame replaces
+    the way. The GC programs block B, the program fails, and the reissue reads
+    the way again, which now holds another frame's data. The check "GC copied
+    a line with no data" fails, where the page writer would have programmed the
+    other frame's data under this frame's address.
 
 What the models leave out
 -------------------------
