@@ -57,6 +57,7 @@ module tb_iol_evict;
   logic evc_job_seq_valid;
   logic [SEQ_W-1:0] evc_job_seq;
   logic [DIE_W-1:0] evc_job_die;
+  logic evc_job_poison;
   logic pgw_evc_done_valid;
   logic [LFN_W-1:0] pgw_evc_done_lfn;
   logic pgw_evc_done_ok;
@@ -102,6 +103,7 @@ module tb_iol_evict;
       .evc_job_seq_valid(evc_job_seq_valid),
       .evc_job_seq(evc_job_seq),
       .evc_job_die(evc_job_die),
+      .evc_job_poison(evc_job_poison),
       .pgw_evc_done_valid(pgw_evc_done_valid),
       .pgw_evc_done_lfn(pgw_evc_done_lfn),
       .pgw_evc_done_ok(pgw_evc_done_ok),
@@ -184,6 +186,7 @@ module tb_iol_evict;
     int lfn;
     logic [63:0] vmask;
     logic [63:0] dmask;
+    bit poison;
   } rsp_t;
   rsp_t rsp_q[$];
   int rsp_last_due = 0;
@@ -194,7 +197,9 @@ module tb_iol_evict;
     int way;
     int due;
   } job_t;
-  bit   picked[int];
+  bit picked[int];
+  bit picked_poison[int];
+  int n_poison_jobs = 0;
   job_t jobs_q[$];
   int n_picks = 0, n_scans = 0, n_absent = 0, n_declined = 0, n_refused = 0, n_jobs = 0, n_done = 0;
   int n_demands = 0, n_flushes = 0, n_redirty = 0;
@@ -354,10 +359,11 @@ module tb_iol_evict;
           if (!in_flush) fail($sformatf("FLUSH_SCAN of set %0d without a flush request", s));
         end
 
-        rsp.lfn   = 0;
-        rsp.way   = 0;
+        rsp.lfn = 0;
+        rsp.way = 0;
         rsp.vmask = '0;
         rsp.dmask = '0;
+        rsp.poison = 0;
         if ($urandom_range(0, 15) == 0) begin
           rsp.code = DRSP_REFUSED;
           n_refused++;
@@ -373,6 +379,8 @@ module tb_iol_evict;
             rsp.vmask = ways[s][w].vmask;
             rsp.dmask = ways[s][w].dmask;
             picked[s*NUM_WAYS+w] = 1;
+            rsp.poison = ($urandom_range(0, 3) == 0);
+            picked_poison[s*NUM_WAYS+w] = rsp.poison;
           end else if (declined) begin
             rsp.code = DRSP_DECLINED;
             n_declined++;
@@ -400,12 +408,13 @@ module tb_iol_evict;
       if (rsp_q.size() != 0 && rsp_q[0].due <= cycle) begin
         automatic rsp_t rsp = rsp_q.pop_front();
         dir_evc_rsp_valid <= 1;
-        dir_evc_rsp_code  <= rsp.code;
-        dir_evc_rsp_way   <= WAY_W'(rsp.way);
-        dir_evc_rsp_lfn   <= LFN_W'(rsp.lfn);
+        dir_evc_rsp_code <= rsp.code;
+        dir_evc_rsp_way <= WAY_W'(rsp.way);
+        dir_evc_rsp_lfn <= LFN_W'(rsp.lfn);
         dir_evc_rsp_vmask <= rsp.vmask;
         dir_evc_rsp_dmask <= rsp.dmask;
-        dir_evc_rsp_flags <= (rsp.code == DRSP_DONE) ? WFLAG_W'(1 << WFLAG_CLEANING) : '0;
+        dir_evc_rsp_flags <= (rsp.code == DRSP_DONE) ?
+            (WFLAG_W'(1 << WFLAG_CLEANING) | (WFLAG_W'(rsp.poison) << WFLAG_POISON)) : '0;
       end
 
       // Page writer: take jobs, finish them later
@@ -427,6 +436,14 @@ module tb_iol_evict;
                  "job LFN %h: vmask %h, picked %h", evc_job_lfn, evc_job_vmask, ways[s][w].vmask));
           if (evc_job_src_valid || evc_job_seq_valid)
             fail($sformatf("cleaning job LFN %h marked as a relocation", evc_job_lfn));
+          if (evc_job_poison != picked_poison[s*NUM_WAYS+w])
+            fail($sformatf(
+                 "job LFN %h: poison flag %0d, way flag %0d",
+                 evc_job_lfn,
+                 evc_job_poison,
+                 picked_poison[s*NUM_WAYS+w]
+                 ));
+          if (evc_job_poison) n_poison_jobs++;
         end
         jobs_q.push_back('{set: s, way: w, due: cycle + $urandom_range(50, 1200)});
       end
@@ -623,7 +640,7 @@ module tb_iol_evict;
     run(6000, "stopped");
 
     if (n_picks < 50 || n_jobs < 50 || n_demands < 5 || n_flushes < 3 || n_scans < NUM_SETS ||
-        n_declined == 0 || n_refused == 0 || n_redirty == 0)
+        n_declined == 0 || n_refused == 0 || n_redirty == 0 || n_poison_jobs == 0)
       fail("a stimulus class was never exercised");
     $display("tb_iol_evict: %0d picks, %0d scans, %0d absent, %0d declined, %0d refused", n_picks,
              n_scans, n_absent, n_declined, n_refused);

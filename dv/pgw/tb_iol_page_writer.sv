@@ -11,11 +11,15 @@ module tb_iol_page_writer;
   localparam int BASE_W = DRAM_ADDR_W - 12;
   localparam logic [BASE_W-1:0] CACHE_BASE = 22'h10_0000;
   localparam logic [BASE_W-1:0] STAGING_BASE = 22'h10_8000;
+  localparam logic [BASE_W-1:0] POISON_BASE = 22'h10_8400;
   localparam longint STAGING_BYTES = 64 * 32768;
   localparam int NUM_FRAMES = 512;
   localparam int PAIR_BEATS = FRAMES_PER_PAIR * PACKET_BEATS;
   localparam int WATCHDOG = 30000;
   localparam int LATENCY_LIMIT = 50000;
+  localparam int RATE_DRAM_LATENCY = 40;
+  localparam int RATE_PAIRS = 24;
+  localparam int RATE_LIMIT = PAIR_BEATS * 11 / 10;
   localparam int HOST_DESC_LIMIT = 12;
   localparam int TOTAL_DESC = 16;
   localparam logic [SEQ_W-1:0] SEQ_START = 64'h0000_0001_2345_0000;
@@ -36,6 +40,9 @@ module tb_iol_page_writer;
   // DUT ports
   logic [BASE_W-1:0] reg_base_cache;
   logic [BASE_W-1:0] reg_base_staging;
+  logic [BASE_W-1:0] reg_base_poison;
+  logic evc_job_poison;
+  logic gc_job_poison;
   logic evc_job_valid;
   logic pgw_evc_job_ready;
   logic [LFN_W-1:0] evc_job_lfn;
@@ -59,6 +66,7 @@ module tb_iol_page_writer;
   logic gc_job_seq_valid;
   logic [SEQ_W-1:0] gc_job_seq;
   logic [DIE_W-1:0] gc_job_die;
+  logic gc_job_clean;
   logic pgw_gc_done_valid;
   logic [LFN_W-1:0] pgw_gc_done_lfn;
   logic pgw_gc_done_ok;
@@ -159,6 +167,7 @@ module tb_iol_page_writer;
       .rst_n(rst_n),
       .reg_base_cache(reg_base_cache),
       .reg_base_staging(reg_base_staging),
+      .reg_base_poison(reg_base_poison),
       .evc_job_valid(evc_job_valid),
       .pgw_evc_job_ready(pgw_evc_job_ready),
       .evc_job_lfn(evc_job_lfn),
@@ -169,6 +178,7 @@ module tb_iol_page_writer;
       .evc_job_seq_valid(evc_job_seq_valid),
       .evc_job_seq(evc_job_seq),
       .evc_job_die(evc_job_die),
+      .evc_job_poison(evc_job_poison),
       .pgw_evc_done_valid(pgw_evc_done_valid),
       .pgw_evc_done_lfn(pgw_evc_done_lfn),
       .pgw_evc_done_ok(pgw_evc_done_ok),
@@ -182,6 +192,8 @@ module tb_iol_page_writer;
       .gc_job_seq_valid(gc_job_seq_valid),
       .gc_job_seq(gc_job_seq),
       .gc_job_die(gc_job_die),
+      .gc_job_clean(gc_job_clean),
+      .gc_job_poison(gc_job_poison),
       .pgw_gc_done_valid(pgw_gc_done_valid),
       .pgw_gc_done_lfn(pgw_gc_done_lfn),
       .pgw_gc_done_ok(pgw_gc_done_ok),
@@ -362,6 +374,15 @@ module tb_iol_page_writer;
     return ((longint'(CACHE_BASE) << 12) + longint'(frame_set(f) * NUM_WAYS) * 4096 +
             longint'(frame_way(f)) * 4096) / 32 + longint'(beat);
   endfunction
+  // Poison map entry of a cache frame: 16 bytes, two frames per beat
+  function automatic longint pmap_beat(int f);
+    return ((longint'(POISON_BASE) << 12) + longint'(frame_set(f) * NUM_WAYS + frame_way(f)) * 16) /
+        32;
+  endfunction
+  function automatic int pmap_half(int f);
+    return (frame_set(f) * NUM_WAYS + frame_way(f)) % 2;
+  endfunction
+
   function automatic beat_t dram_read(longint index);
     if (dram.exists(index)) return dram[index];
     return {8{32'hBAD0_0000 ^ 32'(index)}};
@@ -394,6 +415,9 @@ module tb_iol_page_writer;
     bit read_started;
     bit stale_given;
     int accept_cycle;
+    bit clean;
+    bit poisoned;
+    logic [127:0] cache_poison;
   } job_t;
   job_t jobs[int];
 
@@ -412,8 +436,24 @@ module tb_iol_page_writer;
   int n_staging_writes = 0, n_full_lfn = 0, n_gc_ok = 0, n_gc_not_ok = 0;
   int max_latency = 0;
   int n_gc_full = 0;
+  int n_relocate_only = 0;
+  int n_pmap_reads = 0;
+  int n_pull_reorder = 0;
+  int pull_index = 0;
+
+  // Program stream rate: full frames, every neighbour ready, fixed DRAM latency
+  bit rate_mode = 0;
+  int rate_pull_cycle = 0;
+  int rate_pairs = 0;
+  int rate_first_end = -1;
+  int rate_last_end = -1;
+  int rate_worst = 0;
+  longint rate_sum = 0;
+  longint stream_busy = 0;
+  int stream_pairs = 0;
 
   function automatic logic [63:0] random_vmask();
+    if (rate_mode) return '1;
     case ($urandom_range(
         0, 9
     ))
@@ -453,6 +493,18 @@ module tb_iol_page_writer;
     j.read_started = 0;
     j.stale_given = 0;
     j.accept_cycle = -1;
+    // A relocation owns its way only when the collector set CLEANING on it
+    j.clean = !gc || ($urandom_range(0, 1) == 0);
+    // A quarter of the frames have poisoned beats; the others have junk in their map entry,
+    // which the page writer must not read
+    j.poisoned = !rate_mode && ($urandom_range(0, 3) == 0);
+    j.cache_poison = {$urandom(), $urandom(), $urandom(), $urandom()} &
+        {$urandom(), $urandom(), $urandom(), $urandom()};
+    begin
+      automatic beat_t entry = dram_read(pmap_beat(f));
+      entry[pmap_half(f)*128+:128] = j.cache_poison;
+      dram[pmap_beat(f)] = entry;
+    end
     for (int b = 0; b < BEATS_PER_FRAME; b++) dram[cache_beat(f, b)] = random_beat();
     jobs[f] = j;
 
@@ -732,7 +784,9 @@ module tb_iol_page_writer;
         automatic string source = "zero";
         if (jobs[f].vmask[b/2]) begin
           expected = dram_read(cache_beat(f, b));
-          source   = "cache";
+          source = "cache";
+          exp_poison = jobs[f].poisoned && jobs[f].cache_poison[b];
+          check_data = !exp_poison;
         end else if (jobs[f].old_mapped) begin
           source = "old copy";
           if (jobs[f].old_uncorr) begin
@@ -928,9 +982,10 @@ module tb_iol_page_writer;
       return;
     end
     if (jobs[f].gc != gc) fail($sformatf("done for LFN %h on the wrong port", lfn));
-    if (jobs[f].state != J_CLEANED)
+    if (jobs[f].state != (jobs[f].clean ? J_CLEANED : J_MAPPED))
       fail($sformatf("done for LFN %h in state %s, before its CLEAN_DONE", lfn, jobs[f].state.name()
            ));
+    if (!jobs[f].clean) n_relocate_only++;
     if (!gc && !ok) fail($sformatf("evictor job LFN %h done with ok low", lfn));
     if (cycle - jobs[f].accept_cycle > max_latency) max_latency = cycle - jobs[f].accept_cycle;
     if (cycle - jobs[f].accept_cycle > LATENCY_LIMIT && !hold_host &&
@@ -956,12 +1011,13 @@ module tb_iol_page_writer;
 
   // Print what the stand-ins still hold
   function automatic void dump_state();
-    $display({"state: %0d jobs, hole packets %0d (active %0d), programs queued %0d, pulling %0d, ",
-              "collecting %0d (%0d beats), completions %0d"}, jobs.size(), hole_q.size(),
-               rd_active, prg_q.size(), pulling, collecting, collect_count, cpl_q.size());
-    $display({"state: DRAM reads %0d (active %0d), writes %0d, write beats %0d, map answers %0d, ",
-              "dir answers %0d, allocations %0d"}, drd_q.size(), drd_active, dwr_q.size(),
-               wbuf_data.size(), map_q.size(), dir_q.size(), alloc_q.size());
+    $display("state: %0d jobs, hole packets %0d (active %0d), programs queued %0d, pulling %0d",
+             jobs.size(), hole_q.size(), rd_active, prg_q.size(), pulling);
+    $display("state: collecting %0d (%0d beats), completions %0d", collecting, collect_count,
+             cpl_q.size());
+    $display("state: DRAM reads %0d (active %0d), writes %0d, write beats %0d, map answers %0d",
+             drd_q.size(), drd_active, dwr_q.size(), wbuf_data.size(), map_q.size());
+    $display("state: dir answers %0d, allocations %0d", dir_q.size(), alloc_q.size());
     $display(
         "state: evictor valid %0d, GC valid %0d, held %0d host %0d, failed programs pending %0d",
         evc_job_valid, gc_job_valid, total_held, host_held, prog_failed_pending.size());
@@ -1035,6 +1091,7 @@ module tb_iol_page_writer;
           evc_job_seq_valid <= 0;
           evc_job_seq <= '0;
           evc_job_die <= DIE_W'($urandom_range(0, NUM_DIES - 1));
+          evc_job_poison <= jobs[f].poisoned;
         end
       end
 
@@ -1067,6 +1124,8 @@ module tb_iol_page_writer;
           gc_job_seq_valid <= 1;
           gc_job_seq <= jobs[f].src_seq;
           gc_job_die <= DIE_W'($urandom_range(0, NUM_DIES - 1));
+          gc_job_clean <= jobs[f].clean;
+          gc_job_poison <= jobs[f].poisoned;
         end
       end
 
@@ -1086,6 +1145,8 @@ module tb_iol_page_writer;
           fail($sformatf(
                "CLEAN_DONE for set %0d way %0d with no job", pgw_dop_lfn[SET_BITS-1:0], pgw_dop_way
                ));
+        else if (!jobs[f].clean)
+          fail($sformatf("CLEAN_DONE for LFN %h, a relocation that owns no way", frame_lfn[f]));
         else if (jobs[f].state != J_MAPPED)
           fail($sformatf(
                "CLEAN_DONE for LFN %h in state %s, before its mapping answer",
@@ -1427,22 +1488,35 @@ module tb_iol_page_writer;
         prog_count++;
         n_programs++;
       end else begin
-        sch_pgw_prg_ready <= ($urandom_range(0, 3) != 0) && prg_q.size() < 4;
+        sch_pgw_prg_ready <= (rate_mode || $urandom_range(0, 3) != 0) && prg_q.size() < 4;
       end
 
-      // Pull program data in command order
+      // Pull program data as a scheduler issues the commands: in order per die, and now and then
+      // a younger program of an idle die first
       if (sch_pgw_pull_valid && pgw_pull_ready) begin
         sch_pgw_pull_valid <= 0;
         pulling = 0;
         collecting = 1;
-        collect_id = prg_q.pop_front();
-        collect_count = 0;
+        collect_id = prg_q[pull_index];
+        prg_q.delete(pull_index);
+        collect_count   = 0;
+        rate_pull_cycle = cycle;
+        if (pull_index != 0) n_pull_reorder++;
       end else if (!pulling && !collecting && prg_q.size() != 0 && cycle >= pull_due) begin
+        pull_index = 0;
+        if (!rate_mode && $urandom_range(0, 3) == 0) begin
+          automatic int pick = $urandom_range(0, prg_q.size() - 1);
+          automatic int die = (prog_rec[prg_q[pick]].pfa >> PFA_DIE_LSB) % NUM_DIES;
+          automatic bit older_same_die = 0;
+          for (int i = 0; i < pick; i++)
+          if ((prog_rec[prg_q[i]].pfa >> PFA_DIE_LSB) % NUM_DIES == die) older_same_die = 1;
+          if (!older_same_die) pull_index = pick;
+        end
         pulling = 1;
         sch_pgw_pull_valid <= 1;
-        sch_pgw_pull_tag   <= prog_rec[prg_q[0]].tag;
+        sch_pgw_pull_tag   <= prog_rec[prg_q[pull_index]].tag;
       end
-      sch_pgw_wd_ready <= ($urandom_range(0, 7) != 0);
+      sch_pgw_wd_ready <= rate_mode || ($urandom_range(0, 7) != 0);
       if (pgw_wd_valid && sch_pgw_wd_ready) begin
         if (!collecting) fail("program data without a pull");
         else begin
@@ -1451,13 +1525,23 @@ module tb_iol_page_writer;
           prog_buf[collect_count] = pgw_wd_data;
           collect_count++;
           if (collect_count == PAIR_BEATS) begin
-            automatic bit pass = ($urandom_range(0, 7) != 0);
+            automatic bit pass = rate_mode || ($urandom_range(0, 7) != 0);
             collecting = 0;
+            stream_busy += cycle - rate_pull_cycle + 1;
+            stream_pairs++;
+            if (rate_mode) begin
+              automatic int took = cycle - rate_pull_cycle + 1;
+              rate_pairs++;
+              rate_sum += took;
+              if (took > rate_worst) rate_worst = took;
+              if (rate_first_end < 0) rate_first_end = cycle;
+              rate_last_end = cycle;
+            end
             check_program(collect_id);
             for (int b = 0; b < PAIR_BEATS; b++)
             prog_store[longint'(collect_id)*PAIR_BEATS+longint'(b)] = prog_buf[b];
             cpl_q.push_back('{due: cycle + $urandom_range(50, 800), id: collect_id, pass: pass});
-            pull_due = cycle + $urandom_range(0, 40);
+            pull_due = rate_mode ? cycle : cycle + $urandom_range(0, 40);
             last_progress = cycle;
           end
         end
@@ -1484,15 +1568,17 @@ module tb_iol_page_writer;
       end
 
       // DRAM requests
-      drm_pgw_dmq_ready <= ($urandom_range(0, 3) != 0);
+      drm_pgw_dmq_ready <= rate_mode || ($urandom_range(0, 3) != 0);
       if (pgw_dmq_valid && drm_pgw_dmq_ready) begin
         automatic longint addr = longint'(pgw_dmq_addr);
         automatic int len = int'(pgw_dmq_len) + 1;
         automatic longint cache_low = longint'(CACHE_BASE) << 12;
         automatic longint staging_low = longint'(STAGING_BASE) << 12;
+        automatic longint poison_low = longint'(POISON_BASE) << 12;
         automatic
         bit
         in_staging = addr >= staging_low && addr + len * 32 <= staging_low + STAGING_BYTES;
+        automatic bit in_pmap = addr >= poison_low && addr < poison_low + NUM_SETS * NUM_WAYS * 16;
         checks++;
         if (addr % 32 != 0) fail($sformatf("DRAM address %h not beat aligned", addr));
         if (addr % 4096 + len * 32 > 4096) fail($sformatf("DRAM burst at %h crosses 4 KiB", addr));
@@ -1501,7 +1587,14 @@ module tb_iol_page_writer;
           n_staging_writes++;
           dwr_q.push_back('{beat: addr >> 5, len: len, tag: pgw_dmq_tag, due: 0, done: 0});
         end else begin
-          if (!in_staging) begin
+          if (in_pmap) begin
+            automatic int id = int'((addr - poison_low) / 16) + 1;
+            automatic int f = frame_of_set_way(id / NUM_WAYS, id % NUM_WAYS);
+            n_pmap_reads++;
+            if (len != 1) fail($sformatf("poison map read at %h of %0d beats", addr, len));
+            if (f < 0 || !jobs.exists(f) || !jobs[f].poisoned)
+              fail($sformatf("poison map read at %h for a frame without poison", addr));
+          end else if (!in_staging) begin
             automatic longint index = (addr - cache_low) / 4096;
             automatic
             int
@@ -1518,7 +1611,8 @@ module tb_iol_page_writer;
             else jobs[f].read_started = 1;
           end
           drd_q.push_back('{beat: addr >> 5, len: len, tag: pgw_dmq_tag,
-                          due: cycle + $urandom_range(4, 60), done: 0});
+                          due: cycle + (rate_mode ? RATE_DRAM_LATENCY : $urandom_range(4, 60)),
+                          done: 0});
         end
       end
       drm_pgw_dmw_ready <= ($urandom_range(0, 3) != 0);
@@ -1690,11 +1784,15 @@ module tb_iol_page_writer;
     rst_n = 1'b0;
     reg_base_cache = CACHE_BASE;
     reg_base_staging = STAGING_BASE;
+    reg_base_poison = POISON_BASE;
+    evc_job_poison = 0;
+    gc_job_poison = 0;
     pwr_seq_valid = 0;
     pwr_seq_value = '0;
     pwr_stop = 0;
     evc_job_valid = 0;
     gc_job_valid = 0;
+    gc_job_clean = 0;
 
     // Give 70 % of the frames an old copy in NAND, a few of them with poisoned beats
     for (int d = 0; d < NUM_DIES; d++) next_block[d] = BLK_FIRST_FREE;
@@ -1736,6 +1834,9 @@ module tb_iol_page_writer;
     gc_enable  = 0;
     drain("random drain");
     print_progress("random done");
+    $display(
+        "tb_iol_page_writer: random phase: %0d page pairs, %0d frames, stream busy %0d of %0d cycles",
+        stream_pairs, n_evc_done + n_gc_done, int'(stream_busy), cycle);
 
     // Hold host program completions to saturate the host stream; relocations must still finish
     begin
@@ -1774,6 +1875,37 @@ module tb_iol_page_writer;
     end
     drain("saturation drain");
     repeat (2000) @(posedge clk);
+
+    // Program stream rate with DRAM otherwise idle and the channel always ready
+    begin
+      automatic int start = cycle;
+      automatic int interval;
+      $display("tb_iol_page_writer: program stream rate, %0d page pairs of full frames",
+               RATE_PAIRS);
+      rate_mode = 1;
+      evc_enable = 1;
+      evc_cap = 64;
+      while (rate_pairs < RATE_PAIRS && cycle - start < RATE_PAIRS * 4 * PAIR_BEATS) @(posedge clk);
+      evc_enable = 0;
+      drain("rate drain");
+      rate_mode = 0;
+      if (rate_pairs < RATE_PAIRS) begin
+        fail($sformatf("only %0d page pairs streamed in the rate phase", rate_pairs));
+      end else begin
+        interval = (rate_last_end - rate_first_end) / (rate_pairs - 1);
+        $display("tb_iol_page_writer: program stream rate: %0d page pairs of %0d beats",
+                 rate_pairs, PAIR_BEATS);
+        $display("tb_iol_page_writer: pull to last beat mean %0d, worst %0d cycles (limit %0d)",
+                 int'(rate_sum / rate_pairs), rate_worst, RATE_LIMIT);
+        $display("tb_iol_page_writer: %0d cycles per page pair back to back (limit %0d)", interval,
+                 RATE_LIMIT);
+        if (rate_worst > RATE_LIMIT)
+          fail($sformatf(
+               "a page pair took %0d cycles from its pull, limit %0d", rate_worst, RATE_LIMIT));
+        if (interval > RATE_LIMIT)
+          fail($sformatf("page pairs streamed every %0d cycles, limit %0d", interval, RATE_LIMIT));
+      end
+    end
     print_progress("end");
 
     // Final checks
@@ -1800,7 +1932,8 @@ module tb_iol_page_writer;
     if (pgw_seq_next <= max_seq)
       fail($sformatf("next sequence %h not above the largest used %h", pgw_seq_next, max_seq));
     if (n_programs < 20 || n_prog_fail == 0 || n_reissue == 0 || n_stale == 0 || n_uncorr == 0 ||
-        n_cas_fail == 0 || n_empty_slots == 0 || n_mutations == 0 || n_refusals == 0)
+        n_cas_fail == 0 || n_empty_slots == 0 || n_mutations == 0 || n_refusals == 0 ||
+        n_relocate_only == 0 || n_pmap_reads == 0 || n_pull_reorder == 0)
       fail("a stimulus class was never exercised");
     $display("tb_iol_page_writer: %0d programs, %0d failed, %0d reissued, %0d empty slots",
              n_programs, n_prog_fail, n_reissue, n_empty_slots);
@@ -1811,9 +1944,11 @@ module tb_iol_page_writer;
         n_updates, n_cas, n_cas_fail, n_clean_done, n_full_lfn);
     $display("tb_iol_page_writer: %0d cache reads, %0d staging writes, %0d host writes mid-job",
              n_cache_reads, n_staging_writes, n_mutations);
-    $display({"tb_iol_page_writer: GC done ok %0d, not ok %0d; host stream peak %0d; ",
-              "%0d pages granted and unused; %0d other error log entries"}, n_gc_ok, n_gc_not_ok,
-               host_held_max, total_held, n_err_other);
+    $display("tb_iol_page_writer: GC done ok %0d, not ok %0d; host stream peak %0d", n_gc_ok,
+             n_gc_not_ok, host_held_max);
+    $display("tb_iol_page_writer: %0d pages granted and unused; %0d other error log entries",
+             total_held, n_err_other);
+    $display("tb_iol_page_writer: %0d pulls ahead of an older program", n_pull_reorder);
     $display("tb_iol_page_writer: longest job %0d cycles, %0d relocations without holes",
              max_latency, n_gc_full);
     if (errors == 0) $display("PASS tb_iol_page_writer: %0d checks", checks);

@@ -20,6 +20,7 @@ module tb_iol_sched;
   localparam int WATCHDOG_CYCLES = 30000;
   localparam int HOST_FIRST_SLACK = 16;
   localparam int CACHE_RACE_SLACK = 16;
+  localparam int DATA_START_LIMIT = 16;
 
   // Operation kinds in the die model
   localparam int OP_NONE = 0;
@@ -98,6 +99,8 @@ module tb_iol_sched;
   logic sch_err_valid;
   logic [ERR_CODE_W-1:0] sch_err_code;
   logic [ERR_INFO_W-1:0] sch_err_info;
+  logic sch_lat_valid;
+  logic [23:0] sch_lat_cycles;
 
   iol_sched #(
       .NUM_DIES(NUM_DIES),
@@ -205,7 +208,9 @@ module tb_iol_sched;
       .nand_rd_tuser(nand_rd_tuser),
       .sch_err_valid(sch_err_valid),
       .sch_err_code(sch_err_code),
-      .sch_err_info(sch_err_info)
+      .sch_err_info(sch_err_info),
+      .sch_lat_valid(sch_lat_valid),
+      .sch_lat_cycles(sch_lat_cycles)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -387,6 +392,7 @@ module tb_iol_sched;
     int level;
     bit host;
     int tag;
+    int arrival;
   } cmd_t;
 
   typedef struct {
@@ -406,6 +412,7 @@ module tb_iol_sched;
   int run_kind[NUM_DIES];
   int run_end[NUM_DIES];
   int run_start[NUM_DIES];
+  bit run_resumed[NUM_DIES];
   cmd_t run_cmd[NUM_DIES];
   bit next_read_v[NUM_DIES];
   cmd_t next_read[NUM_DIES];
@@ -429,6 +436,11 @@ module tb_iol_sched;
   int pkts_left[NUM_DIES][256];
   bit read_uncorr[NUM_DIES][256];
   logic [NCPL_W-1:0] cpl_q[NUM_CH][$];
+  int lat_start[NUM_DIES][256];
+  int data_start_worst = 0;
+  int lat_expect[int];
+  int n_lat_expected;
+  int n_lat_seen;
   cmd_t wr_expect[NUM_CH][$];
   int wr_beat[NUM_CH];
   int wr_frame[NUM_CH];
@@ -475,10 +487,11 @@ module tb_iol_sched;
 
   // Start the array part of a read
   task automatic start_read(int d, cmd_t c);
-    run_kind[d]  = OP_READ;
-    run_cmd[d]   = c;
+    run_kind[d] = OP_READ;
+    run_cmd[d] = c;
     run_start[d] = cycle;
-    run_end[d]   = cycle + T_R;
+    run_resumed[d] = 0;
+    run_end[d] = cycle + T_R;
   endtask
 
   // Finish the array part of whatever runs on the die
@@ -564,10 +577,11 @@ module tb_iol_sched;
           void'(die_q[d].pop_front());
         end else if (run_kind[d] == OP_NONE && !cache_prog_v[d] && !pend) begin
           void'(die_q[d].pop_front());
-          run_kind[d]  = OP_ERASE;
-          run_cmd[d]   = c;
+          run_kind[d] = OP_ERASE;
+          run_cmd[d] = c;
           run_start[d] = cycle;
-          run_end[d]   = cycle + T_BERS;
+          run_resumed[d] = 0;
+          run_end[d] = cycle + T_BERS;
         end
       end
       NOP_SUSPEND: begin
@@ -594,10 +608,11 @@ module tb_iol_sched;
         end else if (run_kind[d] == OP_NONE && !pend) begin
           void'(die_q[d].pop_front());
           n_resumes++;
-          run_kind[d]  = susp_kind[d];
-          run_cmd[d]   = susp_cmd[d];
+          run_kind[d] = susp_kind[d];
+          run_cmd[d] = susp_cmd[d];
           run_start[d] = cycle;
-          run_end[d]   = cycle + susp_left[d];
+          run_resumed[d] = 1;
+          run_end[d] = cycle + susp_left[d];
           susp_kind[d] = OP_NONE;
         end
       end
@@ -608,8 +623,11 @@ module tb_iol_sched;
     endcase
   endtask
 
-  // The minimum resumed run, less the cache program race at a page boundary
+  // The minimum run, less the cache program race at a page boundary. A program's
+  // first run is counted from the channel taking its command, every other run
+  // from its start or resume.
   function automatic void bool_check_run(int d, int ran);
+    if (run_kind[d] == OP_PROGRAM && !run_resumed[d]) ran = cycle - run_cmd[d].arrival;
     if (ran < MIN_RUN && !(ran < CACHE_RACE_SLACK && cycle - last_end[d] < CACHE_RACE_SLACK)) begin
       fail($sformatf("die %0d suspended after %0d cycles of run", d, ran));
     end
@@ -631,6 +649,7 @@ module tb_iol_sched;
         run_kind[d] = OP_PROGRAM;
         run_cmd[d] = cache_prog[d];
         run_start[d] = cycle;
+        run_resumed[d] = 0;
         run_end[d] = cycle + T_PROG;
       end
       die_intake(d);
@@ -667,6 +686,8 @@ module tb_iol_sched;
           c.level = w[NCMD_RETRY_LSB+:NCMD_RETRY_W];
           c.host = w[NCMD_HOST_BIT];
           c.tag = w[NCMD_TAG_LSB+:NTAG_W];
+          c.arrival = cycle;
+          if (c.op == NOP_READ) lat_start[c.die][c.tag] = cycle;
           if (ch_of(c.die) != ch) fail($sformatf("die %0d command on channel %0d", c.die, ch));
           if (w[63:56] != 0 || w[47:44] != 0) fail("reserved command bits set");
           if (c.die == trace_die || c.tag == trace_tag)
@@ -694,6 +715,17 @@ module tb_iol_sched;
           end else begin
             automatic cmd_t c = wr_expect[ch][0];
             automatic int   tuser = nand_wr_tuser[ch*NWR_USER_W+:NWR_USER_W];
+            // The command goes out only once its data can stream
+            if (wr_frame[ch] == 0 && wr_beat[ch] == 0) begin
+              if (cycle - c.arrival > data_start_worst) data_start_worst = cycle - c.arrival;
+              if (chan_ready_pct == 100 && cycle - c.arrival > DATA_START_LIMIT)
+                fail($sformatf(
+                     "channel %0d program %0h data started %0d cycles after its command",
+                     ch,
+                     c.tag,
+                     cycle - c.arrival
+                     ));
+            end
             if (tuser != c.tag)
               fail($sformatf("channel %0d data tag %0h, expected %0h", ch, tuser, c.tag));
             if (nand_wr_tdata[ch*DATA_W+:DATA_W] != prog_pattern(c.tag, wr_frame[ch], wr_beat[ch]))
@@ -706,6 +738,8 @@ module tb_iol_sched;
                 wr_frame[ch] = 0;
                 data_ready[c.die][c.tag] = 1;
                 last_data_done[c.die] = cycle;
+                if (c.die == trace_die || c.tag == trace_tag)
+                  $display("  [%0d] die %0d program data done, tag %0h", cycle, c.die, c.tag);
                 void'(wr_expect[ch].pop_front());
               end else begin
                 wr_frame[ch]++;
@@ -717,7 +751,15 @@ module tb_iol_sched;
         end
 
         // Completions
-        if (nand_cpl_valid[ch] && nand_cpl_ready[ch]) void'(cpl_q[ch].pop_front());
+        if (nand_cpl_valid[ch] && nand_cpl_ready[ch]) begin
+          automatic logic [NCPL_W-1:0] w = cpl_q[ch].pop_front();
+          if (w[NCPL_OP_LSB+:NCMD_OP_W] == NOP_READ) begin
+            automatic int lat = cycle - lat_start[w[NCPL_DIE_LSB+:DIE_W]][w[NCPL_TAG_LSB+:NTAG_W]];
+            if (lat_expect.exists(lat)) lat_expect[lat]++;
+            else lat_expect[lat] = 1;
+            n_lat_expected++;
+          end
+        end
 
         // Read packets
         if (nand_rd_tvalid[ch] && nand_rd_tready[ch]) begin
@@ -802,8 +844,6 @@ module tb_iol_sched;
           if (c.level > RETRY_LIMIT) fail($sformatf("read %0h retried past the limit", c.tag));
           if (c.level == 0 && r.issued) fail($sformatf("read %0h issued twice", c.tag));
           if (c.level == 0) rd_tab[client][idx].issued = 1;
-          if (pwr_stop && cycle > stop_cycle + HOST_FIRST_SLACK && c.level == 0)
-            fail($sformatf("read %0h issued after pwr_stop", c.tag));
           // Host reads first: no older host read of this die may still wait
           if (!c.host && c.level == 0) begin
             for (int cl = 0; cl < CLIENTS; cl++) begin
@@ -1131,6 +1171,8 @@ module tb_iol_sched;
             fail($sformatf("pull %0d for tag %0h not expected", s, pull_tag[s]));
           if (streaming[s]) fail("pull while streaming");
           prog_tab[s][idx].pulled = 1;
+          if (prog_tab[s][idx].die == trace_die || pull_tag[s] == trace_tag)
+            $display("  [%0d] die %0d pull, tag %0h", cycle, prog_tab[s][idx].die, pull_tag[s]);
           streaming[s] = 1;
           stream_tag[s] = pull_tag[s];
           stream_beat[s] = 0;
@@ -1185,6 +1227,14 @@ module tb_iol_sched;
         last_progress = cycle;
       end
 
+      // Read latency events against the channel handshakes
+      if (sch_lat_valid) begin
+        automatic int lat = int'(sch_lat_cycles);
+        n_lat_seen++;
+        if (lat_expect.exists(lat) && lat_expect[lat] > 0) lat_expect[lat]--;
+        else fail($sformatf("read latency event of %0d cycles matches no read completion", lat));
+      end
+
       // Error log, which may run ahead of the client's copy of the packet
       if (sch_err_valid) begin
         automatic longint key = {sch_err_code, sch_err_info[PFA_W-1:0]};
@@ -1215,6 +1265,15 @@ module tb_iol_sched;
       if (cycle - start > limit) $fatal(1, "FAIL: %s did not drain", what);
     end
     repeat (50) @(posedge clk);
+    check_latency_drained(what);
+  endtask
+
+  // Every read completion gave exactly one latency event
+  task automatic check_latency_drained(string what);
+    int missing = 0;
+    foreach (lat_expect[k]) missing += lat_expect[k];
+    if (missing != 0) fail($sformatf("%s: %0d read latency events missing", what, missing));
+    lat_expect.delete();
   endtask
 
   task automatic check_log_drained(string what);
@@ -1226,6 +1285,8 @@ module tb_iol_sched;
   endtask
 
   task automatic do_reset(int cycles_low);
+    // Events of reads in flight are lost with the reset
+    lat_expect.delete();
     in_reset = 1;
     rst_n <= 0;
     repeat (cycles_low) @(posedge clk);
@@ -1322,7 +1383,8 @@ module tb_iol_sched;
     wait_idle(20000, "after reset");
   endtask
 
-  // Power stop with a suspended program: it is resumed and reads stay queued
+  // Power stop with a suspended program: it is resumed and finished, and the reads
+  // queued on the die run after it
   task automatic phase_power_stop();
     int die = 9;
     int resumes;
@@ -1345,12 +1407,30 @@ module tb_iol_sched;
     repeat (T_PROG * 3) @(posedge clk);
     if (n_resumes == resumes) fail("suspended program not resumed after pwr_stop");
     if (n_prog_done == progs) fail("program not finished after pwr_stop");
+    reads_left_fail(die, "after pwr_stop with a suspended program");
     do_reset(4);
     pwr_stop <= 0;
     repeat (10) @(posedge clk);
   endtask
 
-  // Power stop during an erase: the erase is suspended and left, programs still run
+  // Wait for the reads of a die, then fail for every one still waiting
+  task automatic reads_left_fail(int die, string what);
+    int start = cycle;
+    bit left = 1;
+    while (left && cycle - start < 10 * T_PROG) begin
+      left = 0;
+      for (int c = 0; c < CLIENTS; c++)
+      for (int i = 0; i < 2 * TAGS; i++)
+      if (rd_tab[c][i].valid && rd_tab[c][i].die == die) left = 1;
+      if (left) @(posedge clk);
+    end
+    for (int c = 0; c < CLIENTS; c++)
+      for (int i = 0; i < 2 * TAGS; i++)
+        if (rd_tab[c][i].valid && rd_tab[c][i].die == die)
+          fail($sformatf("read of client %0d on die %0d not served %s", c, die, what));
+  endtask
+
+  // Power stop during an erase: the erase is suspended and left, programs and reads still run
   task automatic phase_power_stop_erase();
     int die = 3;
     int progs;
@@ -1371,8 +1451,15 @@ module tb_iol_sched;
     end
     progs = n_prog_done;
     program_request(1, die);
+    read_request(CL_MIS, 1, die, 12, 0, 8'h01, 0);
+    @(posedge clk);
+    while (nrd_valid[CL_MIS]) @(posedge clk);
+    read_request(CL_PGW, 0, die, 12, 1, 8'h02, 0);
+    @(posedge clk);
+    while (nrd_valid[CL_PGW]) @(posedge clk);
     repeat (T_PROG * 3) @(posedge clk);
     if (n_prog_done == progs) fail("program not run beside the suspended erase");
+    reads_left_fail(die, "beside an erase parked by pwr_stop");
     if (susp_kind[die] != OP_ERASE) fail("erase resumed after pwr_stop");
     do_reset(4);
     pwr_stop <= 0;
@@ -1408,6 +1495,8 @@ module tb_iol_sched;
     n_suspends = 0;
     n_resumes = 0;
     n_retries = 0;
+    n_lat_seen = 0;
+    n_lat_expected = 0;
     stop_cycle = 0;
     reg_min_run = MIN_RUN;
     reg_retry_limit = RETRY_LIMIT;
@@ -1465,6 +1554,10 @@ module tb_iol_sched;
 
     $display("reads %0d (host %0d), programs %0d, erases %0d, suspends %0d, resumes %0d",
              n_reads_done, n_host_done, n_prog_done, n_erase_done, n_suspends, n_resumes);
+    $display("read latency events %0d of %0d completions, less those cut by a reset", n_lat_seen,
+             n_lat_expected);
+    $display("program data started at worst %0d cycles after its command", data_start_worst);
+    if (n_lat_seen == 0) fail("no read latency event");
     $display("retries %0d, worst bound slack %0d cycles", n_retries, worst_slack);
     $display("host reads over the bound behind program data (known issue): %0d", n_data_window);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);

@@ -22,7 +22,10 @@ module iol_page_writer_chk (
     input logic host_open_q,
     input logic [3:0] host_desc_q,
     input logic gc_open_q,
-    input logic [3:0] gc_desc_q
+    input logic [3:0] gc_desc_q,
+    input logic pull_take,
+    input logic [3:0] pull_desc,
+    input logic [15:0] pulled_q
 );
 
   // Requests hold until accepted
@@ -43,6 +46,10 @@ module iol_page_writer_chk (
   // Programs are aligned to page pairs
   a_prg_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) pgw_prg_valid |-> pgw_prg_pfa[2:0] == 3'd0);
+
+  // Each program the scheduler took is pulled once
+  a_pull_once :
+  assert property (@(posedge clk) disable iff (!rst_n) pull_take |-> !pulled_q[pull_desc]);
 
   // The host and GC streams never share a descriptor
   a_open_distinct :

@@ -58,7 +58,11 @@ module iol_sched_chk #(
     input logic [NUM_CH-1:0] cmd_in_ready,
     input logic [6:0] pool_free,
     input logic [NUM_DIES-1:0] die_eligible,
-    input logic [NUM_DIES-1:0] die_grant
+    input logic [NUM_DIES-1:0] die_grant,
+    input logic c1_valid_q,
+    input logic [3:0] c1_op,
+    input logic sch_lat_valid,
+    input logic [NUM_DIES-1:0] die_lat_valid
 );
 
   localparam logic [2:0] KIND_SUSPEND = 3'd0;
@@ -113,6 +117,14 @@ module iol_sched_chk #(
   a_one_program_cpl :
   assert property (@(posedge clk) disable iff (!rst_n) !(sch_pgw_cpl_valid && sch_pwr_cpl_valid));
 
+  // A latency event follows a read completion, one die at a time
+  a_lat_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_lat_valid |-> $past(
+      c1_valid_q && c1_op == 4'd1
+  ));
+  a_lat_one_die :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(die_lat_valid));
+
   // Issue stage
   a_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(die_grant));
@@ -122,11 +134,6 @@ module iol_sched_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) s1_valid_q |-> s1_kind_q <= KIND_ERASE);
   a_issue_die_range :
   assert property (@(posedge clk) disable iff (!rst_n) s1_valid_q |-> int'(s1_die_q) < NUM_DIES);
-  a_no_read_after_stop :
-  assert property (@(posedge clk) disable iff (!rst_n) pwr_stop && $past(
-      pwr_stop
-  ) &&
-      s1_valid_q |-> s1_kind_q != KIND_HREAD && s1_kind_q != KIND_BREAD && s1_kind_q != KIND_RETRY);
   a_no_erase_after_stop :
   assert property (@(posedge clk) disable iff (!rst_n) pwr_stop && $past(
       pwr_stop

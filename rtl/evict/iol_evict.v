@@ -40,6 +40,7 @@ module iol_evict (
     evc_job_seq_valid,
     evc_job_seq,
     evc_job_die,
+    evc_job_poison,
     pgw_evc_done_valid,
     pgw_evc_done_lfn,
     pgw_evc_done_ok,
@@ -92,6 +93,7 @@ module iol_evict (
   output evc_job_seq_valid;
   output [SEQ_W-1:0] evc_job_seq;
   output [DIE_W-1:0] evc_job_die;
+  output evc_job_poison;
   input pgw_evc_done_valid;
   input [LFN_W-1:0] pgw_evc_done_lfn;
   input pgw_evc_done_ok;
@@ -105,7 +107,7 @@ module iol_evict (
   localparam DEMAND_COUNT_W = $clog2(DEMAND_DEPTH + 1);
   localparam JOB_DEPTH = 4;
   localparam JOB_COUNT_W = $clog2(JOB_DEPTH + 1);
-  localparam JOB_W = LFN_W + WAY_W + LINE_MASK_W;
+  localparam JOB_W = 1 + LFN_W + WAY_W + LINE_MASK_W;
   localparam INFLIGHT_MAX = 128;
   localparam INFLIGHT_W = 8;
   localparam SCAN_PICKS = 16;
@@ -169,7 +171,9 @@ module iol_evict (
       .rst_n(rst_n),
       .in_valid(job_in_valid),
       .in_ready(job_in_ready),
-      .in_data({dir_evc_rsp_lfn, dir_evc_rsp_way, dir_evc_rsp_vmask}),
+      .in_data({
+        dir_evc_rsp_flags[WFLAG_POISON], dir_evc_rsp_lfn, dir_evc_rsp_way, dir_evc_rsp_vmask
+      }),
       .out_valid(job_out_valid),
       .out_ready(pgw_evc_job_ready),
       .out_data(job_out_data),
@@ -177,7 +181,8 @@ module iol_evict (
   );
 
   assign evc_job_valid = job_out_valid;
-  assign evc_job_lfn = job_out_data[JOB_W-1-:LFN_W];
+  assign evc_job_poison = job_out_data[JOB_W-1];
+  assign evc_job_lfn = job_out_data[JOB_W-2-:LFN_W];
   assign evc_job_way = job_out_data[LINE_MASK_W+:WAY_W];
   assign evc_job_vmask = job_out_data[LINE_MASK_W-1:0];
   assign evc_job_src_valid = 1'b0;
@@ -268,7 +273,11 @@ module iol_evict (
           if (dir_evc_rsp_valid) begin
             state_q <= ST_IDLE;
             if (source_q != SRC_DEMAND) begin
-              if (rsp_done && (picks_q != SCAN_PICKS[PICK_W-1:0] - 1'b1)) begin
+              // Keep the flush on a set until the directory finds it clean, because the
+              // pick share left over from budget cleaning would skip dirty frames
+              if (rsp_done && (source_q == SRC_FLUSH)) begin
+                picks_q <= {PICK_W{1'b0}};
+              end else if (rsp_done && (picks_q != SCAN_PICKS[PICK_W-1:0] - 1'b1)) begin
                 picks_q <= picks_q + 1'b1;
               end else if (rsp_declined || rsp_refused) begin
                 state_q <= ST_HOLD;

@@ -6,6 +6,7 @@ module iol_page_writer (
     // region bases
     reg_base_cache,
     reg_base_staging,
+    reg_base_poison,
     // evictor jobs
     evc_job_valid,
     pgw_evc_job_ready,
@@ -17,6 +18,7 @@ module iol_page_writer (
     evc_job_seq_valid,
     evc_job_seq,
     evc_job_die,
+    evc_job_poison,
     pgw_evc_done_valid,
     pgw_evc_done_lfn,
     pgw_evc_done_ok,
@@ -31,6 +33,8 @@ module iol_page_writer (
     gc_job_seq_valid,
     gc_job_seq,
     gc_job_die,
+    gc_job_clean,
+    gc_job_poison,
     pgw_gc_done_valid,
     pgw_gc_done_lfn,
     pgw_gc_done_ok,
@@ -145,6 +149,7 @@ module iol_page_writer (
 
   input [BASE_W-1:0] reg_base_cache;
   input [BASE_W-1:0] reg_base_staging;
+  input [BASE_W-1:0] reg_base_poison;
 
   input evc_job_valid;
   output pgw_evc_job_ready;
@@ -156,6 +161,7 @@ module iol_page_writer (
   input evc_job_seq_valid;
   input [SEQ_W-1:0] evc_job_seq;
   input [DIE_W-1:0] evc_job_die;
+  input evc_job_poison;
   output pgw_evc_done_valid;
   output [LFN_W-1:0] pgw_evc_done_lfn;
   output pgw_evc_done_ok;
@@ -170,6 +176,8 @@ module iol_page_writer (
   input gc_job_seq_valid;
   input [SEQ_W-1:0] gc_job_seq;
   input [DIE_W-1:0] gc_job_die;
+  input gc_job_clean;
+  input gc_job_poison;
   output pgw_gc_done_valid;
   output [LFN_W-1:0] pgw_gc_done_lfn;
   output pgw_gc_done_ok;
@@ -278,9 +286,9 @@ module iol_page_writer (
   localparam SLOT_COUNT_W = 4;
   localparam REC_ADDR_W = DESC_W + PSLOT_W;
   localparam NUM_RECS = 1 << REC_ADDR_W;
-  localparam REC_W = 1 + SP0_LFN_W + SEQ_W + LINE_MASK_W + FRAME_ID_W;
+  localparam REC_W = 2 + SP0_LFN_W + SEQ_W + LINE_MASK_W + FRAME_ID_W;
   localparam POIS_REC_W = 1 + POISON_W;
-  localparam CPL_REC_W = LFN_W + WAY_W + 1 + 1 + PFA_W + SEQ_W;
+  localparam CPL_REC_W = LFN_W + WAY_W + 1 + 1 + 1 + PFA_W + SEQ_W;
   localparam IDLE_LIMIT = 2048;
   localparam IDLE_W = 12;
   localparam CQ_W = 5;
@@ -349,14 +357,16 @@ module iol_page_writer (
     end
   end
 
-  // Job intake: GC first, then the evictor
+  // Job intake: GC first, then the evictor. Jobs keep coming in after pwr_stop,
+  // because the evictor and the collector picked them before the stop and the
+  // drain waits for every frame they hold.
   wire frame_job_ready;
   wire gc_fits = gc_open_q && (gc_die_q == gc_job_die) && (dstate_q[gc_desc_q] == D_OPEN) &&
       (dused_q[gc_desc_q] != FRAMES_PER_PAIR[SLOT_COUNT_W-1:0]);
   wire host_fits = host_open_q && (dstate_q[host_desc_q] == D_OPEN) &&
       (dused_q[host_desc_q] != FRAMES_PER_PAIR[SLOT_COUNT_W-1:0]);
-  wire take_gc = !pwr_stop && gc_job_valid && gc_fits && frame_job_ready;
-  wire take_evc = !pwr_stop && !take_gc && evc_job_valid && host_fits && frame_job_ready;
+  wire take_gc = gc_job_valid && gc_fits && frame_job_ready;
+  wire take_evc = !take_gc && evc_job_valid && host_fits && frame_job_ready;
   wire take_job = take_gc || take_evc;
   wire [DESC_W-1:0] job_desc = take_gc ? gc_desc_q : host_desc_q;
   wire [SLOT_COUNT_W-1:0] job_used = dused_q[job_desc];
@@ -365,6 +375,8 @@ module iol_page_writer (
   wire [WAY_W-1:0] job_way = take_gc ? gc_job_way : evc_job_way;
   wire [LINE_MASK_W-1:0] job_vmask = take_gc ? gc_job_vmask : evc_job_vmask;
   wire job_src_valid = take_gc && gc_job_src_valid;
+  wire job_owns_way = !take_gc || gc_job_clean;
+  wire job_poison = take_gc ? gc_job_poison : evc_job_poison;
   wire [PFA_W-1:0] job_src_pfa = gc_job_src_pfa;
   wire [SEQ_W-1:0] job_seq = (take_gc && gc_job_seq_valid) ? gc_job_seq : dseq_q[job_desc];
   wire [SET_W-1:0] job_set = {{(SET_W - SET_IDX_W) {1'b0}}, job_lfn[SET_IDX_W-1:0]};
@@ -372,13 +384,16 @@ module iol_page_writer (
   assign pgw_gc_job_ready  = take_gc;
   assign pgw_evc_job_ready = take_evc;
 
-  // Close an open descriptor when full, idle, or needed on another die
+  // Close an open descriptor when full, idle, or needed on another die, and after
+  // pwr_stop as soon as no job waits for it
   wire host_close = host_open_q && (dstate_q[host_desc_q] == D_OPEN) && !take_evc &&
       ((dused_q[host_desc_q] == FRAMES_PER_PAIR[SLOT_COUNT_W-1:0]) ||
+       (pwr_stop && !evc_job_valid && dused_q[host_desc_q] != 0) ||
        (host_idle_q == IDLE_LIMIT[IDLE_W-1:0] && dused_q[host_desc_q] != 0));
   wire gc_close = gc_open_q && (dstate_q[gc_desc_q] == D_OPEN) && !take_gc &&
       ((dused_q[gc_desc_q] == FRAMES_PER_PAIR[SLOT_COUNT_W-1:0]) ||
        (gc_idle_q == IDLE_LIMIT[IDLE_W-1:0] && dused_q[gc_desc_q] != 0) ||
+       (pwr_stop && !gc_job_valid && dused_q[gc_desc_q] != 0) ||
        (gc_job_valid && gc_job_die != gc_die_q));
 
   // Allocation of destination pages
@@ -403,8 +418,8 @@ module iol_page_writer (
   end
 
   wire want_host = evc_job_valid && !host_open_q && free_any &&
-      (host_busy < HOST_DESC_MAX[DESC_W:0]) && !pwr_stop;
-  wire want_gc = gc_job_valid && !gc_open_q && free_any && !pwr_stop;
+      (host_busy < HOST_DESC_MAX[DESC_W:0]);
+  wire want_gc = gc_job_valid && !gc_open_q && free_any;
   wire al_start = (al_state_q == AL_IDLE) && (realloc_any || want_gc || want_host);
   wire al_ok = (al_state_q == AL_WAIT) && blk_pgw_alloc_rsp_valid && blk_pgw_alloc_rsp_ok;
   wire al_fail = (al_state_q == AL_WAIT) && blk_pgw_alloc_rsp_valid && !blk_pgw_alloc_rsp_ok;
@@ -567,7 +582,7 @@ module iol_page_writer (
   wire rec_wr_en = take_job || close_write;
   wire [REC_ADDR_W-1:0] rec_wr_addr = take_job ? {job_desc, job_slot} : {close_desc, close_slot};
   wire [REC_W-1:0] rec_wr_data = take_job ?
-      {1'b0, {(SP0_LFN_W - LFN_W) {1'b0}}, job_lfn, job_seq, job_vmask, job_set, job_way} :
+      {1'b0, job_poison, {(SP0_LFN_W - LFN_W) {1'b0}}, job_lfn, job_seq, job_vmask, job_set, job_way} :
       {1'b1, {(REC_W - 1) {1'b0}}};
   wire pois_wr_en = fdone_valid || close_write;
   wire [REC_ADDR_W-1:0] pois_wr_addr = fdone_valid ? {fdone_desc, fdone_slot} :
@@ -576,6 +591,11 @@ module iol_page_writer (
       {1'b1, {POISON_W{1'b0}}};
 
   // Program stream
+  wire st_prime_valid;
+  wire [DESC_W-1:0] st_prime_desc;
+  wire st_take_valid;
+  wire [DESC_W-1:0] st_take_desc;
+  wire st_flush_done;
   wire st_dmq_valid;
   wire st_dmq_ready;
   wire [DRAM_ADDR_W-1:0] st_dmq_addr;
@@ -589,6 +609,12 @@ module iol_page_writer (
       .rst_n(rst_n),
       .reg_base_cache(reg_base_cache),
       .reg_base_staging(reg_base_staging),
+      .reg_base_poison(reg_base_poison),
+      .prime_valid(st_prime_valid),
+      .prime_desc(st_prime_desc),
+      .take_valid(st_take_valid),
+      .take_desc(st_take_desc),
+      .flush_done(st_flush_done),
       .pull_valid(sch_pgw_pull_valid),
       .pull_desc(sch_pgw_pull_tag[DESC_W-1:0]),
       .pull_ready(pgw_pull_ready),
@@ -666,7 +692,7 @@ module iol_page_writer (
       .rd_data(cp_rec),
       .wr_en(take_job),
       .wr_addr({job_desc, job_slot}),
-      .wr_data({job_lfn, job_way, take_gc, job_src_valid, job_src_pfa, job_seq})
+      .wr_data({job_lfn, job_way, take_gc, job_owns_way, job_src_valid, job_src_pfa, job_seq})
   );
 
   // Age of each descriptor's page grant: older_q[i][j] is set when i was
@@ -675,10 +701,17 @@ module iol_page_writer (
   reg [NUM_DESC-1:0] older_q[0:NUM_DESC-1];
   reg [NUM_DESC-1:0] prog_ready;
   reg [NUM_DESC-1:0] prog_blocked;
+  reg [NUM_DESC-1:0] primed_q;
+  reg [NUM_DESC-1:0] pulled_q;
+  reg [NUM_DESC-1:0] offer_oldest;
+  reg [NUM_DESC-1:0] prime_ready;
+  reg [NUM_DESC-1:0] prime_oldest;
   reg prog_any;
   reg [DESC_W-1:0] prog_desc;
   reg prog_hold_q;
   reg [DESC_W-1:0] prog_hold_desc_q;
+  reg prime_any;
+  reg [DESC_W-1:0] prime_pick;
   integer e;
 
   function pending_program;
@@ -700,19 +733,36 @@ module iol_page_writer (
           prog_blocked[d] = 1'b1;
         end
       end
-      prog_ready[d] = (dstate_q[d] == D_PROG_Q) && !prog_blocked[d];
+      prog_ready[d]  = (dstate_q[d] == D_PROG_Q) && !prog_blocked[d];
+      prime_ready[d] = (dstate_q[d] == D_PROG) && !pulled_q[d] && !primed_q[d];
     end
   end
 
-  // Keep offering the same page pair until the scheduler takes it
+  // Offer the oldest staged page pair first, and keep offering it until the
+  // scheduler takes it
   always @(*) begin
-    prog_any  = prog_hold_q || (|prog_ready);
-    prog_desc = prog_hold_desc_q;
-    if (!prog_hold_q) begin
-      for (d = NUM_DESC - 1; d >= 0; d = d - 1) begin
-        if (prog_ready[d]) begin
-          prog_desc = d[DESC_W-1:0];
+    for (d = 0; d < NUM_DESC; d = d + 1) begin
+      offer_oldest[d] = prog_ready[d];
+      prime_oldest[d] = prime_ready[d];
+      for (e = 0; e < NUM_DESC; e = e + 1) begin
+        if (prog_ready[e] && older_q[e][d]) begin
+          offer_oldest[d] = 1'b0;
         end
+        if (prime_ready[e] && older_q[e][d]) begin
+          prime_oldest[d] = 1'b0;
+        end
+      end
+    end
+    prog_any   = prog_hold_q || (|prog_ready);
+    prog_desc  = prog_hold_desc_q;
+    prime_any  = |prime_ready;
+    prime_pick = {DESC_W{1'b0}};
+    for (d = NUM_DESC - 1; d >= 0; d = d - 1) begin
+      if (!prog_hold_q && offer_oldest[d]) begin
+        prog_desc = d[DESC_W-1:0];
+      end
+      if (prime_oldest[d]) begin
+        prime_pick = d[DESC_W-1:0];
       end
     end
   end
@@ -729,6 +779,36 @@ module iol_page_writer (
     end else begin
       prog_hold_q <= prog_any && !sch_pgw_prg_ready;
       prog_hold_desc_q <= prog_desc;
+    end
+  end
+
+  // Prefetch the oldest page pair the scheduler has taken and not pulled yet,
+  // because it is the likeliest next pull. A pull for another one costs a refetch.
+  assign st_prime_valid = prime_any;
+  assign st_prime_desc  = prime_pick;
+  wire [DESC_W-1:0] pull_desc = sch_pgw_pull_tag[DESC_W-1:0];
+  wire pull_take = sch_pgw_pull_valid && pgw_pull_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      primed_q <= {NUM_DESC{1'b0}};
+      pulled_q <= {NUM_DESC{1'b0}};
+    end else begin
+      for (d = 0; d < NUM_DESC; d = d + 1) begin
+        if (prog_issue && prog_desc == d[DESC_W-1:0]) begin
+          primed_q[d] <= 1'b0;
+          pulled_q[d] <= 1'b0;
+        end else begin
+          if (st_flush_done) begin
+            primed_q[d] <= 1'b0;
+          end else if (st_take_valid && st_take_desc == d[DESC_W-1:0]) begin
+            primed_q[d] <= 1'b1;
+          end
+          if (pull_take && pull_desc == d[DESC_W-1:0]) begin
+            pulled_q[d] <= 1'b1;
+          end
+        end
+      end
     end
   end
 
@@ -811,7 +891,8 @@ module iol_page_writer (
   reg cp_rec_valid_q;
   wire [LFN_W-1:0] cp_lfn = cp_rec_q[CPL_REC_W-1-:LFN_W];
   wire [WAY_W-1:0] cp_way = cp_rec_q[CPL_REC_W-1-LFN_W-:WAY_W];
-  wire cp_gc = cp_rec_q[SEQ_W+PFA_W+1];
+  wire cp_gc = cp_rec_q[SEQ_W+PFA_W+2];
+  wire cp_owns_way = cp_rec_q[SEQ_W+PFA_W+1];
   wire cp_cas = cp_rec_q[SEQ_W+PFA_W];
   wire [PFA_W-1:0] cp_old = cp_rec_q[SEQ_W+:PFA_W];
   wire [SEQ_W-1:0] cp_seq = cp_rec_q[SEQ_W-1:0];
@@ -849,7 +930,7 @@ module iol_page_writer (
         CP_MAP_WAIT: begin
           if (cp_rsp_valid) begin
             cp_ok_q <= !cp_cas || map_pgw_rsp_ok;
-            cp_state_q <= CP_DIR;
+            cp_state_q <= cp_owns_way ? CP_DIR : CP_NEXT;
           end
         end
         CP_DIR: begin
@@ -935,8 +1016,10 @@ module iol_page_writer (
   assign pgw_dop_flags = cp_ok_q ? {DFLAG_W{1'b0}} :
       ({{(DFLAG_W - 1) {1'b0}}, 1'b1} << DFLAG_KEEP_DIRTY);
 
-  // Report each finished frame to its source
-  wire cp_done = (cp_state_q == CP_DIR_WAIT) && dir_pgw_rsp_valid;
+  // Report each finished frame to its source. A relocation that owns no way
+  // finishes with its mapping answer, because the collector unpins the way itself.
+  wire cp_done = ((cp_state_q == CP_DIR_WAIT) && dir_pgw_rsp_valid) ||
+      ((cp_state_q == CP_NEXT) && !cp_owns_way);
   assign pgw_evc_done_valid = cp_done && !cp_gc;
   assign pgw_evc_done_lfn = cp_lfn;
   assign pgw_evc_done_ok = cp_ok_q;

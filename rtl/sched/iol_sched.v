@@ -110,10 +110,12 @@ module iol_sched (
     nand_rd_tdata,
     nand_rd_tlast,
     nand_rd_tuser,
-    // error log
+    // error log and read latency
     sch_err_valid,
     sch_err_code,
-    sch_err_info
+    sch_err_info,
+    sch_lat_valid,
+    sch_lat_cycles
 );
 
   parameter NUM_DIES = 16;
@@ -121,6 +123,7 @@ module iol_sched (
 
   `include "iol_defs.vh"
   `include "iol_nand.vh"
+  `include "iol_regmap.vh"
 
   input clk;
   input rst_n;
@@ -235,6 +238,8 @@ module iol_sched (
   output sch_err_valid;
   output [ERR_CODE_W-1:0] sch_err_code;
   output [ERR_INFO_W-1:0] sch_err_info;
+  output sch_lat_valid;
+  output [HIST_LAT_W-1:0] sch_lat_cycles;
 
   // Unit-local sizes
   localparam CH_W = $clog2(NUM_CH);
@@ -476,6 +481,13 @@ module iol_sched (
   wire [NUM_DIES*FRAME_IDX_W-1:0] die_drop_frame;
   wire [NUM_DIES-1:0] die_data_done;
   wire [NUM_DIES-1:0] die_start_seen;
+  wire [NUM_DIES-1:0] die_program_seen;
+  wire [NUM_DIES-1:0] die_read_seen;
+  wire [NUM_DIES*NTAG_W-1:0] die_read_seen_tag;
+  wire [NUM_DIES-1:0] die_read_end_seen;
+  wire [NUM_DIES*NTAG_W-1:0] die_read_end_tag;
+  wire [NUM_DIES-1:0] die_lat_valid;
+  wire [NUM_DIES*HIST_LAT_W-1:0] die_lat_cycles;
   wire [NUM_DIES-1:0] die_program_source;
   wire [NUM_DIES*NTAG_W-1:0] die_program_tag;
   wire [NUM_DIES*NTAG_W-1:0] die_erase_tag;
@@ -525,6 +537,13 @@ module iol_sched (
           .cpl_suspended(c1_word_q[NCPL_SUSPENDED_BIT]),
           .data_done(die_data_done[g]),
           .start_seen(die_start_seen[g]),
+          .program_seen(die_program_seen[g]),
+          .read_seen(die_read_seen[g]),
+          .read_seen_tag(die_read_seen_tag[g*NTAG_W+:NTAG_W]),
+          .read_end_seen(die_read_end_seen[g]),
+          .read_end_tag(die_read_end_tag[g*NTAG_W+:NTAG_W]),
+          .lat_valid(die_lat_valid[g]),
+          .lat_cycles(die_lat_cycles[g*HIST_LAT_W+:HIST_LAT_W]),
           .program_source(die_program_source[g]),
           .program_tag(die_program_tag[g*NTAG_W+:NTAG_W]),
           .erase_tag(die_erase_tag[g*NTAG_W+:NTAG_W]),
@@ -536,6 +555,11 @@ module iol_sched (
   // Command queues per channel
   wire [NUM_CH-1:0] cmd_push;
   wire [NUM_CH-1:0] cmd_in_ready;
+  wire [NUM_CH-1:0] s1_push;
+  wire [NUM_CH-1:0] wr_cmd_valid;
+  wire [NUM_CH*NCMD_W-1:0] wr_cmd_word;
+  wire [NUM_CH-1:0] wr_cmd_taken;
+  wire [NUM_CH-1:0] wr_cmd_seen;
   wire [NUM_CH*CMD_COUNT_W-1:0] cmd_count;
   wire [NUM_CH*PULL_COUNT_W-1:0] pull_count;
   wire pull_idle;
@@ -551,39 +575,76 @@ module iol_sched (
           .rst_n(rst_n),
           .in_valid(cmd_push[g] && cmd_in_ready[g]),
           .in_ready(cmd_in_ready[g]),
-          .in_data(s1_word),
+          .in_data(s1_push[g] ? s1_word : wr_cmd_word[g*NCMD_W+:NCMD_W]),
           .out_valid(nand_cmd_valid[g]),
           .out_ready(nand_cmd_ready[g]),
           .out_data(nand_cmd_data[g*NCMD_W+:NCMD_W]),
           .count(cmd_count[g*CMD_COUNT_W+:CMD_COUNT_W])
       );
-      assign cmd_push[g] = s1_valid_q && (s1_die_q[CH_W-1:0] == g);
+      // A program command waits in the data engine until its source has the data ready.
+      // The issue stage goes first, and stops choosing this channel while one waits.
+      assign s1_push[g] = s1_valid_q && (s1_die_q[CH_W-1:0] == g) && (s1_kind_q != KIND_PROGRAM);
+      assign wr_cmd_taken[g] = wr_cmd_valid[g] && !s1_push[g] && cmd_in_ready[g];
+      assign cmd_push[g] = s1_push[g] || wr_cmd_taken[g];
     end
   endgenerate
 
-  // Note erases and resumes as the channels take them
-  reg [NUM_DIES-1:0] start_seen_q;
-  reg [NUM_DIES-1:0] start_seen_c;
+  // Note commands and completions as the channels take them
+  reg [NUM_CH-1:0] cmd_seen_q;
+  reg [NUM_CH*NCMD_OP_W-1:0] cmd_seen_op_q;
+  reg [NUM_CH*DIE_W-1:0] cmd_seen_die_q;
+  reg [NUM_CH*NTAG_W-1:0] cmd_seen_tag_q;
+  reg [NUM_CH-1:0] cpl_seen_q;
+  reg [NUM_CH*NCMD_OP_W-1:0] cpl_seen_op_q;
+  reg [NUM_CH*DIE_W-1:0] cpl_seen_die_q;
+  reg [NUM_CH*NTAG_W-1:0] cpl_seen_tag_q;
   integer t;
-  always @(*) begin
-    start_seen_c = {NUM_DIES{1'b0}};
-    for (t = 0; t < NUM_CH; t = t + 1) begin
-      if (nand_cmd_valid[t] && nand_cmd_ready[t] &&
-          ((nand_cmd_data[t*NCMD_W+NCMD_OP_LSB+:NCMD_OP_W] == NOP_ERASE) ||
-           (nand_cmd_data[t*NCMD_W+NCMD_OP_LSB+:NCMD_OP_W] == NOP_RESUME))) begin
-        start_seen_c[nand_cmd_data[t*NCMD_W+NCMD_DIE_LSB+:DIE_W]] = 1'b1;
-      end
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      start_seen_q <= {NUM_DIES{1'b0}};
+      cmd_seen_q <= {NUM_CH{1'b0}};
+      cpl_seen_q <= {NUM_CH{1'b0}};
     end else begin
-      start_seen_q <= start_seen_c;
+      cmd_seen_q <= nand_cmd_valid & nand_cmd_ready;
+      cpl_seen_q <= nand_cpl_valid & nand_cpl_ready;
     end
   end
-  assign die_start_seen = start_seen_q;
+
+  always @(posedge clk) begin
+    for (t = 0; t < NUM_CH; t = t + 1) begin
+      cmd_seen_op_q[t*NCMD_OP_W+:NCMD_OP_W] <= nand_cmd_data[t*NCMD_W+NCMD_OP_LSB+:NCMD_OP_W];
+      cmd_seen_die_q[t*DIE_W+:DIE_W] <= nand_cmd_data[t*NCMD_W+NCMD_DIE_LSB+:DIE_W];
+      cmd_seen_tag_q[t*NTAG_W+:NTAG_W] <= nand_cmd_data[t*NCMD_W+NCMD_TAG_LSB+:NTAG_W];
+      cpl_seen_op_q[t*NCMD_OP_W+:NCMD_OP_W] <= nand_cpl_data[t*NCPL_W+NCPL_OP_LSB+:NCMD_OP_W];
+      cpl_seen_die_q[t*DIE_W+:DIE_W] <= nand_cpl_data[t*NCPL_W+NCPL_DIE_LSB+:DIE_W];
+      cpl_seen_tag_q[t*NTAG_W+:NTAG_W] <= nand_cpl_data[t*NCPL_W+NCPL_TAG_LSB+:NTAG_W];
+    end
+  end
+
+  // Program commands as the channels take them, for the data engine
+  generate
+    for (g = 0; g < NUM_CH; g = g + 1) begin : g_prog_seen
+      assign wr_cmd_seen[g] = cmd_seen_q[g] &&
+          (cmd_seen_op_q[g*NCMD_OP_W+:NCMD_OP_W] == NOP_PROGRAM);
+    end
+  endgenerate
+
+  // Hand each die the events of its own channel
+  generate
+    for (g = 0; g < NUM_DIES; g = g + 1) begin : g_seen
+      localparam integer CH = g % NUM_CH;
+      wire [NCMD_OP_W-1:0] cmd_op = cmd_seen_op_q[CH*NCMD_OP_W+:NCMD_OP_W];
+      wire [NCMD_OP_W-1:0] cpl_op = cpl_seen_op_q[CH*NCMD_OP_W+:NCMD_OP_W];
+      wire cmd_here = cmd_seen_q[CH] && (cmd_seen_die_q[CH*DIE_W+:DIE_W] == g);
+      wire cpl_here = cpl_seen_q[CH] && (cpl_seen_die_q[CH*DIE_W+:DIE_W] == g);
+      assign die_start_seen[g] = cmd_here && ((cmd_op == NOP_ERASE) || (cmd_op == NOP_RESUME));
+      assign die_program_seen[g] = cmd_here && (cmd_op == NOP_PROGRAM);
+      assign die_read_seen[g] = cmd_here && (cmd_op == NOP_READ);
+      assign die_read_seen_tag[g*NTAG_W+:NTAG_W] = cmd_seen_tag_q[CH*NTAG_W+:NTAG_W];
+      assign die_read_end_seen[g] = cpl_here && (cpl_op == NOP_READ);
+      assign die_read_end_tag[g*NTAG_W+:NTAG_W] = cpl_seen_tag_q[CH*NTAG_W+:NTAG_W];
+    end
+  endgenerate
 
   // Room per channel, counting the command in the issue stage
   reg [NUM_CH-1:0] cmd_room;
@@ -598,14 +659,14 @@ module iol_sched (
   end
 
   // Choose a die, host-class commands first. A program is issued only while no other
-  // program waits for its data, so that its run starts at most one page pair of data
-  // after the command.
+  // program waits for its data, and its command reaches the channel only once its
+  // source has the data ready, so that the data streams at once.
   wire program_open = pull_idle && !(s1_valid_q && (s1_kind_q == KIND_PROGRAM));
   reg [NUM_DIES-1:0] die_eligible;
   integer d;
   always @(*) begin
     for (d = 0; d < NUM_DIES; d = d + 1) begin
-      die_eligible[d] = die_want_valid[d] && cmd_room[d%NUM_CH] &&
+      die_eligible[d] = die_want_valid[d] && cmd_room[d%NUM_CH] && !wr_cmd_valid[d%NUM_CH] &&
           !(s1_valid_q && (s1_die_q == d[DIE_W-1:0])) &&
           ((die_want_kind[d*KIND_W+:KIND_W] != KIND_PROGRAM) ||
            (pull_room[d%NUM_CH] && program_open));
@@ -731,6 +792,7 @@ module iol_sched (
       .push_source(pop_source),
       .push_tag(pop_tag),
       .push_die(s1_die_q),
+      .push_word(s1_word),
       .queue_count(pull_count),
       .queue_idle(pull_idle),
       .pull_valid({sch_pwr_pull_valid, sch_pgw_pull_valid}),
@@ -740,6 +802,10 @@ module iol_sched (
       .wd_ready({sch_pwr_wd_ready, sch_pgw_wd_ready}),
       .wd_data({pwr_wd_data, pgw_wd_data}),
       .wd_last({pwr_wd_last, pgw_wd_last}),
+      .cmd_valid(wr_cmd_valid),
+      .cmd_word(wr_cmd_word),
+      .cmd_taken(wr_cmd_taken),
+      .cmd_seen(wr_cmd_seen),
       .wr_tvalid(nand_wr_tvalid),
       .wr_tready(nand_wr_tready),
       .wr_tdata(nand_wr_tdata),
@@ -847,6 +913,34 @@ module iol_sched (
   assign sch_blk_cpl_valid = blk_cpl_valid_q;
   assign sch_blk_cpl_tag   = blk_cpl_tag_q;
   assign sch_blk_cpl_pass  = blk_cpl_pass_q;
+
+  // Read latency events, at most one completion per cycle
+  reg lat_valid_q;
+  reg [HIST_LAT_W-1:0] lat_cycles_q;
+  reg [HIST_LAT_W-1:0] lat_pick;
+  integer h;
+
+  always @(*) begin
+    lat_pick = {HIST_LAT_W{1'b0}};
+    for (h = 0; h < NUM_DIES; h = h + 1) begin
+      if (die_lat_valid[h]) begin
+        lat_pick = lat_pick | die_lat_cycles[h*HIST_LAT_W+:HIST_LAT_W];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lat_valid_q  <= 1'b0;
+      lat_cycles_q <= {HIST_LAT_W{1'b0}};
+    end else begin
+      lat_valid_q  <= |die_lat_valid;
+      lat_cycles_q <= lat_pick;
+    end
+  end
+
+  assign sch_lat_valid  = lat_valid_q;
+  assign sch_lat_cycles = lat_cycles_q;
 
   // Read streams per channel
   wire [NUM_CH-1:0] rd_out_valid;

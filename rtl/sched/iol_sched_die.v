@@ -40,6 +40,13 @@ module iol_sched_die (
     cpl_suspended,
     data_done,
     start_seen,
+    program_seen,
+    read_seen,
+    read_seen_tag,
+    read_end_seen,
+    read_end_tag,
+    lat_valid,
+    lat_cycles,
     program_source,
     program_tag,
     erase_tag,
@@ -50,6 +57,7 @@ module iol_sched_die (
 
   `include "iol_defs.vh"
   `include "iol_nand.vh"
+  `include "iol_regmap.vh"
 
   // Command kinds, highest priority first
   localparam KIND_W = 3;
@@ -66,6 +74,8 @@ module iol_sched_die (
   localparam [TIMER_W-1:0] TIMER_MAX = {TIMER_W{1'b1}};
   localparam [NCMD_RETRY_W-1:0] LEVEL_ONE = 1;
   localparam [1:0] PCOUNT_ONE = 2'd1;
+  localparam [HIST_LAT_W-1:0] LAT_MAX = {HIST_LAT_W{1'b1}};
+  localparam [HIST_LAT_W-1:0] LAT_ONE = 1;
 
   input clk;
   input rst_n;
@@ -114,6 +124,14 @@ module iol_sched_die (
 
   input data_done;
   input start_seen;
+  input program_seen;
+  input read_seen;
+  input [NTAG_W-1:0] read_seen_tag;
+  input read_end_seen;
+  input [NTAG_W-1:0] read_end_tag;
+
+  output lat_valid;
+  output [HIST_LAT_W-1:0] lat_cycles;
 
   output program_source;
   output [NTAG_W-1:0] program_tag;
@@ -191,9 +209,10 @@ module iol_sched_die (
   wire program_any = (program_count_q != 2'd0);
   wire program_running = program_any && !program_suspended_q;
   wire program_started = program_running && program_loaded_q[0] && !erase_valid_q;
-  // The first run of a program is counted from its command, so that a host read
-  // that arrives while the page data is still moving waits at most the minimum
-  // run; every resumed run is pure array time and still gets the whole minimum.
+  // The first run of a program is counted from the channel taking its command, so
+  // that a host read arriving while the page data moves waits at most the minimum
+  // run or the transfer. Every resumed run is pure array time and gets the whole
+  // minimum.
   wire program_counted = program_running && !erase_valid_q;
   wire erase_running = erase_valid_q && !erase_suspended_q;
   wire array_busy = erase_running || program_running || suspend_pending_q;
@@ -215,12 +234,15 @@ module iol_sched_die (
 
   // Reads run on an idle die, host reads also on a suspended one. A suspension serves
   // only the host reads that waited when it began, so the operation cannot starve.
-  wire host_path = !pwr_stop && !array_busy;
+  // After pwr_stop reads keep running on a die whose erase is parked, because the
+  // drain waits for the fills and hole reads already queued.
+  wire host_path = !array_busy;
   wire suspended_any = erase_suspended_q || program_suspended_q;
   wire want_host_retry = host_path && redo_any && redo_host;
-  wire want_host_read = host_path && queue_host && free_slot && (!suspended_any || serve_left);
+  wire want_host_read = host_path && queue_host && free_slot &&
+      (!suspended_any || serve_left || pwr_stop);
   // A background read takes only one slot, so a host read always finds the other
-  wire back_path = !pwr_stop && array_idle;
+  wire back_path = pwr_stop ? !array_busy && !program_any : array_idle;
   wire any_back_slot = |(slot_valid_q & ~slot_host_q);
   wire want_back_retry = back_path && redo_any && !redo_host;
   wire want_back_read = back_path && queue_background && free_slot && !any_back_slot;
@@ -365,7 +387,6 @@ module iol_sched_die (
     if (data_done) begin
       if ((program_count_n != 2'd0) && !program_loaded_n[0]) begin
         program_loaded_n[0] = 1'b1;
-        timer_clear = 1'b1;
       end else begin
         program_loaded_n[1] = 1'b1;
       end
@@ -374,6 +395,11 @@ module iol_sched_die (
     // Restart the run when an erase or resume reaches the channel, because the die
     // starts it there and not when it was queued
     if (start_seen) begin
+      timer_clear = 1'b1;
+    end
+
+    // Start the first run of the only program when the channel takes its command
+    if (program_seen && (program_count_q == PCOUNT_ONE)) begin
       timer_clear = 1'b1;
     end
 
@@ -500,6 +526,34 @@ module iol_sched_die (
     program_tag_q <= program_tag_n;
     erase_tag_q <= erase_tag_n;
   end
+
+  // Time each read command from the channel taking it to its completion handshake.
+  // Both events arrive one cycle late, so the count starts at one.
+  reg [SLOTS*HIST_LAT_W-1:0] lat_q;
+  reg [SLOTS-1:0] lat_run_q;
+  integer l;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lat_q <= {SLOTS * HIST_LAT_W{1'b0}};
+      lat_run_q <= {SLOTS{1'b0}};
+    end else begin
+      for (l = 0; l < SLOTS; l = l + 1) begin
+        if (read_seen && slot_valid_q[l] && (slot_tag_q[l*NTAG_W+:NTAG_W] == read_seen_tag)) begin
+          lat_q[l*HIST_LAT_W+:HIST_LAT_W] <= LAT_ONE;
+          lat_run_q[l] <= 1'b1;
+        end else if (read_end_seen && lat_run_q[l] &&
+                     (slot_tag_q[l*NTAG_W+:NTAG_W] == read_end_tag)) begin
+          lat_run_q[l] <= 1'b0;
+        end else if (lat_run_q[l] && (lat_q[l*HIST_LAT_W+:HIST_LAT_W] != LAT_MAX)) begin
+          lat_q[l*HIST_LAT_W+:HIST_LAT_W] <= lat_q[l*HIST_LAT_W+:HIST_LAT_W] + LAT_ONE;
+        end
+      end
+    end
+  end
+
+  assign lat_valid = |cpl_hit;
+  assign lat_cycles = cpl_hit[1] ? lat_q[HIST_LAT_W+:HIST_LAT_W] : lat_q[0+:HIST_LAT_W];
 
   assign want_valid = want_valid_c;
   assign want_kind = want_kind_c;

@@ -8,6 +8,7 @@ module iol_sched_wr (
     push_source,
     push_tag,
     push_die,
+    push_word,
     queue_count,
     queue_idle,
     pull_valid,
@@ -17,6 +18,10 @@ module iol_sched_wr (
     wd_ready,
     wd_data,
     wd_last,
+    cmd_valid,
+    cmd_word,
+    cmd_taken,
+    cmd_seen,
     wr_tvalid,
     wr_tready,
     wr_tdata,
@@ -35,16 +40,19 @@ module iol_sched_wr (
   localparam SOURCES = 2;
   localparam CH_W = $clog2(NUM_CH);
   localparam COUNT_W = $clog2(DEPTH + 1);
-  localparam ENTRY_W = 1 + NTAG_W + DIE_W;
+  localparam ENTRY_W = 1 + NCMD_W + NTAG_W + DIE_W;
   localparam BEAT_W = DATA_W + 1;
+  localparam OUT_W = 1 + DIE_W + NWR_USER_W + BEAT_W;
   localparam FCOUNT_W = 3;
   localparam integer LAST_FRAME_INT = FRAMES_PER_PAIR - 1;
   localparam [FCOUNT_W-1:0] LAST_FRAME = LAST_FRAME_INT[FCOUNT_W-1:0];
 
-  localparam STATE_W = 2;
-  localparam [STATE_W-1:0] ST_IDLE = 2'd0;
-  localparam [STATE_W-1:0] ST_REQUEST = 2'd1;
-  localparam [STATE_W-1:0] ST_STREAM = 2'd2;
+  localparam STATE_W = 3;
+  localparam [STATE_W-1:0] ST_IDLE = 3'd0;
+  localparam [STATE_W-1:0] ST_REQUEST = 3'd1;
+  localparam [STATE_W-1:0] ST_COMMAND = 3'd2;
+  localparam [STATE_W-1:0] ST_SENT = 3'd3;
+  localparam [STATE_W-1:0] ST_STREAM = 3'd4;
 
   input clk;
   input rst_n;
@@ -54,6 +62,7 @@ module iol_sched_wr (
   input push_source;
   input [NTAG_W-1:0] push_tag;
   input [DIE_W-1:0] push_die;
+  input [NCMD_W-1:0] push_word;
   output [NUM_CH*COUNT_W-1:0] queue_count;
   output queue_idle;
 
@@ -64,6 +73,11 @@ module iol_sched_wr (
   output [SOURCES-1:0] wd_ready;
   input [SOURCES*DATA_W-1:0] wd_data;
   input [SOURCES-1:0] wd_last;
+
+  output [NUM_CH-1:0] cmd_valid;
+  output [NUM_CH*NCMD_W-1:0] cmd_word;
+  input [NUM_CH-1:0] cmd_taken;
+  input [NUM_CH-1:0] cmd_seen;
 
   output [NUM_CH-1:0] wr_tvalid;
   input [NUM_CH-1:0] wr_tready;
@@ -89,7 +103,7 @@ module iol_sched_wr (
           .rst_n(rst_n),
           .in_valid(push_valid && (push_channel == c) && queue_ready[c]),
           .in_ready(queue_ready[c]),
-          .in_data({push_source, push_tag, push_die}),
+          .in_data({push_source, push_word, push_tag, push_die}),
           .out_valid(head_valid[c]),
           .out_ready(head_pop[c]),
           .out_data(head_entry[c*ENTRY_W+:ENTRY_W]),
@@ -106,13 +120,16 @@ module iol_sched_wr (
   reg [NTAG_W-1:0] tag_q[0:SOURCES-1];
   reg [DIE_W-1:0] die_q[0:SOURCES-1];
   reg [FCOUNT_W-1:0] frame_q[0:SOURCES-1];
+  reg [NCMD_W-1:0] word_q[0:SOURCES-1];
   wire [SOURCES-1:0] beat_valid;
   wire [SOURCES-1:0] beat_ready;
   wire [SOURCES*BEAT_W-1:0] beat;
   wire [SOURCES-1:0] finish;
   wire [SOURCES*NUM_CH-1:0] source_pop;
-  wire [SOURCES*NUM_DIES-1:0] source_done;
   wire [SOURCES*NUM_CH-1:0] source_owns;
+  wire [SOURCES*NUM_CH-1:0] source_cmd;
+  wire [NUM_CH-1:0] out_ready;
+  wire [SOURCES-1:0] last_frame;
 
   genvar s;
   generate
@@ -123,6 +140,7 @@ module iol_sched_wr (
       for (c = 0; c < NUM_CH; c = c + 1) begin : g_want
         assign want[c] = head_valid[c] && (head_entry[c*ENTRY_W+ENTRY_W-1] == s);
         assign source_owns[s*NUM_CH+c] = (state_q[s] == ST_STREAM) && (channel_q[s] == c);
+        assign source_cmd[s*NUM_CH+c] = (state_q[s] == ST_COMMAND) && (channel_q[s] == c);
         assign source_pop[s*NUM_CH+c] = finish[s] && (channel_q[s] == c);
       end
       iol_rr_arb #(
@@ -145,7 +163,7 @@ module iol_sched_wr (
           end
         end
       end
-      wire [NTAG_W+DIE_W-1:0] granted = head_entry[grant_index*ENTRY_W+:NTAG_W+DIE_W];
+      wire [NCMD_W+NTAG_W+DIE_W-1:0] granted = head_entry[grant_index*ENTRY_W+:NCMD_W+NTAG_W+DIE_W];
 
       // Buffer the source's data
       iol_skid #(
@@ -161,13 +179,10 @@ module iol_sched_wr (
           .out_data(beat[s*BEAT_W+:BEAT_W])
       );
 
-      assign beat_ready[s] = (state_q[s] == ST_STREAM) && wr_tready[channel_q[s]];
+      assign beat_ready[s] = (state_q[s] == ST_STREAM) && out_ready[channel_q[s]];
       wire frame_end = beat_valid[s] && beat_ready[s] && beat[s*BEAT_W+DATA_W];
-      assign finish[s] = frame_end && (frame_q[s] == LAST_FRAME);
-
-      for (c = 0; c < NUM_DIES; c = c + 1) begin : g_done
-        assign source_done[s*NUM_DIES+c] = finish[s] && (die_q[s] == c);
-      end
+      assign last_frame[s] = frame_q[s] == LAST_FRAME;
+      assign finish[s] = frame_end && last_frame[s];
 
       // Step the engine
       always @(posedge clk or negedge rst_n) begin
@@ -177,6 +192,7 @@ module iol_sched_wr (
           tag_q[s]     <= {NTAG_W{1'b0}};
           die_q[s]     <= {DIE_W{1'b0}};
           frame_q[s]   <= {FCOUNT_W{1'b0}};
+          word_q[s]    <= {NCMD_W{1'b0}};
         end else begin
           case (state_q[s])
             ST_IDLE: begin
@@ -185,11 +201,22 @@ module iol_sched_wr (
                 channel_q[s] <= grant_index;
                 tag_q[s]     <= granted[DIE_W+:NTAG_W];
                 die_q[s]     <= granted[DIE_W-1:0];
+                word_q[s]    <= granted[DIE_W+NTAG_W+:NCMD_W];
                 frame_q[s]   <= {FCOUNT_W{1'b0}};
               end
             end
             ST_REQUEST: begin
               if (pull_ready[s]) begin
+                state_q[s] <= ST_COMMAND;
+              end
+            end
+            ST_COMMAND: begin
+              if (cmd_taken[channel_q[s]]) begin
+                state_q[s] <= ST_SENT;
+              end
+            end
+            ST_SENT: begin
+              if (cmd_seen[channel_q[s]]) begin
                 state_q[s] <= ST_STREAM;
               end
             end
@@ -211,20 +238,55 @@ module iol_sched_wr (
   endgenerate
 
   // Route data to the channels
+  wire [NUM_CH-1:0] out_final;
+  wire [NUM_CH*DIE_W-1:0] out_die;
   generate
     for (c = 0; c < NUM_CH; c = c + 1) begin : g_channel
       wire from_second = source_owns[NUM_CH+c];
       wire [BEAT_W-1:0] routed = from_second ? beat[BEAT_W+:BEAT_W] : beat[0+:BEAT_W];
-      assign wr_tvalid[c] = (source_owns[c] && beat_valid[0]) ||
-          (source_owns[NUM_CH+c] && beat_valid[1]);
-      assign wr_tdata[c*DATA_W+:DATA_W] = routed[DATA_W-1:0];
-      assign wr_tlast[c] = routed[DATA_W];
-      assign wr_tuser[c*NWR_USER_W+:NWR_USER_W] = from_second ? tag_q[1] : tag_q[0];
+      wire routed_valid = (source_owns[c] && beat_valid[0]) || (source_owns[NUM_CH+c] && beat_valid[1]);
+      wire routed_final = routed[DATA_W] && (from_second ? last_frame[1] : last_frame[0]);
+      wire [DIE_W-1:0] routed_die = from_second ? die_q[1] : die_q[0];
+      wire [NWR_USER_W-1:0] routed_user = from_second ? tag_q[1] : tag_q[0];
+
+      // Drive the channel from registers to keep the mux off the port
+      iol_skid #(
+          .WIDTH(OUT_W)
+      ) u_out (
+          .clk(clk),
+          .rst_n(rst_n),
+          .in_valid(routed_valid),
+          .in_ready(out_ready[c]),
+          .in_data({routed_final, routed_die, routed_user, routed}),
+          .out_valid(wr_tvalid[c]),
+          .out_ready(wr_tready[c]),
+          .out_data({
+            out_final[c],
+            out_die[c*DIE_W+:DIE_W],
+            wr_tuser[c*NWR_USER_W+:NWR_USER_W],
+            wr_tlast[c],
+            wr_tdata[c*DATA_W+:DATA_W]
+          })
+      );
+
       assign head_pop[c] = source_pop[c] || source_pop[NUM_CH+c];
-    end
-    for (c = 0; c < NUM_DIES; c = c + 1) begin : g_die_done
-      assign done_valid[c] = source_done[c] || source_done[NUM_DIES+c];
+      assign cmd_valid[c] = source_cmd[c] || source_cmd[NUM_CH+c];
+      assign cmd_word[c*NCMD_W+:NCMD_W] = source_cmd[NUM_CH+c] ? word_q[1] : word_q[0];
     end
   endgenerate
+
+  // Count a program as loaded when its last beat leaves for the channel
+  reg [NUM_DIES-1:0] done_bits;
+  integer channel;
+  always @(*) begin
+    done_bits = {NUM_DIES{1'b0}};
+    for (channel = 0; channel < NUM_CH; channel = channel + 1) begin
+      if (wr_tvalid[channel] && wr_tready[channel] && out_final[channel]) begin
+        done_bits[out_die[channel*DIE_W+:DIE_W]] = 1'b1;
+      end
+    end
+  end
+
+  assign done_valid = done_bits;
 
 endmodule
