@@ -1,0 +1,123 @@
+// Power-loss unit checker
+
+module iol_power_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic pwr_stop,
+    input logic drain_done,
+    input logic pwr_open,
+    input logic img_stop,
+    input logic img_rcv_start_q,
+    input logic scan_start_q,
+    input logic blk_go_q,
+    input logic scn_mark_valid,
+    input logic scn_nrd_valid,
+    input logic rebuilt,
+    // channels toward the bridge
+    input logic pwr_nrd_valid,
+    input logic sch_pwr_nrd_ready,
+    input logic [28:0] pwr_nrd_pfa,
+    input logic [7:0] pwr_nrd_fmask,
+    input logic [7:0] pwr_nrd_tag,
+    input logic pwr_map_valid,
+    input logic map_pwr_ready,
+    input logic [2:0] pwr_map_code,
+    input logic [28:0] pwr_map_lfn,
+    input logic [7:0] pwr_map_tag,
+    input logic pwr_dmq_valid,
+    input logic drm_pwr_dmq_ready,
+    input logic pwr_dmq_write,
+    input logic [33:0] pwr_dmq_addr,
+    input logic [7:0] pwr_dmq_tag,
+    input logic pwr_dmw_valid,
+    input logic [3:0] wr_pending_q,
+    input logic dmq_take,
+    input logic dmw_take_last,
+    input logic pwr_cnt_valid,
+    input logic pwr_mark_valid,
+    input logic blk_pwr_mark_ready,
+    input logic [14:0] pwr_mark_block,
+    input logic [1:0] pwr_mark_kind
+);
+
+  // Requests hold while stalled
+  a_nrd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pwr_nrd_valid && !sch_pwr_nrd_ready |=> pwr_nrd_valid && $stable(
+      {pwr_nrd_pfa, pwr_nrd_fmask, pwr_nrd_tag}
+  ));
+  a_map_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pwr_map_valid && !map_pwr_ready |=> pwr_map_valid && $stable(
+      {pwr_map_code, pwr_map_lfn, pwr_map_tag}
+  ));
+  a_dmq_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pwr_dmq_valid && !drm_pwr_dmq_ready |=> pwr_dmq_valid && $stable(
+      {pwr_dmq_write, pwr_dmq_addr, pwr_dmq_tag}
+  ));
+  a_mark_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pwr_mark_valid && !blk_pwr_mark_ready |=> pwr_mark_valid && $stable(
+      {pwr_mark_block, pwr_mark_kind}
+  ));
+
+  // Power-loss NAND reads carry the power client
+  a_nrd_client :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_nrd_valid |-> pwr_nrd_tag[7:5] == 3'd4);
+
+  // Write data only follow a granted write request, and the count never wraps
+  a_dmw_after_request :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_dmw_valid |-> wr_pending_q != 4'd0);
+  a_pending_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dmq_take && pwr_dmq_write && !dmw_take_last |-> wr_pending_q != 4'hF);
+
+  // Recovery order: scan, block states, image reload, then the port
+  a_one_scan_start :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_start_q |=> always !scan_start_q);
+  a_reload_after_rebuild :
+  assert property (@(posedge clk) disable iff (!rst_n) img_rcv_start_q |-> rebuilt && !blk_go_q);
+  a_marks_before_go :
+  assert property (@(posedge clk) disable iff (!rst_n) scn_mark_valid |-> !blk_go_q);
+  a_open_after_go :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_open |-> blk_go_q);
+
+  // Recovery writes L2P in DRAM only while no mapping operation can cache it
+  a_rebuild_without_map_ops :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_cnt_valid |-> !pwr_map_valid && !pwr_open);
+
+  // A power failure before the port opens leaves NAND alone
+  a_no_scan_after_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(scn_nrd_valid) |-> !pwr_stop);
+  a_image_stop_only_open :
+  assert property (@(posedge clk) disable iff (!rst_n) img_stop |-> pwr_open);
+  a_no_open_while_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(pwr_open) |-> !pwr_stop);
+  a_drain_done_held :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_done |=> drain_done);
+  a_drain_done_needs_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_done |-> pwr_stop);
+
+  // Controls are known
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        pwr_nrd_valid,
+        pwr_map_valid,
+        pwr_dmq_valid,
+        pwr_dmw_valid,
+        pwr_mark_valid,
+        drain_done,
+        pwr_open
+      }
+  ));
+
+  c_stop_before_open :
+  cover property (@(posedge clk) disable iff (!rst_n) pwr_stop && !pwr_open);
+  c_opened :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(pwr_open));
+
+endmodule
+
+bind iol_power iol_power_chk u_iol_power_chk (.*);
