@@ -9,6 +9,8 @@
 -y rtl/pgw
 -y rtl/map
 -y rtl/block
+-y rtl/gc
 -y rtl/sched
 -y rtl/regs
+-y rtl/power
 rtl/iol_top.v

@@ -478,6 +478,7 @@ module iol_top (
   wire evc_job_seq_valid;
   wire [SEQ_W-1:0] evc_job_seq;
   wire [DIE_W-1:0] evc_job_die;
+  wire evc_job_poison;
   wire pgw_evc_done_valid;
   wire [LFN_W-1:0] pgw_evc_done_lfn;
   wire pgw_evc_done_ok;
@@ -589,6 +590,46 @@ module iol_top (
   wire gc_nrd_host;
   wire [NTAG_W-1:0] gc_nrd_tag;
   wire gc_rd_ready;
+
+  // Garbage collector readies, responses and controls
+  wire reg_gc_enable;
+  wire reg_gc_policy;
+  wire gc_dop_ready;
+  wire dir_gc_rsp_valid;
+  wire [DRSP_W-1:0] dir_gc_rsp_code;
+  wire [WAY_W-1:0] dir_gc_rsp_way;
+  wire [LFN_W-1:0] dir_gc_rsp_lfn;
+  wire [LINE_MASK_W-1:0] dir_gc_rsp_vmask;
+  wire [LINE_MASK_W-1:0] dir_gc_rsp_dmask;
+  wire [WFLAG_W-1:0] dir_gc_rsp_flags;
+  wire drm_gc_dmq_ready;
+  wire drm_gc_dmw_ready;
+  wire drm_gc_dmr_valid;
+  wire [DATA_W-1:0] drm_gc_dmr_data;
+  wire drm_gc_dmr_last;
+  wire [TAG_W-1:0] drm_gc_dmr_tag;
+  wire drm_gc_dmb_valid;
+  wire [TAG_W-1:0] drm_gc_dmb_tag;
+  wire pgw_gc_job_ready;
+  wire [LFN_W-1:0] pgw_gc_done_lfn;
+  wire map_gc_ready;
+  wire map_gc_rsp_valid;
+  wire [TAG_W-1:0] map_gc_rsp_tag;
+  wire map_gc_rsp_mapped;
+  wire [PFA_W-1:0] map_gc_rsp_pfa;
+  wire map_gc_rsp_ok;
+  wire blk_gc_vic_ready;
+  wire blk_gc_vic_rsp_valid;
+  wire blk_gc_vic_rsp_ok;
+  wire [PFA_W-1:0] blk_gc_vic_rsp_pfa;
+  wire [NUM_DIES-1:0] blk_gc_need;
+  wire sch_gc_nrd_ready;
+  wire sch_gc_rd_valid;
+  wire [DATA_W-1:0] sch_gc_rd_data;
+  wire sch_gc_rd_last;
+  wire [NRD_USER_W-1:0] sch_gc_rd_user;
+  wire gc_job_clean;
+  wire gc_job_poison;
   wire pwr_nrd_valid;
   wire [PFA_W-1:0] pwr_nrd_pfa;
   wire [FRAMES_PER_PAIR-1:0] pwr_nrd_fmask;
@@ -602,6 +643,60 @@ module iol_top (
   wire pwr_wd_valid;
   wire [DATA_W-1:0] pwr_wd_data;
   wire pwr_wd_last;
+
+  // power-loss unit responses and recovery
+  wire dir_pwr_dop_ready;
+  wire dir_pwr_rsp_valid;
+  wire [DRSP_W-1:0] dir_pwr_rsp_code;
+  wire [WAY_W-1:0] dir_pwr_rsp_way;
+  wire [LFN_W-1:0] dir_pwr_rsp_lfn;
+  wire [LINE_MASK_W-1:0] dir_pwr_rsp_vmask;
+  wire [LINE_MASK_W-1:0] dir_pwr_rsp_dmask;
+  wire [WFLAG_W-1:0] dir_pwr_rsp_flags;
+  wire drm_pwr_dmq_ready;
+  wire drm_pwr_dmw_ready;
+  wire drm_pwr_dmr_valid;
+  wire [DATA_W-1:0] drm_pwr_dmr_data;
+  wire drm_pwr_dmr_last;
+  wire [TAG_W-1:0] drm_pwr_dmr_tag;
+  wire drm_pwr_dmb_valid;
+  wire [TAG_W-1:0] drm_pwr_dmb_tag;
+  wire map_pwr_ready;
+  wire map_pwr_rsp_valid;
+  wire [TAG_W-1:0] map_pwr_rsp_tag;
+  wire map_pwr_rsp_mapped;
+  wire [PFA_W-1:0] map_pwr_rsp_pfa;
+  wire map_pwr_rsp_ok;
+  wire blk_pwr_alloc_ready;
+  wire blk_pwr_alloc_rsp_valid;
+  wire blk_pwr_alloc_rsp_ok;
+  wire [PFA_W-1:0] blk_pwr_alloc_rsp_pfa;
+  wire sch_pwr_nrd_ready;
+  wire sch_pwr_rd_valid;
+  wire [DATA_W-1:0] sch_pwr_rd_data;
+  wire sch_pwr_rd_last;
+  wire [NRD_USER_W-1:0] sch_pwr_rd_user;
+  wire sch_pwr_prg_ready;
+  wire sch_pwr_pull_valid;
+  wire [NTAG_W-1:0] sch_pwr_pull_tag;
+  wire sch_pwr_wd_ready;
+  wire sch_pwr_cpl_valid;
+  wire [NTAG_W-1:0] sch_pwr_cpl_tag;
+  wire sch_pwr_cpl_pass;
+  wire [SEQ_W-1:0] pgw_seq_next;
+  wire map_count_idle;
+  wire pwr_cnt_valid;
+  wire map_pwr_cnt_ready;
+  wire pwr_cnt_old_valid;
+  wire [BLOCK_ID_W-1:0] pwr_cnt_old_block;
+  wire [BLOCK_ID_W-1:0] pwr_cnt_new_block;
+  wire blk_table_ready;
+  wire pwr_open;
+  wire pwr_blk_go;
+  wire pwr_mark_valid;
+  wire blk_pwr_mark_ready;
+  wire [BLOCK_ID_W-1:0] pwr_mark_block;
+  wire [1:0] pwr_mark_kind;
 
   // synchronize reset release
   iol_rst_sync u_rst_sync (
@@ -629,102 +724,145 @@ module iol_top (
     end
   end
 
-  // open the host port once the tables are ready
-  assign hst_open = map_ready & blk_ready & ~pwr_stop;
-
-  assign flush_ack = evc_flush_ack;
+  // open the host port once the tables are ready and recovery has finished
+  assign hst_open = map_ready & blk_ready & pwr_open & ~pwr_stop;
 
   // garbage collector and power-loss unit requests, not built yet
-  assign gc_dop_valid = 1'b0;
-  assign gc_dop_code = {DOP_W{1'b0}};
-  assign gc_dop_lfn = {LFN_W{1'b0}};
-  assign gc_dop_way = {WAY_W{1'b0}};
-  assign gc_dop_mask = {LINE_MASK_W{1'b0}};
-  assign gc_dop_mask2 = {LINE_MASK_W{1'b0}};
-  assign gc_dop_flags = {DFLAG_W{1'b0}};
-  assign pwr_dop_valid = 1'b0;
-  assign pwr_dop_code = {DOP_W{1'b0}};
-  assign pwr_dop_lfn = {LFN_W{1'b0}};
-  assign pwr_dop_way = {WAY_W{1'b0}};
-  assign pwr_dop_mask = {LINE_MASK_W{1'b0}};
-  assign pwr_dop_mask2 = {LINE_MASK_W{1'b0}};
-  assign pwr_dop_flags = {DFLAG_W{1'b0}};
-  assign gc_dmq_valid = 1'b0;
-  assign gc_dmq_write = 1'b0;
-  assign gc_dmq_addr = {DRAM_ADDR_W{1'b0}};
-  assign gc_dmq_len = {DLEN_W{1'b0}};
-  assign gc_dmq_tag = {TAG_W{1'b0}};
-  assign gc_dmw_valid = 1'b0;
-  assign gc_dmw_data = {DATA_W{1'b0}};
-  assign gc_dmw_strb = {STRB_W{1'b0}};
-  assign gc_dmw_last = 1'b0;
-  assign pwr_dmq_valid = 1'b0;
-  assign pwr_dmq_write = 1'b0;
-  assign pwr_dmq_addr = {DRAM_ADDR_W{1'b0}};
-  assign pwr_dmq_len = {DLEN_W{1'b0}};
-  assign pwr_dmq_tag = {TAG_W{1'b0}};
-  assign pwr_dmw_valid = 1'b0;
-  assign pwr_dmw_data = {DATA_W{1'b0}};
-  assign pwr_dmw_strb = {STRB_W{1'b0}};
-  assign pwr_dmw_last = 1'b0;
-  assign gc_job_valid = 1'b0;
-  assign gc_job_lfn = {LFN_W{1'b0}};
-  assign gc_job_way = {WAY_W{1'b0}};
-  assign gc_job_vmask = {LINE_MASK_W{1'b0}};
-  assign gc_job_src_valid = 1'b0;
-  assign gc_job_src_pfa = {PFA_W{1'b0}};
-  assign gc_job_seq_valid = 1'b0;
-  assign gc_job_seq = {SEQ_W{1'b0}};
-  assign gc_job_die = {DIE_W{1'b0}};
-  assign pwr_seq_valid = 1'b0;
-  assign pwr_seq_value = {SEQ_W{1'b0}};
-  assign gc_map_valid = 1'b0;
-  assign gc_map_code = {MOP_W{1'b0}};
-  assign gc_map_lfn = {LFN_W{1'b0}};
-  assign gc_map_pfa = {PFA_W{1'b0}};
-  assign gc_map_old = {PFA_W{1'b0}};
-  assign gc_map_mapped = 1'b0;
-  assign gc_map_seq = {SEQ_W{1'b0}};
-  assign gc_map_tag = {TAG_W{1'b0}};
-  assign pwr_map_valid = 1'b0;
-  assign pwr_map_code = {MOP_W{1'b0}};
-  assign pwr_map_lfn = {LFN_W{1'b0}};
-  assign pwr_map_pfa = {PFA_W{1'b0}};
-  assign pwr_map_old = {PFA_W{1'b0}};
-  assign pwr_map_mapped = 1'b0;
-  assign pwr_map_seq = {SEQ_W{1'b0}};
-  assign pwr_map_tag = {TAG_W{1'b0}};
-  assign pwr_alloc_valid = 1'b0;
-  assign pwr_alloc_stream = {STREAM_W{1'b0}};
-  assign pwr_alloc_die = {DIE_W{1'b0}};
-  assign pwr_pres_valid = 1'b0;
-  assign pwr_pres_pfa = {PFA_W{1'b0}};
-  assign pwr_pres_pass = 1'b0;
-  assign gc_vic_valid = 1'b0;
-  assign gc_vic_die = {DIE_W{1'b0}};
-  assign gc_vic_policy = 1'b0;
-  assign gc_vic_done_valid = 1'b0;
-  assign gc_vic_done_pfa = {PFA_W{1'b0}};
-  assign gc_nrd_valid = 1'b0;
-  assign gc_nrd_pfa = {PFA_W{1'b0}};
-  assign gc_nrd_fmask = {FRAMES_PER_PAIR{1'b0}};
-  assign gc_nrd_host = 1'b0;
-  assign gc_nrd_tag = {NTAG_W{1'b0}};
-  assign gc_rd_ready = 1'b0;
-  assign pwr_nrd_valid = 1'b0;
-  assign pwr_nrd_pfa = {PFA_W{1'b0}};
-  assign pwr_nrd_fmask = {FRAMES_PER_PAIR{1'b0}};
-  assign pwr_nrd_host = 1'b0;
-  assign pwr_nrd_tag = {NTAG_W{1'b0}};
-  assign pwr_rd_ready = 1'b0;
-  assign pwr_prg_valid = 1'b0;
-  assign pwr_prg_pfa = {PFA_W{1'b0}};
-  assign pwr_prg_tag = {NTAG_W{1'b0}};
-  assign pwr_pull_ready = 1'b0;
-  assign pwr_wd_valid = 1'b0;
-  assign pwr_wd_data = {DATA_W{1'b0}};
-  assign pwr_wd_last = 1'b0;
-  assign drain_done = 1'b0;
+
+  // Interrupt, counter and latency sources
+  wire [BASE_W-1:0] reg_base_seq;
+  wire blk_reserve_low;
+  wire pwr_drain_done;
+  wire pwr_drain_error;
+  wire [REC_STATE_W-1:0] pwr_rec_state;
+  wire pgw_gc_done_valid;
+  wire pgw_gc_done_ok;
+  wire hst_lat_valid;
+  wire [HIST_PATH_W-1:0] hst_lat_path;
+  wire [HIST_LAT_W-1:0] hst_lat_cycles;
+  wire sch_lat_valid;
+  wire [HIST_LAT_W-1:0] sch_lat_cycles;
+
+  iol_power #(
+      .NUM_DIES(NUM_DIES),
+      .NUM_SETS(NUM_SETS),
+      .BLOCKS(BLOCKS),
+      .PAGES(PAGES)
+  ) u_power (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .reg_base_l2p(reg_base_l2p),
+      .reg_base_p2l(reg_base_p2l),
+      .reg_base_cache(reg_base_cache),
+      .reg_base_poison(reg_base_poison),
+      .reg_base_seq(reg_base_seq),
+      .pwr_stop(pwr_stop),
+      .evc_flush_ack(evc_flush_ack),
+      .flush_ack(flush_ack),
+      .drain_done(drain_done),
+      .map_ready(map_ready),
+      .map_count_idle(map_count_idle),
+      .blk_table_ready(blk_table_ready),
+      .blk_ready(blk_ready),
+      .pgw_seq_next(pgw_seq_next),
+      .pwr_seq_valid(pwr_seq_valid),
+      .pwr_seq_value(pwr_seq_value),
+      .pwr_open(pwr_open),
+      .pwr_drain_done(pwr_drain_done),
+      .pwr_drain_error(pwr_drain_error),
+      .pwr_rec_state(pwr_rec_state),
+      .pwr_blk_go(pwr_blk_go),
+      .pwr_mark_valid(pwr_mark_valid),
+      .blk_pwr_mark_ready(blk_pwr_mark_ready),
+      .pwr_mark_block(pwr_mark_block),
+      .pwr_mark_kind(pwr_mark_kind),
+      .pwr_dop_valid(pwr_dop_valid),
+      .dir_pwr_dop_ready(dir_pwr_dop_ready),
+      .pwr_dop_code(pwr_dop_code),
+      .pwr_dop_lfn(pwr_dop_lfn),
+      .pwr_dop_way(pwr_dop_way),
+      .pwr_dop_mask(pwr_dop_mask),
+      .pwr_dop_mask2(pwr_dop_mask2),
+      .pwr_dop_flags(pwr_dop_flags),
+      .dir_pwr_rsp_valid(dir_pwr_rsp_valid),
+      .dir_pwr_rsp_code(dir_pwr_rsp_code),
+      .dir_pwr_rsp_way(dir_pwr_rsp_way),
+      .dir_pwr_rsp_lfn(dir_pwr_rsp_lfn),
+      .dir_pwr_rsp_vmask(dir_pwr_rsp_vmask),
+      .dir_pwr_rsp_dmask(dir_pwr_rsp_dmask),
+      .dir_pwr_rsp_flags(dir_pwr_rsp_flags),
+      .pwr_dmq_valid(pwr_dmq_valid),
+      .drm_pwr_dmq_ready(drm_pwr_dmq_ready),
+      .pwr_dmq_write(pwr_dmq_write),
+      .pwr_dmq_addr(pwr_dmq_addr),
+      .pwr_dmq_len(pwr_dmq_len),
+      .pwr_dmq_tag(pwr_dmq_tag),
+      .pwr_dmw_valid(pwr_dmw_valid),
+      .drm_pwr_dmw_ready(drm_pwr_dmw_ready),
+      .pwr_dmw_data(pwr_dmw_data),
+      .pwr_dmw_strb(pwr_dmw_strb),
+      .pwr_dmw_last(pwr_dmw_last),
+      .drm_pwr_dmr_valid(drm_pwr_dmr_valid),
+      .drm_pwr_dmr_data(drm_pwr_dmr_data),
+      .drm_pwr_dmr_last(drm_pwr_dmr_last),
+      .drm_pwr_dmr_tag(drm_pwr_dmr_tag),
+      .drm_pwr_dmb_valid(drm_pwr_dmb_valid),
+      .drm_pwr_dmb_tag(drm_pwr_dmb_tag),
+      .pwr_map_valid(pwr_map_valid),
+      .map_pwr_ready(map_pwr_ready),
+      .pwr_map_code(pwr_map_code),
+      .pwr_map_lfn(pwr_map_lfn),
+      .pwr_map_pfa(pwr_map_pfa),
+      .pwr_map_old(pwr_map_old),
+      .pwr_map_mapped(pwr_map_mapped),
+      .pwr_map_seq(pwr_map_seq),
+      .pwr_map_tag(pwr_map_tag),
+      .map_pwr_rsp_valid(map_pwr_rsp_valid),
+      .map_pwr_rsp_tag(map_pwr_rsp_tag),
+      .map_pwr_rsp_mapped(map_pwr_rsp_mapped),
+      .map_pwr_rsp_pfa(map_pwr_rsp_pfa),
+      .map_pwr_rsp_ok(map_pwr_rsp_ok),
+      .pwr_cnt_valid(pwr_cnt_valid),
+      .map_pwr_cnt_ready(map_pwr_cnt_ready),
+      .pwr_cnt_old_valid(pwr_cnt_old_valid),
+      .pwr_cnt_old_block(pwr_cnt_old_block),
+      .pwr_cnt_new_block(pwr_cnt_new_block),
+      .pwr_alloc_valid(pwr_alloc_valid),
+      .blk_pwr_alloc_ready(blk_pwr_alloc_ready),
+      .pwr_alloc_stream(pwr_alloc_stream),
+      .pwr_alloc_die(pwr_alloc_die),
+      .blk_pwr_alloc_rsp_valid(blk_pwr_alloc_rsp_valid),
+      .blk_pwr_alloc_rsp_ok(blk_pwr_alloc_rsp_ok),
+      .blk_pwr_alloc_rsp_pfa(blk_pwr_alloc_rsp_pfa),
+      .pwr_pres_valid(pwr_pres_valid),
+      .pwr_pres_pfa(pwr_pres_pfa),
+      .pwr_pres_pass(pwr_pres_pass),
+      .pwr_nrd_valid(pwr_nrd_valid),
+      .sch_pwr_nrd_ready(sch_pwr_nrd_ready),
+      .pwr_nrd_pfa(pwr_nrd_pfa),
+      .pwr_nrd_fmask(pwr_nrd_fmask),
+      .pwr_nrd_host(pwr_nrd_host),
+      .pwr_nrd_tag(pwr_nrd_tag),
+      .sch_pwr_rd_valid(sch_pwr_rd_valid),
+      .pwr_rd_ready(pwr_rd_ready),
+      .sch_pwr_rd_data(sch_pwr_rd_data),
+      .sch_pwr_rd_last(sch_pwr_rd_last),
+      .sch_pwr_rd_user(sch_pwr_rd_user),
+      .pwr_prg_valid(pwr_prg_valid),
+      .sch_pwr_prg_ready(sch_pwr_prg_ready),
+      .pwr_prg_pfa(pwr_prg_pfa),
+      .pwr_prg_tag(pwr_prg_tag),
+      .sch_pwr_pull_valid(sch_pwr_pull_valid),
+      .sch_pwr_pull_tag(sch_pwr_pull_tag),
+      .pwr_pull_ready(pwr_pull_ready),
+      .pwr_wd_valid(pwr_wd_valid),
+      .sch_pwr_wd_ready(sch_pwr_wd_ready),
+      .pwr_wd_data(pwr_wd_data),
+      .pwr_wd_last(pwr_wd_last),
+      .sch_pwr_cpl_valid(sch_pwr_cpl_valid),
+      .sch_pwr_cpl_tag(sch_pwr_cpl_tag),
+      .sch_pwr_cpl_pass(sch_pwr_cpl_pass)
+  );
 
   iol_regs #(
       .NUM_DIES(NUM_DIES),
@@ -756,8 +894,8 @@ module iol_top (
       .reg_gc_reserve(reg_gc_reserve),
       .reg_wear_delta(reg_wear_delta),
       .reg_wear_enable(reg_wear_enable),
-      .reg_gc_enable(),
-      .reg_gc_policy(),
+      .reg_gc_enable(reg_gc_enable),
+      .reg_gc_policy(reg_gc_policy),
       .reg_min_run(reg_min_run),
       .reg_retry_limit(reg_retry_limit),
       .reg_ckpt_rate(),
@@ -767,6 +905,7 @@ module iol_top (
       .reg_base_staging(reg_base_staging),
       .reg_base_journal(reg_base_journal),
       .reg_base_poison(reg_base_poison),
+      .reg_base_seq(reg_base_seq),
       .dir_dirty_frames(dir_dirty_frames),
       .dir_dirty_lines(dir_dirty_lines),
       .blk_free_blocks(blk_free_blocks),
@@ -792,6 +931,20 @@ module iol_top (
       .map_err_valid(map_err_valid),
       .map_err_code(map_err_code),
       .map_err_info(map_err_info),
+      .blk_reserve_low(blk_reserve_low),
+      .pwr_drain_done(pwr_drain_done),
+      .pwr_drain_error(pwr_drain_error),
+      .pwr_rec_state(pwr_rec_state),
+      .gc_vic_done_valid(gc_vic_done_valid),
+      .pgw_gc_done_valid(pgw_gc_done_valid),
+      .pgw_gc_done_ok(pgw_gc_done_ok),
+      .pgw_evc_done_valid(pgw_evc_done_valid),
+      .pgw_evc_done_ok(pgw_evc_done_ok),
+      .hst_lat_valid(hst_lat_valid),
+      .hst_lat_path(hst_lat_path),
+      .hst_lat_cycles(hst_lat_cycles),
+      .sch_lat_valid(sch_lat_valid),
+      .sch_lat_cycles(sch_lat_cycles),
       .irq(irq),
       .reg_query_block(reg_query_block),
       .map_query_vcount(map_query_vcount),
@@ -867,7 +1020,10 @@ module iol_top (
       .mis_hrd_err(mis_hrd_err),
       .hst_err_valid(hst_err_valid),
       .hst_err_code(hst_err_code),
-      .hst_err_info(hst_err_info)
+      .hst_err_info(hst_err_info),
+      .hst_lat_valid(hst_lat_valid),
+      .hst_lat_path(hst_lat_path),
+      .hst_lat_cycles(hst_lat_cycles)
   );
 
   iol_dir #(
@@ -932,35 +1088,35 @@ module iol_top (
       .dir_pgw_rsp_dmask(dir_pgw_rsp_dmask),
       .dir_pgw_rsp_flags(dir_pgw_rsp_flags),
       .gc_dop_valid(gc_dop_valid),
-      .gc_dop_ready(),
+      .gc_dop_ready(gc_dop_ready),
       .gc_dop_code(gc_dop_code),
       .gc_dop_lfn(gc_dop_lfn),
       .gc_dop_way(gc_dop_way),
       .gc_dop_mask(gc_dop_mask),
       .gc_dop_mask2(gc_dop_mask2),
       .gc_dop_flags(gc_dop_flags),
-      .dir_gc_rsp_valid(),
-      .dir_gc_rsp_code(),
-      .dir_gc_rsp_way(),
-      .dir_gc_rsp_lfn(),
-      .dir_gc_rsp_vmask(),
-      .dir_gc_rsp_dmask(),
-      .dir_gc_rsp_flags(),
+      .dir_gc_rsp_valid(dir_gc_rsp_valid),
+      .dir_gc_rsp_code(dir_gc_rsp_code),
+      .dir_gc_rsp_way(dir_gc_rsp_way),
+      .dir_gc_rsp_lfn(dir_gc_rsp_lfn),
+      .dir_gc_rsp_vmask(dir_gc_rsp_vmask),
+      .dir_gc_rsp_dmask(dir_gc_rsp_dmask),
+      .dir_gc_rsp_flags(dir_gc_rsp_flags),
       .pwr_dop_valid(pwr_dop_valid),
-      .pwr_dop_ready(),
+      .pwr_dop_ready(dir_pwr_dop_ready),
       .pwr_dop_code(pwr_dop_code),
       .pwr_dop_lfn(pwr_dop_lfn),
       .pwr_dop_way(pwr_dop_way),
       .pwr_dop_mask(pwr_dop_mask),
       .pwr_dop_mask2(pwr_dop_mask2),
       .pwr_dop_flags(pwr_dop_flags),
-      .dir_pwr_rsp_valid(),
-      .dir_pwr_rsp_code(),
-      .dir_pwr_rsp_way(),
-      .dir_pwr_rsp_lfn(),
-      .dir_pwr_rsp_vmask(),
-      .dir_pwr_rsp_dmask(),
-      .dir_pwr_rsp_flags(),
+      .dir_pwr_rsp_valid(dir_pwr_rsp_valid),
+      .dir_pwr_rsp_code(dir_pwr_rsp_code),
+      .dir_pwr_rsp_way(dir_pwr_rsp_way),
+      .dir_pwr_rsp_lfn(dir_pwr_rsp_lfn),
+      .dir_pwr_rsp_vmask(dir_pwr_rsp_vmask),
+      .dir_pwr_rsp_dmask(dir_pwr_rsp_dmask),
+      .dir_pwr_rsp_flags(dir_pwr_rsp_flags),
       .dir_mis_valid(dir_mis_valid),
       .dir_mis_code(dir_mis_code),
       .dir_mis_lfn(dir_mis_lfn),
@@ -1190,39 +1346,39 @@ module iol_top (
       .drm_map_dmb_valid(drm_map_dmb_valid),
       .drm_map_dmb_tag(drm_map_dmb_tag),
       .gc_dmq_valid(gc_dmq_valid),
-      .drm_gc_dmq_ready(),
+      .drm_gc_dmq_ready(drm_gc_dmq_ready),
       .gc_dmq_write(gc_dmq_write),
       .gc_dmq_addr(gc_dmq_addr),
       .gc_dmq_len(gc_dmq_len),
       .gc_dmq_tag(gc_dmq_tag),
       .gc_dmw_valid(gc_dmw_valid),
-      .drm_gc_dmw_ready(),
+      .drm_gc_dmw_ready(drm_gc_dmw_ready),
       .gc_dmw_data(gc_dmw_data),
       .gc_dmw_strb(gc_dmw_strb),
       .gc_dmw_last(gc_dmw_last),
-      .drm_gc_dmr_valid(),
-      .drm_gc_dmr_data(),
-      .drm_gc_dmr_last(),
-      .drm_gc_dmr_tag(),
-      .drm_gc_dmb_valid(),
-      .drm_gc_dmb_tag(),
+      .drm_gc_dmr_valid(drm_gc_dmr_valid),
+      .drm_gc_dmr_data(drm_gc_dmr_data),
+      .drm_gc_dmr_last(drm_gc_dmr_last),
+      .drm_gc_dmr_tag(drm_gc_dmr_tag),
+      .drm_gc_dmb_valid(drm_gc_dmb_valid),
+      .drm_gc_dmb_tag(drm_gc_dmb_tag),
       .pwr_dmq_valid(pwr_dmq_valid),
-      .drm_pwr_dmq_ready(),
+      .drm_pwr_dmq_ready(drm_pwr_dmq_ready),
       .pwr_dmq_write(pwr_dmq_write),
       .pwr_dmq_addr(pwr_dmq_addr),
       .pwr_dmq_len(pwr_dmq_len),
       .pwr_dmq_tag(pwr_dmq_tag),
       .pwr_dmw_valid(pwr_dmw_valid),
-      .drm_pwr_dmw_ready(),
+      .drm_pwr_dmw_ready(drm_pwr_dmw_ready),
       .pwr_dmw_data(pwr_dmw_data),
       .pwr_dmw_strb(pwr_dmw_strb),
       .pwr_dmw_last(pwr_dmw_last),
-      .drm_pwr_dmr_valid(),
-      .drm_pwr_dmr_data(),
-      .drm_pwr_dmr_last(),
-      .drm_pwr_dmr_tag(),
-      .drm_pwr_dmb_valid(),
-      .drm_pwr_dmb_tag()
+      .drm_pwr_dmr_valid(drm_pwr_dmr_valid),
+      .drm_pwr_dmr_data(drm_pwr_dmr_data),
+      .drm_pwr_dmr_last(drm_pwr_dmr_last),
+      .drm_pwr_dmr_tag(drm_pwr_dmr_tag),
+      .drm_pwr_dmb_valid(drm_pwr_dmb_valid),
+      .drm_pwr_dmb_tag(drm_pwr_dmb_tag)
   );
 
   iol_evict #(
@@ -1263,6 +1419,7 @@ module iol_top (
       .evc_job_seq_valid(evc_job_seq_valid),
       .evc_job_seq(evc_job_seq),
       .evc_job_die(evc_job_die),
+      .evc_job_poison(evc_job_poison),
       .pgw_evc_done_valid(pgw_evc_done_valid),
       .pgw_evc_done_lfn(pgw_evc_done_lfn),
       .pgw_evc_done_ok(pgw_evc_done_ok),
@@ -1279,6 +1436,7 @@ module iol_top (
       .rst_n(core_rst_n),
       .reg_base_cache(reg_base_cache),
       .reg_base_staging(reg_base_staging),
+      .reg_base_poison(reg_base_poison),
       .evc_job_valid(evc_job_valid),
       .pgw_evc_job_ready(pgw_evc_job_ready),
       .evc_job_lfn(evc_job_lfn),
@@ -1289,11 +1447,12 @@ module iol_top (
       .evc_job_seq_valid(evc_job_seq_valid),
       .evc_job_seq(evc_job_seq),
       .evc_job_die(evc_job_die),
+      .evc_job_poison(evc_job_poison),
       .pgw_evc_done_valid(pgw_evc_done_valid),
       .pgw_evc_done_lfn(pgw_evc_done_lfn),
       .pgw_evc_done_ok(pgw_evc_done_ok),
       .gc_job_valid(gc_job_valid),
-      .pgw_gc_job_ready(),
+      .pgw_gc_job_ready(pgw_gc_job_ready),
       .gc_job_lfn(gc_job_lfn),
       .gc_job_way(gc_job_way),
       .gc_job_vmask(gc_job_vmask),
@@ -1302,9 +1461,11 @@ module iol_top (
       .gc_job_seq_valid(gc_job_seq_valid),
       .gc_job_seq(gc_job_seq),
       .gc_job_die(gc_job_die),
-      .pgw_gc_done_valid(),
-      .pgw_gc_done_lfn(),
-      .pgw_gc_done_ok(),
+      .gc_job_clean(gc_job_clean),
+      .gc_job_poison(gc_job_poison),
+      .pgw_gc_done_valid(pgw_gc_done_valid),
+      .pgw_gc_done_lfn(pgw_gc_done_lfn),
+      .pgw_gc_done_ok(pgw_gc_done_ok),
       .pgw_dop_valid(pgw_dop_valid),
       .pgw_dop_ready(pgw_dop_ready),
       .pgw_dop_code(pgw_dop_code),
@@ -1388,7 +1549,7 @@ module iol_top (
       .drm_pgw_dmb_tag(drm_pgw_dmb_tag),
       .pwr_seq_valid(pwr_seq_valid),
       .pwr_seq_value(pwr_seq_value),
-      .pgw_seq_next(),
+      .pgw_seq_next(pgw_seq_next),
       .pwr_stop(pwr_stop),
       .pgw_err_valid(pgw_err_valid),
       .pgw_err_code(pgw_err_code),
@@ -1436,7 +1597,7 @@ module iol_top (
       .map_pgw_rsp_pfa(map_pgw_rsp_pfa),
       .map_pgw_rsp_ok(map_pgw_rsp_ok),
       .gc_map_valid(gc_map_valid),
-      .map_gc_ready(),
+      .map_gc_ready(map_gc_ready),
       .gc_map_code(gc_map_code),
       .gc_map_lfn(gc_map_lfn),
       .gc_map_pfa(gc_map_pfa),
@@ -1444,13 +1605,13 @@ module iol_top (
       .gc_map_mapped(gc_map_mapped),
       .gc_map_seq(gc_map_seq),
       .gc_map_tag(gc_map_tag),
-      .map_gc_rsp_valid(),
-      .map_gc_rsp_tag(),
-      .map_gc_rsp_mapped(),
-      .map_gc_rsp_pfa(),
-      .map_gc_rsp_ok(),
+      .map_gc_rsp_valid(map_gc_rsp_valid),
+      .map_gc_rsp_tag(map_gc_rsp_tag),
+      .map_gc_rsp_mapped(map_gc_rsp_mapped),
+      .map_gc_rsp_pfa(map_gc_rsp_pfa),
+      .map_gc_rsp_ok(map_gc_rsp_ok),
       .pwr_map_valid(pwr_map_valid),
-      .map_pwr_ready(),
+      .map_pwr_ready(map_pwr_ready),
       .pwr_map_code(pwr_map_code),
       .pwr_map_lfn(pwr_map_lfn),
       .pwr_map_pfa(pwr_map_pfa),
@@ -1458,11 +1619,16 @@ module iol_top (
       .pwr_map_mapped(pwr_map_mapped),
       .pwr_map_seq(pwr_map_seq),
       .pwr_map_tag(pwr_map_tag),
-      .map_pwr_rsp_valid(),
-      .map_pwr_rsp_tag(),
-      .map_pwr_rsp_mapped(),
-      .map_pwr_rsp_pfa(),
-      .map_pwr_rsp_ok(),
+      .map_pwr_rsp_valid(map_pwr_rsp_valid),
+      .map_pwr_rsp_tag(map_pwr_rsp_tag),
+      .map_pwr_rsp_mapped(map_pwr_rsp_mapped),
+      .map_pwr_rsp_pfa(map_pwr_rsp_pfa),
+      .map_pwr_rsp_ok(map_pwr_rsp_ok),
+      .pwr_cnt_valid(pwr_cnt_valid),
+      .map_pwr_cnt_ready(map_pwr_cnt_ready),
+      .pwr_cnt_old_valid(pwr_cnt_old_valid),
+      .pwr_cnt_old_block(pwr_cnt_old_block),
+      .pwr_cnt_new_block(pwr_cnt_new_block),
       .map_dmq_valid(map_dmq_valid),
       .drm_map_dmq_ready(drm_map_dmq_ready),
       .map_dmq_write(map_dmq_write),
@@ -1485,6 +1651,7 @@ module iol_top (
       .map_blk_vc_count(map_blk_vc_count),
       .map_blk_vc_idle(map_blk_vc_idle),
       .map_ready(map_ready),
+      .map_count_idle(map_count_idle),
       .map_err_valid(map_err_valid),
       .map_err_code(map_err_code),
       .map_err_info(map_err_info),
@@ -1515,12 +1682,12 @@ module iol_top (
       .pgw_pres_pfa(pgw_pres_pfa),
       .pgw_pres_pass(pgw_pres_pass),
       .pwr_alloc_valid(pwr_alloc_valid),
-      .blk_pwr_alloc_ready(),
+      .blk_pwr_alloc_ready(blk_pwr_alloc_ready),
       .pwr_alloc_stream(pwr_alloc_stream),
       .pwr_alloc_die(pwr_alloc_die),
-      .blk_pwr_alloc_rsp_valid(),
-      .blk_pwr_alloc_rsp_ok(),
-      .blk_pwr_alloc_rsp_pfa(),
+      .blk_pwr_alloc_rsp_valid(blk_pwr_alloc_rsp_valid),
+      .blk_pwr_alloc_rsp_ok(blk_pwr_alloc_rsp_ok),
+      .blk_pwr_alloc_rsp_pfa(blk_pwr_alloc_rsp_pfa),
       .pwr_pres_valid(pwr_pres_valid),
       .pwr_pres_pfa(pwr_pres_pfa),
       .pwr_pres_pass(pwr_pres_pass),
@@ -1536,16 +1703,23 @@ module iol_top (
       .sch_blk_cpl_tag(sch_blk_cpl_tag),
       .sch_blk_cpl_pass(sch_blk_cpl_pass),
       .gc_vic_valid(gc_vic_valid),
-      .blk_gc_vic_ready(),
+      .blk_gc_vic_ready(blk_gc_vic_ready),
       .gc_vic_die(gc_vic_die),
       .gc_vic_policy(gc_vic_policy),
-      .blk_gc_vic_rsp_valid(),
-      .blk_gc_vic_rsp_ok(),
-      .blk_gc_vic_rsp_pfa(),
+      .blk_gc_vic_rsp_valid(blk_gc_vic_rsp_valid),
+      .blk_gc_vic_rsp_ok(blk_gc_vic_rsp_ok),
+      .blk_gc_vic_rsp_pfa(blk_gc_vic_rsp_pfa),
       .gc_vic_done_valid(gc_vic_done_valid),
       .gc_vic_done_pfa(gc_vic_done_pfa),
-      .blk_gc_need(),
+      .blk_gc_need(blk_gc_need),
+      .blk_table_ready(blk_table_ready),
+      .pwr_blk_go(pwr_blk_go),
+      .pwr_mark_valid(pwr_mark_valid),
+      .blk_pwr_mark_ready(blk_pwr_mark_ready),
+      .pwr_mark_block(pwr_mark_block),
+      .pwr_mark_kind(pwr_mark_kind),
       .blk_free_blocks(blk_free_blocks),
+      .blk_reserve_low(blk_reserve_low),
       .blk_ready(blk_ready),
       .blk_err_valid(blk_err_valid),
       .blk_err_code(blk_err_code),
@@ -1586,27 +1760,27 @@ module iol_top (
       .sch_pgw_rd_last(sch_pgw_rd_last),
       .sch_pgw_rd_user(sch_pgw_rd_user),
       .gc_nrd_valid(gc_nrd_valid),
-      .sch_gc_nrd_ready(),
+      .sch_gc_nrd_ready(sch_gc_nrd_ready),
       .gc_nrd_pfa(gc_nrd_pfa),
       .gc_nrd_fmask(gc_nrd_fmask),
       .gc_nrd_host(gc_nrd_host),
       .gc_nrd_tag(gc_nrd_tag),
-      .sch_gc_rd_valid(),
+      .sch_gc_rd_valid(sch_gc_rd_valid),
       .gc_rd_ready(gc_rd_ready),
-      .sch_gc_rd_data(),
-      .sch_gc_rd_last(),
-      .sch_gc_rd_user(),
+      .sch_gc_rd_data(sch_gc_rd_data),
+      .sch_gc_rd_last(sch_gc_rd_last),
+      .sch_gc_rd_user(sch_gc_rd_user),
       .pwr_nrd_valid(pwr_nrd_valid),
-      .sch_pwr_nrd_ready(),
+      .sch_pwr_nrd_ready(sch_pwr_nrd_ready),
       .pwr_nrd_pfa(pwr_nrd_pfa),
       .pwr_nrd_fmask(pwr_nrd_fmask),
       .pwr_nrd_host(pwr_nrd_host),
       .pwr_nrd_tag(pwr_nrd_tag),
-      .sch_pwr_rd_valid(),
+      .sch_pwr_rd_valid(sch_pwr_rd_valid),
       .pwr_rd_ready(pwr_rd_ready),
-      .sch_pwr_rd_data(),
-      .sch_pwr_rd_last(),
-      .sch_pwr_rd_user(),
+      .sch_pwr_rd_data(sch_pwr_rd_data),
+      .sch_pwr_rd_last(sch_pwr_rd_last),
+      .sch_pwr_rd_user(sch_pwr_rd_user),
       .pgw_prg_valid(pgw_prg_valid),
       .sch_pgw_prg_ready(sch_pgw_prg_ready),
       .pgw_prg_pfa(pgw_prg_pfa),
@@ -1622,19 +1796,19 @@ module iol_top (
       .sch_pgw_cpl_tag(sch_pgw_cpl_tag),
       .sch_pgw_cpl_pass(sch_pgw_cpl_pass),
       .pwr_prg_valid(pwr_prg_valid),
-      .sch_pwr_prg_ready(),
+      .sch_pwr_prg_ready(sch_pwr_prg_ready),
       .pwr_prg_pfa(pwr_prg_pfa),
       .pwr_prg_tag(pwr_prg_tag),
-      .sch_pwr_pull_valid(),
-      .sch_pwr_pull_tag(),
+      .sch_pwr_pull_valid(sch_pwr_pull_valid),
+      .sch_pwr_pull_tag(sch_pwr_pull_tag),
       .pwr_pull_ready(pwr_pull_ready),
       .pwr_wd_valid(pwr_wd_valid),
-      .sch_pwr_wd_ready(),
+      .sch_pwr_wd_ready(sch_pwr_wd_ready),
       .pwr_wd_data(pwr_wd_data),
       .pwr_wd_last(pwr_wd_last),
-      .sch_pwr_cpl_valid(),
-      .sch_pwr_cpl_tag(),
-      .sch_pwr_cpl_pass(),
+      .sch_pwr_cpl_valid(sch_pwr_cpl_valid),
+      .sch_pwr_cpl_tag(sch_pwr_cpl_tag),
+      .sch_pwr_cpl_pass(sch_pwr_cpl_pass),
       .blk_ers_valid(blk_ers_valid),
       .sch_ers_ready(sch_ers_ready),
       .blk_ers_pfa(blk_ers_pfa),
@@ -1660,7 +1834,105 @@ module iol_top (
       .nand_rd_tuser(nand_rd_tuser),
       .sch_err_valid(sch_err_valid),
       .sch_err_code(sch_err_code),
-      .sch_err_info(sch_err_info)
+      .sch_err_info(sch_err_info),
+      .sch_lat_valid(sch_lat_valid),
+      .sch_lat_cycles(sch_lat_cycles)
+  );
+
+  iol_gc #(
+      .NUM_DIES(NUM_DIES),
+      .PAGES(PAGES),
+      .LOGICAL_FRAMES(LOGICAL_FRAMES)
+  ) u_gc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_gc_enable(reg_gc_enable),
+      .reg_gc_policy(reg_gc_policy),
+      .reg_base_p2l(reg_base_p2l),
+      .pwr_stop(pwr_stop),
+      .blk_gc_need(blk_gc_need),
+      .blk_reserve_low(blk_reserve_low),
+      .gc_vic_valid(gc_vic_valid),
+      .blk_gc_vic_ready(blk_gc_vic_ready),
+      .gc_vic_die(gc_vic_die),
+      .gc_vic_policy(gc_vic_policy),
+      .blk_gc_vic_rsp_valid(blk_gc_vic_rsp_valid),
+      .blk_gc_vic_rsp_ok(blk_gc_vic_rsp_ok),
+      .blk_gc_vic_rsp_pfa(blk_gc_vic_rsp_pfa),
+      .gc_vic_done_valid(gc_vic_done_valid),
+      .gc_vic_done_pfa(gc_vic_done_pfa),
+      .gc_dmq_valid(gc_dmq_valid),
+      .drm_gc_dmq_ready(drm_gc_dmq_ready),
+      .gc_dmq_write(gc_dmq_write),
+      .gc_dmq_addr(gc_dmq_addr),
+      .gc_dmq_len(gc_dmq_len),
+      .gc_dmq_tag(gc_dmq_tag),
+      .gc_dmw_valid(gc_dmw_valid),
+      .drm_gc_dmw_ready(drm_gc_dmw_ready),
+      .gc_dmw_data(gc_dmw_data),
+      .gc_dmw_strb(gc_dmw_strb),
+      .gc_dmw_last(gc_dmw_last),
+      .drm_gc_dmr_valid(drm_gc_dmr_valid),
+      .drm_gc_dmr_data(drm_gc_dmr_data),
+      .drm_gc_dmr_last(drm_gc_dmr_last),
+      .drm_gc_dmr_tag(drm_gc_dmr_tag),
+      .drm_gc_dmb_valid(drm_gc_dmb_valid),
+      .drm_gc_dmb_tag(drm_gc_dmb_tag),
+      .gc_map_valid(gc_map_valid),
+      .map_gc_ready(map_gc_ready),
+      .gc_map_code(gc_map_code),
+      .gc_map_lfn(gc_map_lfn),
+      .gc_map_pfa(gc_map_pfa),
+      .gc_map_old(gc_map_old),
+      .gc_map_mapped(gc_map_mapped),
+      .gc_map_seq(gc_map_seq),
+      .gc_map_tag(gc_map_tag),
+      .map_gc_rsp_valid(map_gc_rsp_valid),
+      .map_gc_rsp_tag(map_gc_rsp_tag),
+      .map_gc_rsp_mapped(map_gc_rsp_mapped),
+      .map_gc_rsp_pfa(map_gc_rsp_pfa),
+      .map_gc_rsp_ok(map_gc_rsp_ok),
+      .gc_dop_valid(gc_dop_valid),
+      .gc_dop_ready(gc_dop_ready),
+      .gc_dop_code(gc_dop_code),
+      .gc_dop_lfn(gc_dop_lfn),
+      .gc_dop_way(gc_dop_way),
+      .gc_dop_mask(gc_dop_mask),
+      .gc_dop_mask2(gc_dop_mask2),
+      .gc_dop_flags(gc_dop_flags),
+      .dir_gc_rsp_valid(dir_gc_rsp_valid),
+      .dir_gc_rsp_code(dir_gc_rsp_code),
+      .dir_gc_rsp_way(dir_gc_rsp_way),
+      .dir_gc_rsp_lfn(dir_gc_rsp_lfn),
+      .dir_gc_rsp_vmask(dir_gc_rsp_vmask),
+      .dir_gc_rsp_dmask(dir_gc_rsp_dmask),
+      .dir_gc_rsp_flags(dir_gc_rsp_flags),
+      .gc_job_valid(gc_job_valid),
+      .pgw_gc_job_ready(pgw_gc_job_ready),
+      .gc_job_lfn(gc_job_lfn),
+      .gc_job_way(gc_job_way),
+      .gc_job_vmask(gc_job_vmask),
+      .gc_job_clean(gc_job_clean),
+      .gc_job_poison(gc_job_poison),
+      .gc_job_src_valid(gc_job_src_valid),
+      .gc_job_src_pfa(gc_job_src_pfa),
+      .gc_job_seq_valid(gc_job_seq_valid),
+      .gc_job_seq(gc_job_seq),
+      .gc_job_die(gc_job_die),
+      .pgw_gc_done_valid(pgw_gc_done_valid),
+      .pgw_gc_done_lfn(pgw_gc_done_lfn),
+      .pgw_gc_done_ok(pgw_gc_done_ok),
+      .gc_nrd_valid(gc_nrd_valid),
+      .sch_gc_nrd_ready(sch_gc_nrd_ready),
+      .gc_nrd_pfa(gc_nrd_pfa),
+      .gc_nrd_fmask(gc_nrd_fmask),
+      .gc_nrd_host(gc_nrd_host),
+      .gc_nrd_tag(gc_nrd_tag),
+      .sch_gc_rd_valid(sch_gc_rd_valid),
+      .gc_rd_ready(gc_rd_ready),
+      .sch_gc_rd_data(sch_gc_rd_data),
+      .sch_gc_rd_last(sch_gc_rd_last),
+      .sch_gc_rd_user(sch_gc_rd_user)
   );
 
 endmodule

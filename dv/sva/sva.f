@@ -9,3 +9,5 @@ dv/sva/iol_block_chk.sv
 dv/sva/iol_sched_chk.sv
 dv/sva/iol_host_chk.sv
 dv/sva/iol_miss_chk.sv
+dv/sva/iol_power_chk.sv
+dv/sva/iol_gc_chk.sv
