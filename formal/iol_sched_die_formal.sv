@@ -16,6 +16,7 @@ module iol_sched_die_formal (
 
   `include "iol_defs.vh"
   `include "iol_nand.vh"
+  `include "iol_regmap.vh"
 
   // Proof sizes in cycles
   localparam int CHANNEL_WAIT = `CHANNEL_WAIT;
@@ -72,6 +73,9 @@ module iol_sched_die_formal (
   logic cpl_suspended;
   logic data_done_q;
   logic start_seen_q;
+  logic program_seen_q;
+  wire unused_lat_valid;
+  wire [HIST_LAT_W-1:0] unused_lat_cycles;
   logic program_out_q;
   wire queue_program = queue_program_in && !program_out_q;
 
@@ -134,6 +138,13 @@ module iol_sched_die_formal (
       .cpl_suspended(cpl_suspended),
       .data_done(data_done_q),
       .start_seen(start_seen_q),
+      .program_seen(program_seen_q),
+      .read_seen(1'b0),
+      .read_seen_tag('0),
+      .read_end_seen(1'b0),
+      .read_end_tag('0),
+      .lat_valid(unused_lat_valid),
+      .lat_cycles(unused_lat_cycles),
       .program_source(unused_program_source),
       .program_tag(unused_program_tag),
       .erase_tag(unused_erase_tag),
@@ -264,6 +275,7 @@ module iol_sched_die_formal (
       array_op_q <= NOP_PROGRAM;
       data_done_q <= 1'b0;
       start_seen_q <= 1'b0;
+      program_seen_q <= 1'b0;
       program_out_q <= 1'b0;
       read_age_q[0] <= '0;
       read_age_q[1] <= '0;
@@ -271,6 +283,7 @@ module iol_sched_die_formal (
     end else begin
       data_done_q  <= take && head_kind == KIND_PROGRAM;
       start_seen_q <= take && (head_kind == KIND_ERASE || head_kind == KIND_RESUME);
+      program_seen_q <= take && head_kind == KIND_PROGRAM;
       for (int r = 0; r < 2; r++) begin
         read_age_q[r] <= read_busy_q[r] ? step(read_age_q[r]) : '0;
       end

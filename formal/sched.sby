@@ -28,4 +28,5 @@ setundef -anyseq
 iol_sched_die_formal.sv
 ../rtl/include/iol_defs.vh
 ../rtl/include/iol_nand.vh
+../rtl/include/iol_regmap.vh
 ../rtl/sched/iol_sched_die.v
