@@ -85,11 +85,17 @@ constexpr uint32_t kRegGeometry = 0x090;
 constexpr uint32_t kRegCacheGeometry = 0x094;
 constexpr uint32_t kRegBlockSelect = 0x098;
 constexpr uint32_t kRegBlockInfo = 0x09c;
+constexpr uint32_t kRegRecoveryStatus = 0x0b0;
+constexpr uint32_t kRegRecoveryCycles = 0x0b4;
+constexpr uint32_t kRegGcBlocks = 0x0c0;
+constexpr uint32_t kRegGcFrames = 0x0c4;
+constexpr uint32_t kRegHostFrames = 0x0c8;
 constexpr uint32_t kRegErrlogStatus = 0x100;
 constexpr uint32_t kRegErrlogEntry = 0x104;
 constexpr uint32_t kRegErrlogInfo = 0x108;
 constexpr uint32_t kRegErrlogPop = 0x10c;
 constexpr uint32_t kRegHistCtrl = 0x200;
+constexpr uint32_t kRegHistMax = 0x210;
 constexpr uint32_t kRegHistBase = 0x400;
 
 // One 32-byte beat

@@ -155,7 +155,11 @@ void DramModel::cycle(AxiBus& bus, uint64_t now) {
         r.presented = true;
         last_read_latency = now + 1 - r.accepted;
         recent_reads.push_back({r.accepted, now + 1});
-        if (recent_reads.size() > 256) recent_reads.pop_front();
+        recent_read_ids.push_back(r.id);
+        if (recent_reads.size() > 256) {
+          recent_reads.pop_front();
+          recent_read_ids.pop_front();
+        }
       }
       bus.rvalid = true;
       bus.rid = r.id;

@@ -44,6 +44,7 @@ class DramModel {
   // Statistics of the last read bursts
   uint64_t last_read_latency = 0;
   std::deque<std::pair<uint64_t, uint64_t>> recent_reads;
+  std::deque<uint32_t> recent_read_ids;
   uint64_t read_bursts = 0;
   uint64_t write_bursts = 0;
   uint64_t read_beats = 0;

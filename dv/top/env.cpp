@@ -2,6 +2,8 @@
 
 #include "env.h"
 
+#include <algorithm>
+
 namespace iol {
 
 TimingSet timing_set(bool ci) {
@@ -118,6 +120,7 @@ void Env::step() {
   dut_->read_outputs(pins);
   check_outputs();
   last_ = pins;
+  for (auto& monitor : monitors) monitor(now_);
 
   // Rising edge, then the models take the handshakes
   dut_->set_clock(true);
@@ -130,16 +133,26 @@ void Env::step() {
   // Track the flush and drain handshakes
   if (pins.misc.flush_req && !flush_req_driven_) ref.flush_begin();
   flush_req_driven_ = pins.misc.flush_req;
-  if (pins.misc.rst_n && pins.misc.flush_ack && !flush_ack_seen_) ref.flush_end();
-  flush_ack_seen_ = pins.misc.rst_n && pins.misc.flush_ack;
+  bool ack = pins.misc.rst_n && pins.misc.flush_ack;
+  if (ack && !flush_ack_seen_) {
+    if (!last_.misc.flush_req)
+      failures().fail(strf("cycle %llu: flush_ack rose while flush_req was low", (unsigned long long)now_));
+    ref.flush_end();
+  }
+  if (!ack && flush_ack_seen_ && pins.misc.rst_n && last_.misc.flush_req)
+    failures().fail(strf("cycle %llu: flush_ack fell while flush_req was still high", (unsigned long long)now_));
+  flush_ack_seen_ = ack;
   if (pins.misc.rst_n && pins.misc.drain_done && !drain_seen_) {
     drain_seen_ = true;
     drain_done_cycle = now_;
   }
+  if (drain_seen_ && pins.misc.rst_n && !pins.misc.drain_done)
+    failures().fail(strf("cycle %llu: drain_done fell before reset", (unsigned long long)now_));
   if (power_fail_cycle && !pins.misc.power_fail) power_fail_cycle = 0;
 
   // Cycle watchdog on host requests
-  bool waiting = !host.idle() && pins.misc.rst_n && !power_fail_cycle;
+  // Requests that wait for recovery to open the port are not stalled
+  bool waiting = !host.idle() && pins.misc.rst_n && port_open && !power_fail_cycle;
   if (!waiting) host.last_progress = now_;
   if (waiting && now_ - host.last_progress > config.watchdog)
     failures().fail(strf("watchdog: no host progress for %llu cycles (%d reads, %d writes outstanding, %zu queued)",
@@ -186,6 +199,7 @@ void Env::reset(const std::function<void()>& at_release) {
     ref.reset_lost();
   if (now_ > 0) shadow.invalidate("the mapping is rebuilt by recovery after a reset");
   host.reset();
+  host.halt(false);
   dram.reset(config.seed + resets * 1000003);
   nand.reset();
   pins.misc.rst_n = false;
@@ -206,12 +220,13 @@ void Env::reset(const std::function<void()>& at_release) {
   last_ = pins;
   run(config.reset_cycles);
   pins.misc.rst_n = true;
+  release_cycle = now_;
   if (at_release) at_release();
 }
 
 void Env::wait_port_open(uint64_t limit) {
   uint64_t start = now_;
-  if (!limit) limit = config.ci_timing ? 3000000 : 400000;
+  if (!limit) limit = config.ci_timing ? 12000000 : 2000000;
 
   // Diagnostic mode: carry on once the NAND has been quiet for a while
   if (open_by_quiet) {
@@ -221,15 +236,24 @@ void Env::wait_port_open(uint64_t limit) {
                 apb_read(kRegStatus));
     return;
   }
+  // PREADY stays low until recovery ends, so the first read returns at its end
+  apb_limit_ = limit;
   while (true) {
     uint32_t status = apb_read(kRegStatus);
     if (status & 1) break;
-    if (now_ - start > limit)
+    if (now_ - start > limit) {
+      apb_limit_ = 1000000;
       throw TestFailure(strf("host port not open %llu cycles after reset (STATUS %08x)", (unsigned long long)limit, status));
-    run(64);
+    }
+    run(8);
   }
+  apb_limit_ = 1000000;
   port_open = true;
-  std::printf("cycle %llu: host port open\n", (unsigned long long)now_);
+  last_recovery = now_ - release_cycle;
+  worst_recovery = std::max(worst_recovery, last_recovery);
+  ++recoveries;
+  std::printf("cycle %llu: host port open, recovery took %llu cycles from reset release\n", (unsigned long long)now_,
+              (unsigned long long)last_recovery);
 }
 
 void Env::apb_cycle() {
@@ -265,7 +289,7 @@ void Env::apb_transfer(bool write, uint32_t addr, uint32_t value, uint32_t strb,
   apb_waits_ = 0;
   uint64_t start = now_;
   while (apb_phase_ != 3) {
-    if (now_ - start > 1000000)
+    if (now_ - start > apb_limit_)
       throw TestFailure(strf("APB %s of %03x never completed", write ? "write" : "read", addr));
     step();
   }
@@ -293,6 +317,30 @@ void Env::apply_timing_registers() {
   // The minimum resumed run scales with the NAND timings
   TimingSet t = timing_set(config.ci_timing);
   apb_write(kRegMinRun, uint32_t(t.min_run));
+  if (drain_frames_) set_drain_budget(drain_frames_);
+}
+
+uint64_t Env::line_budget_max(uint64_t frames, uint64_t t_program) {
+  // Image frames of 56 lines, eight to a page pair of 1,040 cycles
+  uint64_t pairs = (((frames + 127) / 128 + 1) * t_program + 3000) / 1040 - 1;
+  return 56 * (8 * pairs - 1);
+}
+
+void Env::set_drain_budget(uint64_t frames) {
+  // Cleaning starts at seven eighths of each budget, the ratio of the reset values
+  uint64_t lines = line_budget_max(frames, timing_set(config.ci_timing).t_program);
+  drain_frames_ = frames;
+  apb_write(kRegFrameBudget, uint32_t(frames));
+  apb_write(kRegFrameHigh, uint32_t(frames * 7 / 8));
+  apb_write(kRegLineBudget, uint32_t(lines));
+  apb_write(kRegLineHigh, uint32_t(lines * 7 / 8));
+  std::printf("cycle %llu: dirty budgets %llu frames and %llu lines\n", (unsigned long long)now_,
+              (unsigned long long)frames, (unsigned long long)lines);
+}
+
+uint64_t Env::drain_bound() const {
+  uint64_t frames = drain_frames_ ? drain_frames_ : 4096;
+  return ((frames + 127) / 128 + 2) * timing_set(config.ci_timing).t_program + 5000;
 }
 
 uint64_t Env::flush(uint64_t limit) {

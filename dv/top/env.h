@@ -21,6 +21,7 @@ struct EnvConfig {
   DramConfig dram;
   NandConfig nand;
   HostConfig host;
+  std::map<std::string, std::string> plusargs;
 };
 
 // Register values the fast NAND timings need
@@ -46,6 +47,12 @@ class Env {
   uint64_t flush(uint64_t limit);
   void raise_power_fail();
   uint64_t wait_drain(uint64_t limit);
+
+  // Dirty budgets for the drain bound, kept across resets once set
+  static uint64_t line_budget_max(uint64_t frames, uint64_t t_program);
+  void set_drain_budget(uint64_t frames);
+  uint64_t drain_bound() const;
+  uint64_t drain_frames() const { return drain_frames_; }
 
   // APB transfers, blocking
   uint32_t apb_read(uint32_t addr, bool* error = nullptr);
@@ -73,12 +80,19 @@ class Env {
   Rng rng;
 
   bool port_open = false;
+  uint64_t release_cycle = 0;
+  uint64_t last_recovery = 0;
+  uint64_t worst_recovery = 0;
+  uint64_t recoveries = 0;
   uint64_t power_fail_cycle = 0;
   uint64_t drain_done_cycle = 0;
   uint64_t apb_wait_states = 0;
   uint64_t resets = 0;
   bool warn_reset_outputs = false;
   bool open_by_quiet = false;
+
+  // Called every cycle with the settled outputs, before the models take the edge
+  std::vector<std::function<void(uint64_t now)>> monitors;
 
  private:
   void check_outputs();
@@ -97,6 +111,8 @@ class Env {
   bool flush_ack_seen_ = false;
   bool drain_seen_ = false;
   bool reset_seen_ = false;
+  uint64_t drain_frames_ = 0;
+  uint64_t apb_limit_ = 1000000;
   uint64_t reset_warnings_ = 0;
   Pins last_;
 };

@@ -112,6 +112,13 @@ void HostMaster::cycle(AxiBus& bus, uint64_t now) {
       it->second.front()->first_valid = now;
   }
 
+  // Stamp the first B valid of each write likewise
+  if (bus.bvalid) {
+    auto it = writes_by_id_.find(bus.bid);
+    if (it != writes_by_id_.end() && !it->second.empty() && !it->second.front()->first_valid)
+      it->second.front()->first_valid = now;
+  }
+
   if (r_fire) {
     auto it = reads_by_id_.find(bus.rid);
     if (it == reads_by_id_.end() || it->second.empty()) {

@@ -52,6 +52,15 @@ int main(int argc, char** argv) {
   config.dram.latency = std::atoi(plusarg(argc, argv, "dram_latency", "40").c_str());
   config.watchdog = std::strtoull(plusarg(argc, argv, "watchdog", "0").c_str(), nullptr, 0);
   config.progress_every = std::strtoull(plusarg(argc, argv, "progress", "200000").c_str(), nullptr, 0);
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    if (arg.size() < 2 || arg[0] != '+') continue;
+    size_t eq = arg.find('=');
+    if (eq == std::string::npos)
+      config.plusargs[arg.substr(1)] = "1";
+    else
+      config.plusargs[arg.substr(1, eq - 1)] = arg.substr(eq + 1);
+  }
   std::printf("test %s, seed %llu, %s NAND timings (tR %llu, tPROG %llu, tBERS %llu, tSUS %llu), DRAM latency %d\n",
               name.c_str(), (unsigned long long)config.seed, config.ci_timing ? "CI" : "fast",
               (unsigned long long)ts.t_read, (unsigned long long)ts.t_program, (unsigned long long)ts.t_erase,

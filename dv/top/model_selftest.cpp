@@ -344,6 +344,14 @@ void test_nand() {
     if ((drv.packets[0][i].first & 0xff) == 51) host_position = int(i / kPacketBeats);
   expect(host_position >= 0 && host_position < 8, strf("host packet overtakes background packets (position %d)", host_position));
   expect(!take_failures(), "no unexpected NAND failures");
+
+  // An erase cut by reset leaves its block unreadable and programmed
+  drv.send(1, command(kNandErase, 3, 4, 0, 3, 0, 0, false, 60));
+  drv.run(100);
+  nand.reset();
+  uint32_t cut = Pfa::make(3, 4, 5, 1, 2);
+  expect(nand.interrupted == 1, "erase in flight at reset counted as cut");
+  expect(nand.page_programmed(3, 4, 5) && nand.read_fault_level(cut) == 8, "cut erase leaves the block unreadable");
 }
 
 HostBurst burst(uint64_t uid, bool write, uint64_t addr, int beats, Rng& rng, uint32_t strb = 0xffffffffu) {
@@ -448,6 +456,50 @@ void test_ref() {
   auto e9 = ref.read_op(burst(19, false, 0xb000, 1, rng), 70);
   ref.read_beat(e9, 0, zero_beat(), kRespOkay);
   expect(take_failures(), "acknowledged write lost in a drain rejected");
+
+  // Drain: an acknowledged write survives behind an unacknowledged one on the same line
+  auto w10 = burst(30, true, 0xc000, 2, rng);
+  ref.write_op(w10, 90);
+  auto w11 = burst(31, true, 0xc000, 1, rng);
+  ref.write_op(w11, 91);
+  ref.write_ack(31, kRespOkay);
+  ref.reset_after_drain();
+  auto e13 = ref.read_op(burst(32, false, 0xc000, 1, rng), 100);
+  ref.read_beat(e13, 0, w10.data[0], kRespOkay);
+  expect(take_failures(), "acknowledged write behind an unacknowledged one lost in a drain rejected");
+  auto e14 = ref.read_op(burst(33, false, 0xc000, 2, rng), 101);
+  ref.read_beat(e14, 0, w11.data[0], kRespOkay);
+  ref.read_beat(e14, 1, zero_beat(), kRespOkay);
+  expect(!take_failures(), "unacknowledged write may be dropped whole in a drain");
+
+  // A read after a drain narrows the persistence point for a later plain reset
+  ref.reset_lost();
+  auto e15 = ref.read_op(burst(34, false, 0xc000, 2, rng), 110);
+  ref.read_beat(e15, 0, w11.data[0], kRespOkay);
+  ref.read_beat(e15, 1, w10.data[1], kRespOkay);
+  expect(take_failures(), "value other than the one read after the drain rejected after a plain reset");
+
+  // Flush: a write acknowledged before flush_req rose is durable behind an unacknowledged one
+  auto w12 = burst(35, true, 0xd000, 2, rng);
+  ref.write_op(w12, 120);
+  ref.write_ack(35, kRespOkay);
+  ref.flush_begin();
+  ref.flush_end();
+  auto w13 = burst(36, true, 0xd000, 2, rng);
+  ref.write_op(w13, 121);
+  auto w14 = burst(37, true, 0xd000, 1, rng);
+  ref.write_op(w14, 122);
+  ref.write_ack(37, kRespOkay);
+  ref.flush_begin();
+  ref.flush_end();
+  ref.reset_lost();
+  auto e16 = ref.read_op(burst(38, false, 0xd000, 2, rng), 130);
+  ref.read_beat(e16, 0, w12.data[0], kRespOkay);
+  expect(take_failures(), "flushed write behind an unacknowledged one lost in a plain reset rejected");
+  auto e17 = ref.read_op(burst(39, false, 0xd000, 2, rng), 131);
+  ref.read_beat(e17, 0, w14.data[0], kRespOkay);
+  ref.read_beat(e17, 1, w12.data[1], kRespOkay);
+  expect(!take_failures(), "unacknowledged write may be missing from a flush");
 
   // Poison only where the model allows it
   auto e10 = ref.read_op(burst(20, false, 0x5000, 1, rng), 80);

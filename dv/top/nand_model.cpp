@@ -4,6 +4,8 @@
 
 #include "crc32c.h"
 
+#include <algorithm>
+
 namespace iol {
 
 namespace {
@@ -24,16 +26,37 @@ NandModel::NandModel(const NandConfig& config, uint64_t seed)
 void NandModel::reset() {
   // Abandon commands and transfers; the array keeps its contents
   for (auto& d : dies_) {
-    // An operation cut by reset leaves its page or block in an unknown state
-    if (d.has_active && d.active.op == kNandProgram) {
-      BlockState& b = block_state(d.active.die, d.active.block);
-      if (d.active.page < config_.pages) b.programmed[d.active.page] = 1;
-      b.last_page = std::max(b.last_page, d.active.page);
-      for (int f = 0; f < kFramesPerPair; ++f) {
-        uint32_t pfa = Pfa::make(d.active.die, d.active.block, d.active.page, f >> 2, f & 3);
-        garbage_.insert(pfa);
-        frames_.erase(pfa);
-        info_.erase(pfa);
+    // An operation cut by reset, running or suspended, leaves its page or block in an unknown state
+    std::vector<Command> cut;
+    if (d.has_active) cut.push_back(d.active);
+    if (d.has_suspended) cut.push_back(d.suspended);
+    for (const Command& cmd : cut) {
+      if (cmd.op == kNandProgram) {
+        BlockState& b = block_state(cmd.die, cmd.block);
+        if (cmd.page < config_.pages) b.programmed[cmd.page] = 1;
+        b.last_page = std::max(b.last_page, cmd.page);
+        b.erased = false;
+        for (int f = 0; f < kFramesPerPair; ++f) {
+          uint32_t pfa = Pfa::make(cmd.die, cmd.block, cmd.page, f >> 2, f & 3);
+          garbage_.insert(pfa);
+          frames_.erase(pfa);
+          info_.erase(pfa);
+        }
+        ++interrupted;
+      } else if (cmd.op == kNandErase) {
+        // A cut erase leaves every page unreadable and unprogrammable until the next erase
+        BlockState& b = block_state(cmd.die, cmd.block);
+        b.erased = false;
+        b.last_page = config_.pages - 1;
+        std::fill(b.programmed.begin(), b.programmed.end(), 1);
+        for (int p = 0; p < config_.pages; ++p)
+          for (int f = 0; f < kFramesPerPair; ++f) {
+            uint32_t pfa = Pfa::make(cmd.die, cmd.block, p, f >> 2, f & 3);
+            garbage_.insert(pfa);
+            frames_.erase(pfa);
+            info_.erase(pfa);
+          }
+        ++interrupted;
       }
     }
     d = Die();
@@ -90,6 +113,33 @@ bool NandModel::busy() const {
   for (const auto& c : channels_)
     if (!c.completions.empty() || !c.program_order.empty()) return true;
   return false;
+}
+
+int NandModel::suspended_programs() const {
+  int n = 0;
+  for (const auto& d : dies_)
+    if (d.has_suspended && d.suspended.op == kNandProgram) ++n;
+  return n;
+}
+
+int NandModel::background_reads() const {
+  int n = 0;
+  for (const auto& d : dies_) {
+    for (const auto& c : d.queue)
+      if (c.op == kNandRead && !c.host) ++n;
+    if (d.has_active && d.active.op == kNandRead && !d.active.host) ++n;
+    for (const auto& o : d.out)
+      if (!o.cmd.host) ++n;
+  }
+  return n;
+}
+
+std::vector<uint32_t> NandModel::frames_of_type(uint8_t type) const {
+  std::vector<uint32_t> out;
+  for (const auto& [pfa, info] : info_)
+    if (info.type == type) out.push_back(pfa);
+  std::sort(out.begin(), out.end());
+  return out;
 }
 
 int NandModel::queued(int channel) const {
@@ -317,6 +367,7 @@ void NandModel::finish_active(int die, uint64_t now) {
       ++erase_failures;
       failed_erase_blocks.insert({cmd.die, cmd.block});
     } else {
+      if (b.last_page >= 0) ++reclaim_erases;
       b.erased = true;
       b.last_page = -1;
       std::fill(b.programmed.begin(), b.programmed.end(), 0);

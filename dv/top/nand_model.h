@@ -53,6 +53,9 @@ class NandModel {
   int erase_count(int die, int block) const;
   int read_fault_level(uint32_t pfa) const;
   bool busy() const;
+  int suspended_programs() const;
+  int background_reads() const;
+  std::vector<uint32_t> frames_of_type(uint8_t type) const;
 
   const NandConfig& config() const { return config_; }
   NandConfig& mutable_config() { return config_; }
@@ -67,6 +70,8 @@ class NandModel {
   uint64_t suspends = 0;
   uint64_t resumes = 0;
   uint64_t order_violations = 0;
+  uint64_t reclaim_erases = 0;
+  uint64_t interrupted = 0;
   uint64_t last_activity = 0;
   std::vector<std::pair<uint32_t, uint64_t>> lfn_faults_applied;
   std::set<std::pair<int, int>> failed_erase_blocks;

@@ -43,7 +43,7 @@ RefModel::LineRec& RefModel::line(uint64_t index) {
   LineVal zero;
   std::memset(zero.b, 0, kLineBytes);
   rec.cur.push_back(zero);
-  rec.hist.push_back(Group{0, rec.cur});
+  rec.hist.push_back(Group{0, rec.cur, LineDelta()});
   return rec;
 }
 
@@ -52,6 +52,30 @@ void RefModel::dedup(std::vector<LineVal>& v) {
   for (const auto& x : v)
     if (std::find(out.begin(), out.end(), x) == out.end()) out.push_back(x);
   v.swap(out);
+}
+
+bool RefModel::apply_delta(LineVal& c, const LineDelta& d) {
+  bool any_suspect = false;
+  for (int half = 0; half < 2; ++half) {
+    uint32_t strb = uint32_t(d.mask >> (half * kBeatBytes));
+    if (strb == 0) continue;
+    for (int k = 0; k < kBeatBytes; ++k) {
+      int byte = half * kBeatBytes + k;
+      if ((strb >> k) & 1) {
+        c.b[byte] = d.b[byte];
+        c.unknown &= ~(1ull << byte);
+      }
+    }
+    if (strb == 0xffffffffu) {
+      c.suspect &= uint8_t(~(1u << half));
+    } else if ((c.suspect >> half) & 1) {
+      // A poisoned fill may leave the other bytes undefined
+      any_suspect = true;
+      for (int k = 0; k < kBeatBytes; ++k)
+        if (!((strb >> k) & 1)) c.unknown |= 1ull << (half * kBeatBytes + k);
+    }
+  }
+  return any_suspect;
 }
 
 void RefModel::write_op(const HostBurst& b, uint64_t now) {
@@ -72,32 +96,32 @@ void RefModel::write_op(const HostBurst& b, uint64_t now) {
     LineRec& rec = line(index);
     rec.pre = rec.cur;
     rec.pre_cycle = now;
+
+    // Collect the bytes this burst writes in the line
+    LineDelta delta;
+    std::memset(delta.b, 0, kLineBytes);
     for (int i : beats) {
       int half = int((addrs[i] >> 5) & 1);
       uint32_t strb = b.strb[i];
-      if (strb == 0) continue;
-      bool any_suspect = false;
-      for (auto& c : rec.cur) {
-        for (int k = 0; k < kBeatBytes; ++k) {
-          int byte = half * kBeatBytes + k;
-          if ((strb >> k) & 1) {
-            c.b[byte] = b.data[i].b[k];
-            c.unknown &= ~(1ull << byte);
-          }
+      for (int k = 0; k < kBeatBytes; ++k)
+        if ((strb >> k) & 1) {
+          delta.b[half * kBeatBytes + k] = b.data[i].b[k];
+          delta.mask |= 1ull << (half * kBeatBytes + k);
         }
-        if (strb == 0xffffffffu) {
-          c.suspect &= uint8_t(~(1u << half));
-        } else if ((c.suspect >> half) & 1) {
-          // A poisoned fill may leave the other bytes undefined
-          any_suspect = true;
-          for (int k = 0; k < kBeatBytes; ++k)
-            if (!((strb >> k) & 1)) c.unknown |= 1ull << (half * kBeatBytes + k);
-        }
-      }
-      if (any_suspect) info.partial_suspect.push_back(PartialBeat{index, half, strb});
+    }
+
+    for (auto& c : rec.cur) apply_delta(c, delta);
+
+    // Note partial writes to beats that may be poisoned
+    for (int half = 0; half < 2; ++half) {
+      uint32_t strb = uint32_t(delta.mask >> (half * kBeatBytes));
+      if (strb == 0 || strb == 0xffffffffu) continue;
+      bool suspect = false;
+      for (const auto& c : rec.cur) suspect |= ((c.suspect >> half) & 1) != 0;
+      if (suspect) info.partial_suspect.push_back(PartialBeat{index, half, strb});
     }
     dedup(rec.cur);
-    rec.hist.push_back(Group{b.uid, rec.cur});
+    rec.hist.push_back(Group{b.uid, rec.cur, delta});
     history_lines_.insert(index);
     ++rec.writes;
   }
@@ -128,6 +152,10 @@ void RefModel::write_ack(uint64_t uid, uint8_t resp) {
         for (int k = 0; k < kBeatBytes; ++k)
           if ((p.strb >> k) & 1) c.unknown |= 1ull << (p.half * kBeatBytes + k);
       dedup(rec.cur);
+
+      // A replay at a persistence point must not apply the refused bytes either
+      for (auto& g : rec.hist)
+        if (g.uid == uid) g.delta.mask &= ~(uint64_t(p.strb) << (p.half * kBeatBytes));
     }
     return;
   }
@@ -219,19 +247,66 @@ void RefModel::read_beat(ReadExpect& e, int index, const Beat& data, uint8_t res
       if (std::find(kept.begin(), kept.end(), c) != kept.end()) narrowed.push_back(c);
     if (!narrowed.empty()) it->second.cur = narrowed;
   }
+
+  // With no write since the last persistence point, the read also narrows that point
+  if (it != lines_.end() && it->second.hist.size() == 1 && it->second.writes == e.line_writes[li]) {
+    auto& held = it->second.hist[0].vals;
+    std::vector<LineVal> narrowed;
+    for (const auto& c : held)
+      if (std::find(kept.begin(), kept.end(), c) != kept.end()) narrowed.push_back(c);
+    if (!narrowed.empty()) held = narrowed;
+  }
+}
+
+bool RefModel::durable_values(const LineRec& rec, const std::unordered_set<uint64_t>& unacked, size_t* first_unacked,
+                              std::vector<LineVal>* out) const {
+  // Replay from the last value before the first unacknowledged write
+  const auto& hist = rec.hist;
+  size_t first = hist.size();
+  for (size_t g = 1; g < hist.size(); ++g)
+    if (unacked.count(hist[g].uid)) {
+      first = g;
+      break;
+    }
+  *first_unacked = first;
+  if (first == hist.size()) {
+    *out = hist.back().vals;
+    return true;
+  }
+
+  // Acknowledged writes apply, each unacknowledged one may or may not
+  std::vector<LineVal> cands = hist[first - 1].vals;
+  for (size_t g = first; g < hist.size(); ++g) {
+    std::vector<LineVal> next;
+    bool optional = unacked.count(hist[g].uid) != 0;
+    for (const auto& c : cands) {
+      if (optional) next.push_back(c);
+      LineVal v = c;
+      apply_delta(v, hist[g].delta);
+      next.push_back(v);
+    }
+    dedup(next);
+    if (next.size() > 256) return false;
+    cands.swap(next);
+  }
+  *out = cands;
+  return true;
 }
 
 void RefModel::cut_history(const std::unordered_set<uint64_t>& unacked) {
   pending_cut_.clear();
   for (uint64_t index : history_lines_) {
-    const auto& hist = lines_[index].hist;
-    size_t cut = hist.size() - 1;
-    for (size_t g = 0; g < hist.size(); ++g)
-      if (hist[g].uid && unacked.count(hist[g].uid)) {
-        cut = g ? g - 1 : 0;
-        break;
-      }
-    pending_cut_[index] = cut;
+    const LineRec& rec = lines_[index];
+    size_t first = 0;
+    std::vector<LineVal> held;
+    if (durable_values(rec, unacked, &first, &held)) {
+      // Every group so far folds into the values the flush may hold
+      pending_cut_[index] = {rec.hist.size(), held};
+    } else {
+      // Too many unacknowledged writes to replay: keep every value from the first of them
+      ++replay_fallbacks;
+      pending_cut_[index] = {first - 1, {}};
+    }
   }
 }
 
@@ -244,7 +319,12 @@ void RefModel::flush_end() {
   if (!flush_pending_) return;
   for (auto& [index, cut] : pending_cut_) {
     auto& hist = lines_[index].hist;
-    hist.erase(hist.begin(), hist.begin() + long(cut));
+    if (cut.second.empty()) {
+      hist.erase(hist.begin(), hist.begin() + long(cut.first));
+    } else {
+      hist.erase(hist.begin(), hist.begin() + long(cut.first));
+      hist.insert(hist.begin(), Group{0, cut.second, LineDelta()});
+    }
     if (hist.size() == 1) history_lines_.erase(index);
   }
   pending_cut_.clear();
@@ -268,7 +348,7 @@ void RefModel::reset_lost() {
 }
 
 void RefModel::reset_after_drain() {
-  // Acknowledged writes survive; unacknowledged lines are old or new
+  // Acknowledged writes survive, unacknowledged lines are old or new, and the drain is the new persistence point
   cut_history(unacked_);
   flush_pending_ = true;
   flush_end();
@@ -277,6 +357,17 @@ void RefModel::reset_after_drain() {
 
 void RefModel::mark_suspect_frame(uint64_t lfn) {
   for (uint64_t l = 0; l < 64; ++l) {
+    LineRec& rec = line((lfn << 6) | l);
+    for (auto& c : rec.cur) c.suspect = 3;
+    for (auto& g : rec.hist)
+      for (auto& c : g.vals) c.suspect = 3;
+    dedup(rec.cur);
+  }
+}
+
+void RefModel::mark_suspect_lines(uint64_t lfn, uint64_t line_mask) {
+  for (uint64_t l = 0; l < 64; ++l) {
+    if (!((line_mask >> l) & 1)) continue;
     LineRec& rec = line((lfn << 6) | l);
     for (auto& c : rec.cur) c.suspect = 3;
     for (auto& g : rec.hist)

@@ -60,6 +60,7 @@ class RefModel {
 
   // Fault bookkeeping
   void mark_suspect_frame(uint64_t lfn);
+  void mark_suspect_lines(uint64_t lfn, uint64_t line_mask);
 
   // Single-value view of a beat, for tests that build expectations
   Beat value(uint64_t addr) const;
@@ -71,9 +72,15 @@ class RefModel {
   uint64_t checked_beats = 0;
 
  private:
+  // One write's bytes in a line, kept to replay a persistence point
+  struct LineDelta {
+    uint64_t mask = 0;
+    uint8_t b[kLineBytes];
+  };
   struct Group {
     uint64_t uid;
     std::vector<LineVal> vals;
+    LineDelta delta;
   };
   struct LineRec {
     std::vector<LineVal> cur;
@@ -94,6 +101,9 @@ class RefModel {
 
   LineRec& line(uint64_t index);
   static void dedup(std::vector<LineVal>& v);
+  static bool apply_delta(LineVal& v, const LineDelta& d);
+  bool durable_values(const LineRec& rec, const std::unordered_set<uint64_t>& unacked, size_t* first_unacked,
+                      std::vector<LineVal>* out) const;
   void cut_history(const std::unordered_set<uint64_t>& unacked);
 
   uint64_t logical_frames_;
@@ -101,8 +111,12 @@ class RefModel {
   std::unordered_set<uint64_t> history_lines_;
   std::unordered_map<uint64_t, WriteInfo> writes_;
   std::unordered_set<uint64_t> unacked_;
-  std::unordered_map<uint64_t, size_t> pending_cut_;
+  std::unordered_map<uint64_t, std::pair<size_t, std::vector<LineVal>>> pending_cut_;
   bool flush_pending_ = false;
+
+ public:
+  // Lines whose unacknowledged writes were too many to replay exactly
+  uint64_t replay_fallbacks = 0;
 };
 
 }  // namespace iol

@@ -13,9 +13,13 @@ class ShadowMap {
   explicit ShadowMap(uint64_t logical_frames) : logical_frames_(logical_frames) {}
 
   void on_dram_write(const DramWrite& write);
+  // Recovery rebuilds the mapping with new journal entries, so the order check starts afresh
   void invalidate(const std::string& why) {
     valid_ = false;
     why_ = why;
+    l2p_.clear();
+    seq_.clear();
+    partial_.clear();
   }
   bool valid() const { return valid_; }
   const std::string& why() const { return why_; }

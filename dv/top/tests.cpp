@@ -71,11 +71,19 @@ class Ctx {
   uint64_t random_lfn(uint64_t span) { return rng().below(span); }
 };
 
-// Cycles a read took beyond the DRAM read that served it
+// DRAM AXI ID width of the test builds (the top level's default)
+constexpr int kDramIdBits = 8;
+
+// Cycles a read took beyond the DRAM read that served it, a host-class read (ID top bit clear)
 int64_t hit_extra(Env& env, const HostTxn& t) {
   int64_t total = int64_t(t.first_valid - t.ordered);
-  for (auto it = env.dram.recent_reads.rbegin(); it != env.dram.recent_reads.rend(); ++it)
-    if (it->first >= t.ordered && it->second <= t.first_valid) return total - int64_t(it->second - it->first);
+  const auto& reads = env.dram.recent_reads;
+  const auto& ids = env.dram.recent_read_ids;
+  for (size_t k = reads.size(); k-- > 0;) {
+    if ((ids[k] >> (kDramIdBits - 1)) & 1) continue;
+    if (reads[k].first >= t.ordered && reads[k].second <= t.first_valid)
+      return total - int64_t(reads[k].second - reads[k].first);
+  }
   return total;
 }
 
@@ -203,7 +211,7 @@ void test_regs(Env& env) {
   const Reset resets[] = {
       {kRegId, 0x494f4c31u},       {kRegVersion, 0x00010000u},   {kRegCtrl, 1},
       {kRegIrqStatus, 0},          {kRegIrqEnable, 0},           {kRegFrameBudget, 4096},
-      {kRegFrameHigh, 3584},       {kRegLineBudget, 262144},     {kRegLineHigh, 229376},
+      {kRegFrameHigh, 3584},       {kRegLineBudget, 163840},     {kRegLineHigh, 143360},
       {kRegGcLow, 8},              {kRegGcHigh, 16},             {kRegGcReserve, 4},
       {kRegWearDelta, 256},        {kRegRetryLimit, 7},          {kRegCkptRate, 1024},
       {kRegBaseL2p, 0},            {kRegBaseP2l, 0x00080000u},   {kRegBaseCache, 0x00100000u},
@@ -211,6 +219,8 @@ void test_regs(Env& env) {
       {kRegDirtyFrames, 0},        {kRegDirtyLines, 0},          {kRegLogicalFrames, 115343},
       {kRegGeometry, 0x05050410u}, {kRegCacheGeometry, 0x00201006u}, {kRegBlockSelect, 0},
       {kRegErrlogStatus, 0},       {kRegHistCtrl, 0},            {kRegHistBase, 0},
+      {kRegGcBlocks, 0},           {kRegGcFrames, 0},            {kRegHostFrames, 0},
+      {kRegHistMax, 0},            {kRegHistMax + 12, 0},        {kRegHistBase + 0xfc, 0},
   };
   for (const auto& r : resets) {
     bool error = false;
@@ -253,7 +263,7 @@ void test_regs(Env& env) {
   env.apb_write(kRegCtrl, 1);
 
   // Interrupt follows enabled status only
-  env.apb_write(kRegIrqEnable, 0xf);
+  env.apb_write(kRegIrqEnable, 0xff);
   env.run(4);
   check(!env.pins.misc.irq, "irq high with empty status");
   env.apb_write(kRegIrqEnable, 0);
@@ -760,6 +770,7 @@ uint64_t drain_bound(Env& env, uint64_t budget) {
 void test_power_fail(Env& env) {
   Ctx t(env);
   bring_up(env);
+  env.set_drain_budget(4096);
   random_traffic(t, 3000, 2000, 0.8);
   env.run(500);
   power_cycle(env, drain_bound(env, 4096));
@@ -769,16 +780,15 @@ void test_power_fail(Env& env) {
 void drain_at_budget(Env& env, uint64_t budget, bool sparse_mix) {
   Ctx t(env);
   TimingSet ts = timing_set(env.config.ci_timing);
-  uint64_t lines = (((budget + 127) / 128 + 1) * ts.t_program) / 2;
+  uint64_t lines = Env::line_budget_max(budget, ts.t_program);
   bring_up(env);
-  env.apb_write(kRegFrameBudget, uint32_t(budget));
+  env.set_drain_budget(budget);
   env.apb_write(kRegFrameHigh, uint32_t(budget));
-  env.apb_write(kRegLineBudget, uint32_t(lines));
   env.apb_write(kRegLineHigh, uint32_t(lines));
   std::printf("drain test: D %llu frames, line budget %llu\n", (unsigned long long)budget, (unsigned long long)lines);
 
-  // Fill the budget: full frames first, then sparse ones spread over the sets
-  uint64_t full = sparse_mix ? std::min<uint64_t>(budget / 4, lines / 64) : std::min<uint64_t>(budget, lines / 64);
+  // Fill the budget: full frames first, then one line of each other frame, within both budgets
+  uint64_t full = std::min<uint64_t>(sparse_mix ? budget / 4 : budget, (lines - budget) / 63);
   for (uint64_t i = 0; i < full; ++i) t.write_frame(10000 + i);
   for (uint64_t i = full; i < budget; ++i) t.write_line(10000 + i * 17, int(i % 64));
   t.idle();
@@ -796,6 +806,7 @@ void test_drain_mixed(Env& env) { drain_at_budget(env, 1024, true); }
 void test_recovery(Env& env) {
   Ctx t(env);
   bring_up(env);
+  env.set_drain_budget(4096);
   for (int cycle = 0; cycle < 3; ++cycle) {
     random_traffic(t, 1500, 2500, 0.7);
     t.idle();
@@ -901,6 +912,7 @@ void test_dr2_partial_flush(Env& env) {
 void test_dr6_image_replay(Env& env) {
   Ctx t(env);
   bring_up(env);
+  env.set_drain_budget(4096);
   for (int i = 0; i < 64; ++i) t.write_line(6000 + uint64_t(i), 4);
   t.idle();
   power_cycle(env, drain_bound(env, 4096));
@@ -908,6 +920,10 @@ void test_dr6_image_replay(Env& env) {
   t.idle();
   env.flush(50 * env.config.watchdog);
   t.displace(80000, 2048);
+  env.flush(50 * env.config.watchdog);
+  uint32_t dirty = env.apb_read(kRegDirtyFrames);
+  std::printf("dirty frames before the empty drain: %u\n", dirty);
+  env.check(dirty == 0, strf("%u frames dirty after a flush with no traffic, so the drain is not empty", dirty));
 
   // A drain with nothing dirty must not bring back the first image
   power_cycle(env, drain_bound(env, 4096));
@@ -1042,6 +1058,8 @@ void test_r2_2_merge_cas(Env& env) {
 void test_r2_3_no_stale_copy(Env& env) {
   Ctx t(env);
   gc_setup(env);
+  env.set_drain_budget(512);
+  env.apb_write(kRegFrameHigh, 128);
   gc_load(t, 2000, 20000, 0.1);
   power_cycle(env, drain_bound(env, 512));
   t.verify("after drain under GC");
@@ -1054,11 +1072,10 @@ void test_r2_4_drain_uneven(Env& env) {
   Ctx t(env);
   TimingSet ts = timing_set(env.config.ci_timing);
   uint64_t budget = 4096;
-  uint64_t lines = (((budget + 127) / 128 + 1) * ts.t_program) / 2;
+  uint64_t lines = Env::line_budget_max(budget, ts.t_program);
   bring_up(env);
-  env.apb_write(kRegFrameBudget, uint32_t(budget));
+  env.set_drain_budget(budget);
   env.apb_write(kRegFrameHigh, uint32_t(budget));
-  env.apb_write(kRegLineBudget, uint32_t(lines));
   env.apb_write(kRegLineHigh, uint32_t(lines));
 
   // Sparse frames first, then as many full frames as the line budget allows

@@ -1,7 +1,1149 @@
 // Top-level tests of the garbage collector
 
+#include <algorithm>
+#include <cstdlib>
+
 #include "tests.h"
 
 namespace iol {
-namespace {}  // namespace
+namespace {
+
+constexpr uint32_t kCtrlGcEnable = 1;
+constexpr uint32_t kRegGcFrames = 0x0c4;
+constexpr uint32_t kRegHostFrames = 0x0c8;
+constexpr int kBlockStateRetiring = 4;
+constexpr int kBlockStateBad = 5;
+constexpr uint32_t kIrqBlockRetired = 1u << 3;
+constexpr uint32_t kIrqReserve = 1u << 5;
+constexpr uint32_t kIrqUncorrectable = 1u << 6;
+constexpr int kErrCodeUncorrectable = 1;
+constexpr int kErrCodeRetried = 2;
+
+// Traffic helpers over one environment
+class Bench {
+ public:
+  explicit Bench(Env& e, std::vector<uint32_t> id_set = {0, 1, 2, 3, 5, 17, 128, 255}) : env(e), ids(std::move(id_set)) {}
+
+  Env& env;
+  std::vector<uint32_t> ids;
+  std::set<uint64_t> lfns;
+
+  static uint64_t addr(uint64_t lfn, int line, int half = 0) {
+    return (lfn << 12) | (uint64_t(line) << 6) | (uint64_t(half) << 5);
+  }
+  uint32_t id() { return ids[env.rng.below(ids.size())]; }
+  Rng& rng() { return env.rng; }
+  uint64_t long_wait() const { return 50 * env.config.watchdog; }
+
+  // Keep the request queue short so requests enter in test order
+  void room(size_t limit = 16) {
+    env.wait_until([&] { return env.host.pending() < limit; }, long_wait(), "room in the host queue");
+  }
+
+  std::shared_ptr<HostTxn> write_line(uint64_t lfn, int line, bool partial = false) {
+    room();
+    lfns.insert(lfn);
+    return env.host.write_random(id(), addr(lfn, line), 2, rng(), partial);
+  }
+  std::shared_ptr<HostTxn> write_frame(uint64_t lfn) {
+    room();
+    lfns.insert(lfn);
+    return env.host.write_random(id(), addr(lfn, 0), kBeatsPerFrame, rng(), false);
+  }
+  std::shared_ptr<HostTxn> read_line(uint64_t lfn, int line) {
+    room();
+    return env.host.read(id(), addr(lfn, line), 2);
+  }
+  std::shared_ptr<HostTxn> read_frame(uint64_t lfn) {
+    room();
+    return env.host.read(id(), addr(lfn, 0), kBeatsPerFrame);
+  }
+
+  void idle() { env.wait_host_idle(long_wait()); }
+  void flush() { env.flush(long_wait()); }
+
+  // Read back every frame the test wrote
+  void verify(const char* what) {
+    std::printf("cycle %llu: reading back %zu frames (%s)\n", (unsigned long long)env.now(), lfns.size(), what);
+    for (uint64_t lfn : lfns) read_frame(lfn);
+    idle();
+  }
+
+  // Read one line of mapped frames so the cache drops older clean ones. Reads
+  // of never-written frames are not used, because the bridge can answer them
+  // without taking a way.
+  void displace(const std::vector<uint64_t>& frames) {
+    std::printf("cycle %llu: displacing the cache with reads of %zu mapped frames\n", (unsigned long long)env.now(),
+                frames.size());
+    for (uint64_t lfn : frames) {
+      room(64);
+      env.host.read(id(), addr(lfn, int(rng().below(64))), 2);
+    }
+    idle();
+  }
+};
+
+void bring_up(Env& env) {
+  std::printf("cycle %llu: reset\n", (unsigned long long)env.now());
+  env.reset();
+  env.wait_port_open();
+  env.apply_timing_registers();
+}
+
+void set_gc(Env& env, uint32_t low, uint32_t high, uint32_t reserve) {
+  env.apb_write(kRegGcReserve, reserve);
+  env.apb_write(kRegGcLow, low);
+  env.apb_write(kRegGcHigh, high);
+  std::printf("cycle %llu: GC_LOW %u, GC_HIGH %u, GC_RESERVE %u\n", (unsigned long long)env.now(), low, high, reserve);
+}
+
+void gc_enable(Env& env, bool on) {
+  uint32_t ctrl = env.apb_read(kRegCtrl);
+  env.apb_write(kRegCtrl, on ? (ctrl | kCtrlGcEnable) : (ctrl & ~kCtrlGcEnable));
+  std::printf("cycle %llu: GC %s\n", (unsigned long long)env.now(), on ? "enabled" : "disabled");
+}
+
+// NAND port watcher ------------------------------------------------------------
+
+struct NandRead {
+  int die = 0;
+  int block = 0;
+  int page = 0;
+  int mask = 0;
+  int retry = 0;
+  int tag = 0;
+  bool host = false;
+  uint64_t issued = 0;
+  uint64_t completed = 0;
+  bool uncorr = false;
+  std::vector<uint32_t> lfns;
+};
+
+struct NandProgram {
+  int die = 0;
+  int block = 0;
+  int page = 0;
+  int tag = 0;
+  uint64_t issued = 0;
+  uint64_t first_beat = 0;
+  uint64_t last_beat = 0;
+  uint64_t completed = 0;
+  bool failed = false;
+  int beats = 0;
+  std::vector<FrameInfo> frames;
+  std::vector<uint64_t> hashes;
+  uint64_t hash = 0;
+};
+
+// Decode every NAND handshake the design makes
+class NandWatch {
+ public:
+  explicit NandWatch(Env& env) : env_(env), channels_(env.config.nand.channels) {
+    env.monitors.push_back([this](uint64_t now) { sample(now); });
+  }
+
+  std::deque<std::shared_ptr<NandRead>> reads;
+  std::deque<std::shared_ptr<NandProgram>> programs;
+  std::vector<std::pair<int, int>> erases_issued;
+  uint64_t erase_commands = 0;
+  uint64_t program_commands = 0;
+  uint64_t programs_failed = 0;
+  uint64_t data_frames_programmed = 0;
+  uint64_t background_reads = 0;
+
+  std::function<void(const NandRead&, uint64_t now)> on_read_issue;
+  std::function<void(const NandRead&, uint64_t now)> on_read_done;
+  std::function<void(NandProgram&, uint64_t now)> on_program_issue;
+  std::function<void(const NandProgram&, uint64_t now)> on_program_done;
+  std::function<void(int die, int block, uint64_t now)> on_erase_issue;
+
+  // Drop records that finished long ago
+  void prune(uint64_t keep) {
+    uint64_t now = env_.now();
+    while (!reads.empty() && reads.front()->completed && reads.front()->completed + keep < now) reads.pop_front();
+    while (!programs.empty() && programs.front()->completed && programs.front()->completed + keep < now)
+      programs.pop_front();
+  }
+
+ private:
+  struct Channel {
+    std::deque<std::shared_ptr<NandProgram>> program_data;
+    int read_beat = 0;
+    std::shared_ptr<NandRead> packet_read;
+  };
+  static uint64_t key(int die, int tag) { return (uint64_t(die) << 8) | uint64_t(tag); }
+
+  void sample(uint64_t now) {
+    const auto& buses = env_.pins.nand;
+    if (!env_.pins.misc.rst_n) {
+      open_reads_.clear();
+      open_programs_.clear();
+      for (auto& c : channels_) c = Channel();
+      return;
+    }
+    for (size_t c = 0; c < buses.size(); ++c) {
+      const NandBus& bus = buses[c];
+      Channel& ch = channels_[c];
+      if (bus.cmd_valid && bus.cmd_ready) command(int(c), bus.cmd_data, now);
+      if (bus.wr_tvalid && bus.wr_tready && !ch.program_data.empty()) {
+        NandProgram& p = *ch.program_data.front();
+        int beat = p.beats % kPacketBeats;
+        if (p.beats == 0) p.first_beat = now;
+        if (beat == 0) {
+          const Beat& s = bus.wr_tdata;
+          p.frames.push_back(FrameInfo{uint32_t(s.field(0, 32)), s.field(32, 64), uint8_t(s.field(96, 8)), now});
+          p.hash = 0x12345;
+        }
+        // Hash the poison mask and the data, not the CRC, which covers the sequence number
+        if (beat == 1) p.hash = mix64(p.hash ^ bus.wr_tdata.word(0) ^ mix64(bus.wr_tdata.word(1)));
+        if (beat >= 2)
+          p.hash = mix64(p.hash ^ bus.wr_tdata.word(0) ^ mix64(bus.wr_tdata.word(1)) ^ mix64(bus.wr_tdata.word(2) + 7) ^
+                         mix64(bus.wr_tdata.word(3) + 13));
+        if (beat == kPacketBeats - 1) p.hashes.push_back(p.hash);
+        if (++p.beats == kFramesPerPair * kPacketBeats) {
+          p.last_beat = now;
+          ch.program_data.pop_front();
+        }
+      }
+      if (bus.rd_tvalid && bus.rd_tready) {
+        if (ch.read_beat == 0) {
+          int tag = int(bus.rd_tuser & 0xff);
+          bool uncorr = (bus.rd_tuser >> 11) & 1;
+          ch.packet_read.reset();
+          for (int die = int(c); die < env_.config.nand.dies; die += int(buses.size())) {
+            auto it = open_reads_.find(key(die, tag));
+            if (it != open_reads_.end()) ch.packet_read = it->second;
+          }
+          if (ch.packet_read && !uncorr) ch.packet_read->lfns.push_back(uint32_t(bus.rd_tdata.field(0, 32)));
+          if (ch.packet_read && uncorr) ch.packet_read->uncorr = true;
+        }
+        if (++ch.read_beat == kPacketBeats) ch.read_beat = 0;
+      }
+      if (bus.cpl_valid && bus.cpl_ready) completion(bus.cpl_data, now);
+    }
+  }
+
+  void command(int channel, uint64_t word, uint64_t now) {
+    int op = int(word & 0xf);
+    int die = int((word >> 4) & 0xf);
+    int tag = int((word >> 48) & 0xff);
+    if (op == kNandRead) {
+      auto r = std::make_shared<NandRead>();
+      r->die = die;
+      r->block = int((word >> 8) & 0x7ff);
+      r->page = int((word >> 19) & 0x7ff);
+      r->mask = int((word >> 32) & 0xff);
+      r->retry = int((word >> 40) & 0x7);
+      r->host = (word >> 43) & 1;
+      r->tag = tag;
+      r->issued = now;
+      if (!r->host) ++background_reads;
+      reads.push_back(r);
+      open_reads_[key(die, tag)] = r;
+      if (on_read_issue) on_read_issue(*r, now);
+    } else if (op == kNandProgram) {
+      auto p = std::make_shared<NandProgram>();
+      p->die = die;
+      p->block = int((word >> 8) & 0x7ff);
+      p->page = int((word >> 19) & 0x7ff);
+      p->tag = tag;
+      p->issued = now;
+      ++program_commands;
+      programs.push_back(p);
+      open_programs_[key(die, tag)] = p;
+      channels_[channel].program_data.push_back(p);
+      if (on_program_issue) on_program_issue(*p, now);
+    } else if (op == kNandErase) {
+      ++erase_commands;
+      int block = int((word >> 8) & 0x7ff);
+      erases_issued.push_back({die, block});
+      if (on_erase_issue) on_erase_issue(die, block, now);
+    }
+  }
+
+  void completion(uint32_t word, uint64_t now) {
+    int tag = int(word & 0xff);
+    int op = int((word >> 8) & 0xf);
+    int die = int((word >> 12) & 0xf);
+    bool fail = (word >> 17) & 1;
+    if (op == kNandRead) {
+      auto it = open_reads_.find(key(die, tag));
+      if (it == open_reads_.end()) return;
+      it->second->completed = now;
+      if ((word >> 18) & 1) it->second->uncorr = true;
+      auto r = it->second;
+      open_reads_.erase(it);
+      if (on_read_done) on_read_done(*r, now);
+    } else if (op == kNandProgram) {
+      auto it = open_programs_.find(key(die, tag));
+      if (it == open_programs_.end()) return;
+      auto p = it->second;
+      open_programs_.erase(it);
+      p->completed = now;
+      p->failed = fail;
+      if (fail) {
+        ++programs_failed;
+      } else {
+        for (const auto& f : p->frames)
+          if (f.type == kPageData) ++data_frames_programmed;
+      }
+      if (on_program_done) on_program_done(*p, now);
+    }
+  }
+
+  Env& env_;
+  std::vector<Channel> channels_;
+  std::unordered_map<uint64_t, std::shared_ptr<NandRead>> open_reads_;
+  std::unordered_map<uint64_t, std::shared_ptr<NandProgram>> open_programs_;
+};
+
+// Sequence rule of programmed data frames
+//
+// A copy that repeats an earlier copy's contents under the same number is a
+// relocation. Any other copy carries new data or a new cleaning, so it must
+// take a number above every number its LFN had since the last reset, and
+// after a reset also above every data or image number programmed before it.
+class SequenceCheck {
+ public:
+  SequenceCheck(Env& env, NandWatch& watch) : env_(env) {
+    watch.on_program_done = [this](const NandProgram& p, uint64_t now) { take(p, now); };
+  }
+
+  void mark_reset() {
+    floor_ = std::max(floor_, highest_);
+    epoch_highest_.clear();
+    std::printf("cycle %llu: new data from here on must carry a sequence number above %llu\n",
+                (unsigned long long)env_.now(), (unsigned long long)floor_);
+  }
+
+  uint64_t relocations = 0;
+  uint64_t new_copies = 0;
+  uint64_t after_reset = 0;
+
+ private:
+  void take(const NandProgram& p, uint64_t now) {
+    if (p.failed) return;
+    for (size_t f = 0; f < p.frames.size() && f < p.hashes.size(); ++f) {
+      const FrameInfo& info = p.frames[f];
+      if (info.type != kPageData && info.type != kPageImage) continue;
+      highest_ = std::max(highest_, info.seq);
+      if (info.type != kPageData) continue;
+      auto& seen = copies_[info.lfn];
+      auto same = seen.find(p.hashes[f]);
+      if (same != seen.end() && same->second == info.seq) {
+        ++relocations;
+        continue;
+      }
+      ++new_copies;
+      uint64_t& top = epoch_highest_[info.lfn];
+      if (top && info.seq <= top)
+        failures().fail(strf("cycle %llu: LFN %u programmed anew under sequence %llu, its previous copy had %llu",
+                             (unsigned long long)now, info.lfn, (unsigned long long)info.seq,
+                             (unsigned long long)top));
+      if (floor_) {
+        ++after_reset;
+        if (info.seq <= floor_)
+          failures().fail(strf("cycle %llu: LFN %u programmed anew under sequence %llu, not above %llu from before "
+                               "the reset",
+                               (unsigned long long)now, info.lfn, (unsigned long long)info.seq,
+                               (unsigned long long)floor_));
+      }
+      top = std::max(top, info.seq);
+      seen[p.hashes[f]] = info.seq;
+    }
+  }
+
+  static constexpr uint8_t kPageImage = 0x02;
+  Env& env_;
+  uint64_t highest_ = 0;
+  uint64_t floor_ = 0;
+  std::unordered_map<uint32_t, uint64_t> epoch_highest_;
+  std::unordered_map<uint32_t, std::unordered_map<uint64_t, uint64_t>> copies_;
+};
+
+// Miss bound per read, with the reads queued ahead on its own die
+//
+// A NAND read issued this long before a host read cannot still be busy when
+// the host read arrives, because no read takes longer than the bound.
+constexpr uint64_t kReadHorizon = 400000;
+
+class MissCheck {
+ public:
+  MissCheck(Env& env, NandWatch& watch) : env_(env), watch_(watch), per_die_(env.config.nand.dies) {
+    watch.on_read_issue = [this](const NandRead& r, uint64_t) {
+      auto record = watch_.reads.back();
+      if (r.host) per_die_[r.die].push_back(record);
+      all_.push_back(record);
+    };
+    env.host.on_read_done = [this](HostTxn& t) { take(t); };
+  }
+  ~MissCheck() { env_.host.on_read_done = nullptr; }
+
+  uint64_t checked = 0;
+  uint64_t misses = 0;
+  uint64_t worst = 0;
+  uint64_t worst_bound = 0;
+  uint64_t worst_q = 0;
+  uint64_t over = 0;
+  uint64_t host_side_larger = 0;
+  std::map<uint64_t, uint64_t> q_histogram;
+
+  // Check every read against its bound once all reads are in
+  void finish() {
+    TimingSet ts = timing_set(env_.config.ci_timing);
+    std::vector<std::vector<const Record*>> by_die(per_die_.size());
+    for (const auto& r : records_)
+      if (r.die >= 0) by_die[r.die].push_back(&r);
+    for (auto& v : by_die)
+      std::sort(v.begin(), v.end(), [](const Record* x, const Record* y) { return x->ordered < y->ordered; });
+    for (const auto& m : records_) {
+      uint64_t q = m.q_port;
+      if (m.die >= 0) {
+        // Count host reads that needed NAND on the die, accepted earlier and still open at this AR
+        uint64_t q_host = 0;
+        for (const Record* r : by_die[m.die]) {
+          if (r->ordered >= m.ordered) break;
+          if (r->done > m.ordered) ++q_host;
+        }
+        if (q_host > q) {
+          q = q_host;
+          ++host_side_larger;
+        }
+        ++q_histogram[q];
+      }
+      uint64_t bound = ts.t_read * (1 + q) + ts.t_suspend + ts.min_run + 1500;
+      ++checked;
+      if (m.latency > worst) {
+        worst = m.latency;
+        worst_bound = bound;
+        worst_q = q;
+      }
+      if (m.latency > bound && ++over <= 10)
+        std::printf("read of LFN %u at cycle %llu took %llu cycles, bound %llu with %llu host reads ahead on die %d\n",
+                    m.lfn, (unsigned long long)m.ordered, (unsigned long long)m.latency, (unsigned long long)bound,
+                    (unsigned long long)q, m.die);
+    }
+  }
+
+  void print(const char* what) const {
+    std::printf("%s: %llu reads checked, %llu served by a NAND read, %llu over the bound; worst %llu cycles against "
+                "%llu (q %llu); the host-side count of q was the larger for %llu reads\n",
+                what, (unsigned long long)checked, (unsigned long long)misses, (unsigned long long)over,
+                (unsigned long long)worst, (unsigned long long)worst_bound, (unsigned long long)worst_q,
+                (unsigned long long)host_side_larger);
+    std::printf("%s: misses by reads queued ahead:", what);
+    for (const auto& [q, n] : q_histogram) std::printf(" q%llu:%llu", (unsigned long long)q, (unsigned long long)n);
+    std::printf("\n");
+  }
+
+ private:
+  struct Record {
+    uint32_t lfn;
+    uint64_t ordered;
+    uint64_t done;
+    uint64_t latency;
+    int die;
+    uint64_t q_port;
+  };
+
+  void take(HostTxn& t) {
+    uint32_t lfn = uint32_t((t.burst.addr >> 12) & ((1ull << 29) - 1));
+
+    // Find the first NAND read that carried the frame in the read's window
+    std::shared_ptr<NandRead> served;
+    for (auto it = all_.rbegin(); it != all_.rend(); ++it) {
+      const auto& r = *it;
+      if (r->issued + kReadHorizon < t.ordered) break;
+      if (r->completed < t.ordered || r->completed > t.done) continue;
+      if (std::find(r->lfns.begin(), r->lfns.end(), lfn) == r->lfns.end()) continue;
+      if (!served || r->issued < served->issued) served = r;
+    }
+
+    // Count host reads on its die issued before it and still busy at the AR
+    Record rec{lfn, t.ordered, t.done, t.done - t.ordered, -1, 0};
+    if (served) {
+      ++misses;
+      rec.die = served->die;
+      for (const auto& r : per_die_[served->die])
+        if (r != served && r->issued < served->issued && (!r->completed || r->completed > t.ordered)) ++rec.q_port;
+    }
+    records_.push_back(rec);
+
+    // Forget NAND reads that can no longer matter
+    uint64_t horizon = t.done > 2 * kReadHorizon ? t.done - 2 * kReadHorizon : 0;
+    while (!all_.empty() && all_.front()->completed && all_.front()->completed < horizon) all_.pop_front();
+    for (auto& d : per_die_)
+      while (!d.empty() && d.front()->completed && d.front()->completed < horizon) d.pop_front();
+    watch_.prune(2 * kReadHorizon);
+  }
+
+  Env& env_;
+  NandWatch& watch_;
+  std::vector<std::deque<std::shared_ptr<NandRead>>> per_die_;
+  std::deque<std::shared_ptr<NandRead>> all_;
+  std::deque<Record> records_;
+};
+
+// Shared scenarios -------------------------------------------------------------
+
+// Wait until background cleaning has brought the dirty frames down
+void wait_cleaned(Env& env, uint32_t high) {
+  uint64_t start = env.now();
+  while (env.apb_read(kRegDirtyFrames) > high) {
+    if (env.now() - start > 20 * env.config.watchdog) throw TestFailure("background cleaning never caught up");
+    env.run(500);
+  }
+}
+
+// Frames whose blocks become GC victims
+//
+// One line of every frame of the range is written, then all but every keep-th
+// frame is written again whole, so the first copies' blocks hold only the kept
+// frames. FRAME_HIGH is kept low so that cleaning writes them out as they
+// come, because a flush takes far longer. GC stays disabled until the caller
+// enables it.
+constexpr uint32_t kFieldFrameHigh = 64;
+constexpr uint32_t kFrameHighReset = 3584;
+
+struct Field {
+  std::vector<uint64_t> keep;
+  std::vector<uint64_t> stale;
+};
+
+Field build_field(Bench& b, uint64_t base, int count = 4608, int keep_every = 2) {
+  Env& env = b.env;
+  Field f;
+  gc_enable(env, false);
+  env.apb_write(kRegFrameHigh, kFieldFrameHigh);
+  std::printf("cycle %llu: writing %d frames from LFN %llu, keeping every %d-th\n", (unsigned long long)env.now(), count,
+              (unsigned long long)base, keep_every);
+
+  // Write one line of every frame, enough to close a block on every die
+  for (int i = 0; i < count; ++i) {
+    b.room(32);
+    env.host.write_random(b.id(), Bench::addr(base + uint64_t(i), i % 64), 2, b.rng(), false);
+  }
+  b.idle();
+
+  // Rewrite the others whole, so their first copies go stale
+  for (int i = 0; i < count; ++i) {
+    uint64_t lfn = base + uint64_t(i);
+    if (i % keep_every == 0) {
+      f.keep.push_back(lfn);
+      b.lfns.insert(lfn);
+      continue;
+    }
+    f.stale.push_back(lfn);
+    b.room(32);
+    env.host.write_random(b.id(), Bench::addr(lfn, 0), kBeatsPerFrame, b.rng(), false);
+    if (f.stale.size() % 8 == 0) b.lfns.insert(lfn);
+  }
+  b.idle();
+  wait_cleaned(env, kFieldFrameHigh);
+
+  // Restore background cleaning so that frames the test dirties stay dirty for GC
+  env.apb_write(kRegFrameHigh, kFrameHighReset);
+  std::printf("cycle %llu: %zu frames kept in the victim blocks, %zu rewritten, FREE_BLOCKS %u\n",
+              (unsigned long long)env.now(), f.keep.size(), f.stale.size(), env.apb_read(kRegFreeBlocks));
+  return f;
+}
+
+// Start GC just above the free blocks left on each die
+void gc_start(Env& env) {
+  uint32_t per_die = env.apb_read(kRegFreeBlocks) / uint32_t(env.config.nand.dies);
+  uint32_t top = uint32_t(env.config.nand.blocks);
+  set_gc(env, std::min(top, per_die + 2), std::min(top, per_die + 3), 4);
+  gc_enable(env, true);
+}
+
+// Put GC back to its reset thresholds so the bridge can go quiet
+void gc_settle(Env& env) { set_gc(env, 8, 16, 4); }
+
+// GC took 1.6 million cycles for its first 16 erases in the GC field at the
+// fast timings, so the wait is well above that.
+uint64_t gc_wait(const Env& env) { return 40 * env.config.watchdog; }
+
+// A write at the reserve waits until GC has emptied a victim; in the GC field
+// that is 128 relocations per die, so the cycle watchdog is raised to this.
+constexpr uint64_t kReserveWatchdog = 1500000;
+
+// Wait until GC has erased at least the given number of blocks since the mark
+void wait_erases(Env& env, uint64_t mark, uint64_t count, uint64_t limit, const char* what) {
+  env.wait_until([&] { return env.nand.erases >= mark + count; }, limit, what);
+  std::printf("cycle %llu: %llu blocks erased since GC was enabled\n", (unsigned long long)env.now(),
+              (unsigned long long)(env.nand.erases - mark));
+}
+
+void finish(Bench& b, const char* what) {
+  Env& env = b.env;
+  b.idle();
+  gc_settle(env);
+  uint64_t host_reads = env.nand.host_reads;
+  b.verify(what);
+  std::printf("read-back took %llu host reads from NAND\n", (unsigned long long)(env.nand.host_reads - host_reads));
+  env.wait_quiet(5000, b.long_wait());
+  int faults = env.check_invariants();
+  env.check(faults == 0, strf("%d mapping invariant faults", faults));
+}
+
+// Check the states of blocks that failed, and the retire interrupt
+void check_failed_blocks(Env& env, bool expect_retired) {
+  int shown = 0;
+  for (auto [die, block] : env.nand.failed_program_blocks) {
+    env.apb_write(kRegBlockSelect, (uint32_t(die) << 11) | uint32_t(block));
+    env.run(16);
+    uint32_t info = env.apb_read(kRegBlockInfo);
+    int state = int((info >> 16) & 0xf);
+    if (shown++ < 8)
+      std::printf("block d%d/b%d failed a program: state %d, valid count %u\n", die, block, state, info & 0xffff);
+    env.check(state == kBlockStateRetiring || state == kBlockStateBad,
+              strf("block d%d/b%d failed a program but shows state %d", die, block, state));
+  }
+  for (auto [die, block] : env.nand.failed_erase_blocks) {
+    env.apb_write(kRegBlockSelect, (uint32_t(die) << 11) | uint32_t(block));
+    env.run(16);
+    int state = int((env.apb_read(kRegBlockInfo) >> 16) & 0xf);
+    env.check(state == kBlockStateBad, strf("block d%d/b%d failed its erase but shows state %d", die, block, state));
+  }
+  if (expect_retired) {
+    uint32_t irq = env.apb_read(kRegIrqStatus);
+    std::printf("IRQ_STATUS %08x\n", irq);
+    env.check(irq & kIrqBlockRetired, strf("IRQ_STATUS %08x has no block-retired bit after a program failure", irq));
+  }
+}
+
+// Pop the error log and count entries by code
+std::map<int, int> drain_error_log(Env& env) {
+  std::map<int, int> codes;
+  for (int i = 0; i < 32 && (env.apb_read(kRegErrlogStatus) & 0x1f); ++i) {
+    uint32_t entry = env.apb_read(kRegErrlogEntry);
+    uint32_t info = env.apb_read(kRegErrlogInfo);
+    if (i < 6) std::printf("error log: code %u, source %u, information %08x\n", entry & 0xf, (entry >> 4) & 0xf, info);
+    ++codes[int(entry & 0xf)];
+    env.apb_write(kRegErrlogPop, 0);
+  }
+  return codes;
+}
+
+// Design-review cases ----------------------------------------------------------
+
+// DR-3: GC copies clean resident frames while misses replace their ways
+void test_dr3_gc_pin(Env& env) {
+  Bench b(env);
+  bring_up(env);
+  Field f = build_field(b, 40000);
+
+  // Make some kept frames resident and clean, every line valid
+  std::vector<uint64_t> resident(f.keep.begin(), f.keep.begin() + 512);
+  for (uint64_t lfn : resident) b.read_frame(lfn);
+  b.idle();
+
+  // Misses to stale frames replace ways while GC copies the resident ones
+  uint64_t mark = env.nand.erases;
+  gc_start(env);
+  for (int round = 0; round < 2; ++round)
+    for (size_t i = 0; i < f.stale.size(); i += 2) b.read_line(f.stale[i], int(b.rng().below(64)));
+  b.idle();
+  wait_erases(env, mark, uint64_t(env.config.nand.dies), gc_wait(env), "GC to erase a block on every die");
+  b.displace(f.stale);
+  finish(b, "frames GC copied from the cache");
+}
+
+// DR-8: the free pool sits at the reserve while the dirty budget is full
+void test_dr8_reserve(Env& env) {
+  Bench b(env);
+  bring_up(env);
+  Field f = build_field(b, 49000);
+
+  // Put the reserve at the free pool, so only GC can take blocks, and shrink the budget
+  env.apb_write(kRegFrameBudget, 48);
+  env.apb_write(kRegFrameHigh, 32);
+  uint32_t per_die = env.apb_read(kRegFreeBlocks) / uint32_t(env.config.nand.dies);
+  uint32_t top = uint32_t(env.config.nand.blocks);
+  uint32_t reserve = per_die;
+  set_gc(env, std::min(top, reserve + 1), std::min(top, reserve + 2), reserve);
+  gc_enable(env, true);
+
+  // Writes wait for GC to free a block here, which can take longer than the usual watchdog
+  env.config.watchdog = kReserveWatchdog;
+
+  // Random 4 KiB writes over the rewritten frames
+  uint64_t mark = env.nand.erases;
+  uint32_t most_dirty = 0;
+  uint32_t fewest_free = ~0u;
+  bool at_reserve = false;
+  for (int i = 0; i < 3000; ++i) {
+    b.write_frame(f.stale[b.rng().below(f.stale.size())]);
+    if (i % 500 == 499) {
+      uint32_t dirty = env.apb_read(kRegDirtyFrames);
+      uint32_t free_blocks = env.apb_read(kRegFreeBlocks);
+      at_reserve |= (env.apb_read(kRegIrqStatus) & kIrqReserve) != 0;
+      most_dirty = std::max(most_dirty, dirty);
+      fewest_free = std::min(fewest_free, free_blocks);
+      std::printf("cycle %llu: %d writes, DIRTY_FRAMES %u, FREE_BLOCKS %u, erases %llu\n",
+                  (unsigned long long)env.now(), i + 1, dirty, free_blocks,
+                  (unsigned long long)(env.nand.erases - mark));
+      env.check(dirty <= 48, strf("DIRTY_FRAMES %u above FRAME_BUDGET 48", dirty));
+    }
+  }
+  b.idle();
+  std::printf("dirty frames peaked at %u of 48, fewest free blocks %u with a reserve of %u per die\n", most_dirty,
+              fewest_free, reserve);
+  env.check(at_reserve, "IRQ_STATUS never showed a die at the reserve");
+  env.check(env.nand.erases > mark, "no block was reclaimed with the pool at the reserve");
+  finish(b, "writes at the reserve with a full dirty budget");
+}
+
+// DR-14: a program failure makes GC reprogram frames it took from the cache
+void test_dr14_gc_reprogram(Env& env) {
+  Bench b(env);
+  NandWatch watch(env);
+  bring_up(env);
+  Field f = build_field(b, 41000);
+  std::vector<uint64_t> resident(f.keep.begin(), f.keep.begin() + 512);
+  for (uint64_t lfn : resident) b.read_frame(lfn);
+  b.idle();
+  env.wait_quiet(2000, b.long_wait());
+
+  // Fail every fourth program from here on, one per die
+  int failing = 0;
+  std::set<int> dies_failed;
+  watch.on_program_issue = [&](NandProgram& p, uint64_t) {
+    if (dies_failed.count(p.die) || (watch.program_commands % 4) != 0) return;
+    dies_failed.insert(p.die);
+    env.nand.fail_program(p.die, p.block, p.page);
+    ++failing;
+  };
+
+  // Misses replace the ways while the copies program and fail
+  uint64_t mark = env.nand.erases;
+  gc_start(env);
+  for (int round = 0; round < 2; ++round)
+    for (size_t i = 0; i < f.stale.size(); i += 2) b.read_line(f.stale[i], int(b.rng().below(64)));
+  b.idle();
+  wait_erases(env, mark, uint64_t(env.config.nand.dies), gc_wait(env), "GC to erase a block on every die");
+  watch.on_program_issue = nullptr;
+  std::printf("programs failed on purpose: %d, failed at the NAND: %llu\n", failing,
+              (unsigned long long)env.nand.program_failures);
+  env.check(env.nand.program_failures > 0, "no program failed while GC ran");
+  b.displace(f.stale);
+  finish(b, "frames GC reprogrammed");
+  check_failed_blocks(env, true);
+}
+
+// DR-15: a merge of a partly dirty frame takes a fresh sequence number
+void test_dr15_merge_seq(Env& env) {
+  Bench b(env);
+  NandWatch watch(env);
+  SequenceCheck seq(env, watch);
+  bring_up(env);
+  Field f = build_field(b, 42000);
+  std::vector<uint64_t> merged(f.keep.begin(), f.keep.begin() + 512);
+
+  // Leave drain images of some kept frames, newer than their homes
+  for (uint64_t lfn : merged) b.write_line(lfn, 3);
+  b.idle();
+  env.raise_power_fail();
+  TimingSet ts = timing_set(env.config.ci_timing);
+  uint64_t bound = (4096 / 128 + 2) * ts.t_program + 5000;
+  uint64_t took = env.wait_drain(bound + 100000);
+  std::printf("drain took %llu cycles\n", (unsigned long long)took);
+  env.run(20);
+  seq.mark_reset();
+  env.reset();
+  env.wait_port_open();
+  env.apply_timing_registers();
+  gc_enable(env, false);
+  b.verify("after the power cycle");
+
+  // Dirty one line of each, then let GC merge them
+  for (uint64_t lfn : merged) b.write_line(lfn, 40);
+  b.idle();
+  uint64_t mark = env.nand.erases;
+  gc_start(env);
+  wait_erases(env, mark, uint64_t(env.config.nand.dies), gc_wait(env), "GC to erase a block on every die");
+  b.flush();
+  std::printf("programmed copies: %llu with new data, %llu unchanged, %llu new since the reset\n",
+              (unsigned long long)seq.new_copies, (unsigned long long)seq.relocations,
+              (unsigned long long)seq.after_reset);
+
+  // A reset without a drain must keep the flushed lines
+  seq.mark_reset();
+  env.reset();
+  env.wait_port_open();
+  env.apply_timing_registers();
+  b.verify("after merges, a flush and a reset");
+}
+
+// DR-16: the victims hold fully dirty resident frames at the reserve
+void test_dr16_dirty_victim(Env& env) {
+  Bench b(env);
+  bring_up(env);
+  Field f = build_field(b, 43000);
+
+  // Put the reserve at the free pool and fill the dirty budget with whole frames
+  env.apb_write(kRegFrameBudget, 64);
+  env.apb_write(kRegFrameHigh, 48);
+  uint32_t per_die = env.apb_read(kRegFreeBlocks) / uint32_t(env.config.nand.dies);
+  uint32_t top = uint32_t(env.config.nand.blocks);
+  uint32_t reserve = per_die;
+  set_gc(env, std::min(top, reserve + 1), std::min(top, reserve + 2), reserve);
+  uint64_t mark = env.nand.erases;
+  gc_enable(env, true);
+  env.config.watchdog = kReserveWatchdog;
+  bool at_reserve = false;
+  for (int round = 0; round < 3; ++round) {
+    for (size_t i = round; i < f.keep.size(); i += 3) b.write_frame(f.keep[i]);
+    at_reserve |= (env.apb_read(kRegIrqStatus) & kIrqReserve) != 0;
+    uint32_t dirty = env.apb_read(kRegDirtyFrames);
+    std::printf("cycle %llu: round %d, DIRTY_FRAMES %u, FREE_BLOCKS %u, erases %llu\n", (unsigned long long)env.now(),
+                round, dirty, env.apb_read(kRegFreeBlocks), (unsigned long long)(env.nand.erases - mark));
+    env.check(dirty <= 64, strf("DIRTY_FRAMES %u above FRAME_BUDGET 64", dirty));
+  }
+  b.idle();
+  env.check(at_reserve, "IRQ_STATUS never showed a die at the reserve");
+  env.check(env.nand.erases > mark, "no block was reclaimed while its frames were fully dirty");
+  finish(b, "fully dirty victims at the reserve");
+}
+
+// DR-17: a resident frame whose NAND source is uncorrectable keeps its lines
+void test_dr17_resident_uncorr(Env& env) {
+  Bench b(env);
+  bring_up(env);
+  Field f = build_field(b, 44000);
+  std::vector<uint64_t> frames;
+  for (size_t i = 0; i < f.keep.size(); i += 8) frames.push_back(f.keep[i]);
+
+  // Lines 0 to 31 valid and clean, the NAND source broken, line 40 dirty
+  for (uint64_t lfn : frames)
+    for (int line = 0; line < 32; ++line) b.read_line(lfn, line);
+  b.idle();
+  int broken = 0;
+  std::set<std::pair<int, int>> source_blocks;
+  for (uint64_t lfn : frames) {
+    uint32_t pfa = 0;
+    if (!env.shadow.lookup(uint32_t(lfn), &pfa)) continue;
+    env.nand.set_read_fault(pfa, 8);
+    source_blocks.insert({Pfa::die(pfa), Pfa::block(pfa)});
+    ++broken;
+  }
+  env.check(broken == int(frames.size()),
+            strf("only %d of %zu frames have a home in the shadow mapping", broken, frames.size()));
+  for (uint64_t lfn : frames) b.write_line(lfn, 40);
+  b.idle();
+
+  // Only lines the cache may never have held can read as poisoned
+  for (uint64_t lfn : frames) env.ref.mark_suspect_lines(lfn, (~0ull << 32) & ~(1ull << 40));
+
+  uint64_t mark = env.nand.erases;
+  gc_start(env);
+  wait_erases(env, mark, uint64_t(env.config.nand.dies), gc_wait(env), "GC to erase a block on every die");
+  int collected = 0;
+  for (auto [die, block] : source_blocks)
+    if (env.nand.erase_count(die, block) > 1) ++collected;
+  std::printf("%d of %zu source blocks were collected; %llu uncorrectable NAND reads\n", collected,
+              source_blocks.size(), (unsigned long long)env.nand.uncorrectable_reads);
+  env.check(collected > 0, "GC collected none of the blocks with a broken source");
+  b.displace(f.stale);
+  finish(b, "resident frames with uncorrectable sources");
+  std::printf("poisoned read beats: %llu\n", (unsigned long long)env.ref.slverr_reads);
+}
+
+// Corner cases of the requirements ---------------------------------------------
+
+// A host write lands on a frame that GC is relocating
+void test_gc_write_race(Env& env) {
+  Bench b(env);
+  NandWatch watch(env);
+  bring_up(env);
+  Field f = build_field(b, 45000);
+
+  // Map the kept frames' homes back to their LFNs
+  std::unordered_map<uint32_t, uint64_t> home_of;
+  for (uint64_t lfn : f.keep) {
+    uint32_t pfa = 0;
+    if (env.shadow.lookup(uint32_t(lfn), &pfa)) home_of[pfa] = lfn;
+  }
+  std::printf("%zu kept frames have a known home\n", home_of.size());
+
+  // Write and read a frame as soon as a background read of its home starts
+  uint64_t raced = 0;
+  std::deque<uint64_t> targets;
+  watch.on_read_issue = [&](const NandRead& r, uint64_t) {
+    if (r.host) return;
+    for (int frame = 0; frame < kFramesPerPair; ++frame) {
+      if (!((r.mask >> frame) & 1)) continue;
+      auto it = home_of.find(Pfa::make(r.die, r.block, r.page, frame >> 2, frame & 3));
+      if (it == home_of.end()) continue;
+      targets.push_back(it->second);
+      home_of.erase(it);
+    }
+  };
+  uint64_t mark = env.nand.erases;
+  gc_start(env);
+  uint64_t start = env.now();
+  while (env.nand.erases < mark + uint64_t(env.config.nand.dies) || !targets.empty()) {
+    if (env.now() - start > gc_wait(env)) throw TestFailure("GC did not erase a block on every die in time");
+    if (targets.empty()) {
+      env.step();
+      continue;
+    }
+    uint64_t lfn = targets.front();
+    targets.pop_front();
+    ++raced;
+    env.host.write_random(b.id(), Bench::addr(lfn, int(b.rng().below(64))), 2, b.rng(), b.rng().chance(0.3));
+    env.host.read(b.id(), Bench::addr(lfn, int(b.rng().below(64))), 2);
+  }
+  watch.on_read_issue = nullptr;
+  b.idle();
+  std::printf("%llu host writes issued as GC started reading their frames\n", (unsigned long long)raced);
+  env.check(raced > 0, "GC never read a kept frame from NAND");
+  b.displace(f.stale);
+  finish(b, "frames written while GC relocated them");
+}
+
+// A block is retired in the middle of GC
+void test_gc_retire(Env& env) {
+  Bench b(env);
+  NandWatch watch(env);
+  bring_up(env);
+  Field f = build_field(b, 46000);
+  env.wait_quiet(2000, b.long_wait());
+
+  // Fail one program and one erase on every second die while GC runs
+  std::set<int> program_dies, erase_dies;
+  watch.on_program_issue = [&](NandProgram& p, uint64_t) {
+    if (p.die % 2 || program_dies.count(p.die) || p.page < 2) return;
+    program_dies.insert(p.die);
+    env.nand.fail_program(p.die, p.block, p.page);
+  };
+  watch.on_erase_issue = [&](int die, int block, uint64_t) {
+    if (die % 2 == 0 || erase_dies.count(die) || env.nand.erase_count(die, block) == 0) return;
+    erase_dies.insert(die);
+    env.nand.fail_erase(die, block);
+  };
+  uint64_t mark = env.nand.erases;
+  gc_start(env);
+  for (int i = 0; i < 1500; ++i) b.write_line(f.keep[b.rng().below(f.keep.size())], int(b.rng().below(64)));
+  b.idle();
+  wait_erases(env, mark, uint64_t(env.config.nand.dies), gc_wait(env), "GC to erase a block on every die");
+  watch.on_program_issue = nullptr;
+  watch.on_erase_issue = nullptr;
+  std::printf("program failures %llu, erase failures %llu\n", (unsigned long long)env.nand.program_failures,
+              (unsigned long long)env.nand.erase_failures);
+  env.check(env.nand.program_failures > 0 && env.nand.erase_failures > 0, "no failure was injected while GC ran");
+  b.displace(f.stale);
+  finish(b, "blocks retired during GC");
+  check_failed_blocks(env, true);
+}
+
+// GC reads a source that is uncorrectable, or correct only after retries
+void test_gc_uncorr(Env& env) {
+  Bench b(env);
+  bring_up(env);
+  Field f = build_field(b, 47000);
+
+  // Break the homes of some kept frames, half of them for good
+  std::vector<uint64_t> lost, retried;
+  for (size_t i = 0; i < f.keep.size() && i < 192; i += 3) {
+    uint32_t pfa = 0;
+    if (!env.shadow.lookup(uint32_t(f.keep[i]), &pfa)) continue;
+    bool never = (i / 3) % 2 == 0;
+    env.nand.set_read_fault(pfa, never ? 8 : 2);
+    (never ? lost : retried).push_back(f.keep[i]);
+  }
+  for (uint64_t lfn : lost) env.ref.mark_suspect_frame(lfn);
+  std::printf("%zu sources uncorrectable at every level, %zu correct from retry level 2\n", lost.size(),
+              retried.size());
+  env.check(!lost.empty() && !retried.empty(), "no kept frame has a home in the shadow mapping");
+  while (env.apb_read(kRegErrlogStatus) & 0x1f) env.apb_write(kRegErrlogPop, 0);
+
+  uint64_t mark = env.nand.erases;
+  gc_start(env);
+  wait_erases(env, mark, uint64_t(env.config.nand.dies), gc_wait(env), "GC to erase a block on every die");
+  std::printf("uncorrectable NAND reads: %llu\n", (unsigned long long)env.nand.uncorrectable_reads);
+  env.check(env.nand.uncorrectable_reads > 0, "GC never read a broken source");
+  uint32_t irq = env.apb_read(kRegIrqStatus);
+  env.check(irq & kIrqUncorrectable, strf("IRQ_STATUS %08x has no uncorrectable bit after a lost GC source", irq));
+  auto codes = drain_error_log(env);
+  env.check(codes[kErrCodeUncorrectable] > 0 || codes[kErrCodeRetried] > 0,
+            "no error-log entry for an uncorrectable or retried GC read");
+
+  // Lost frames read as poisoned, retried ones read back whole
+  finish(b, "frames relocated from broken sources");
+  std::printf("poisoned read beats: %llu\n", (unsigned long long)env.ref.slverr_reads);
+  env.check(env.ref.slverr_reads > 0, "no beat of a lost source read as poisoned");
+}
+
+// A program of the GC destination fails
+void test_gc_program_fail(Env& env) {
+  Bench b(env);
+  NandWatch watch(env);
+  bring_up(env);
+  Field f = build_field(b, 48000);
+  env.wait_quiet(2000, b.long_wait());
+
+  // With the host quiet every program is GC's; fail two per die
+  std::map<int, int> failed_on;
+  watch.on_program_issue = [&](NandProgram& p, uint64_t) {
+    if (failed_on[p.die] >= 2 || watch.program_commands % 3) return;
+    ++failed_on[p.die];
+    env.nand.fail_program(p.die, p.block, p.page);
+  };
+  uint64_t mark = env.nand.erases;
+  gc_start(env);
+  wait_erases(env, mark, uint64_t(env.config.nand.dies), gc_wait(env), "GC to erase a block on every die");
+  watch.on_program_issue = nullptr;
+  std::printf("GC programs %llu, failed %llu\n", (unsigned long long)watch.program_commands,
+              (unsigned long long)env.nand.program_failures);
+  env.check(env.nand.program_failures > 0, "no GC program failed");
+  finish(b, "frames reprogrammed after GC program failures");
+  check_failed_blocks(env, true);
+}
+
+// Acceptance runs ----------------------------------------------------------------
+
+uint64_t plusarg_number(const Env& env, const char* name, uint64_t fallback) {
+  auto it = env.config.plusargs.find(name);
+  return it == env.config.plusargs.end() ? fallback : std::strtoull(it->second.c_str(), nullptr, 0);
+}
+
+bool plusarg_flag(const Env& env, const char* name) { return env.config.plusargs.count(name) != 0; }
+
+// Read misses under random 4 KiB writes that keep GC busy, CI timings
+void test_miss_gc(Env& env) {
+  bool full = plusarg_flag(env, "full");
+  uint64_t wanted = plusarg_number(env, "misses", full ? 20000 : 2000);
+  Bench b(env, {0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15});
+  NandWatch watch(env);
+  bring_up(env);
+  std::printf("miss bound under GC: %llu misses wanted (%s run)\n", (unsigned long long)wanted,
+              full ? "full" : "short");
+
+  // Map a cold set with one line each, then push it out of the cache
+  std::vector<uint64_t> cold;
+  uint64_t cold_count = std::max<uint64_t>(4096, wanted / 2);
+  for (uint64_t i = 0; i < cold_count; ++i) cold.push_back(2000 + i * 7);
+  env.apb_write(kRegFrameBudget, 512);
+  env.apb_write(kRegFrameHigh, 128);
+  for (uint64_t lfn : cold) b.write_line(lfn, int(lfn % 64));
+  b.idle();
+  wait_cleaned(env, 128);
+
+  // Keep GC busy from the start with rewrites of a hot span
+  set_gc(env, 29, 30, 4);
+  uint64_t hot_base = 80000;
+  uint64_t hot_span = 3000;
+  for (uint64_t i = 0; i < 1200; ++i) b.write_frame(hot_base + b.rng().below(hot_span));
+  b.idle();
+
+  // Measure: two cold reads for every 4 KiB write
+  MissCheck check(env, watch);
+  uint64_t erase_mark = env.nand.erases;
+  uint64_t last_report = 0;
+  while (check.misses < wanted) {
+    b.room(48);
+    for (int k = 0; k < 2; ++k)
+      env.host.read(b.id(), Bench::addr(cold[b.rng().below(cold.size())], int(b.rng().below(64))), 2);
+    uint64_t lfn = hot_base + b.rng().below(hot_span);
+    b.lfns.insert(lfn);
+    env.host.write_random(b.id(), Bench::addr(lfn, 0), kBeatsPerFrame, b.rng(), false);
+    if (check.misses >= last_report + 500) {
+      last_report = check.misses;
+      std::printf("cycle %llu: %llu misses seen, %llu blocks erased\n", (unsigned long long)env.now(),
+                  (unsigned long long)check.misses, (unsigned long long)(env.nand.erases - erase_mark));
+    }
+  }
+  b.idle();
+  check.finish();
+  check.print("miss bound under GC");
+  std::printf("blocks erased during the measurement: %llu\n", (unsigned long long)(env.nand.erases - erase_mark));
+  env.check(env.nand.erases > erase_mark, "GC erased no block during the measurement");
+  env.check(check.over == 0, strf("%llu reads over the bound, worst %llu cycles against %llu",
+                                  (unsigned long long)check.over, (unsigned long long)check.worst,
+                                  (unsigned long long)check.worst_bound));
+}
+
+// Write amplification at 90 % logical fill
+void test_write_amp(Env& env) {
+  bool full = plusarg_flag(env, "full");
+  Bench b(env, {0, 1, 2, 3, 4, 5, 6, 7});
+  NandWatch watch(env);
+  bring_up(env);
+  uint64_t logical = env.config.logical_frames;
+  uint64_t span = full ? logical * 9 / 10 : plusarg_number(env, "span", 4000);
+  uint64_t rewrites = full ? span : plusarg_number(env, "rewrites", 4000);
+  std::printf("write amplification: %llu frames filled of %llu (%.1f %% of the logical capacity), then %llu random "
+              "4 KiB rewrites (%s run)\n",
+              (unsigned long long)span, (unsigned long long)logical, 100.0 * double(span) / double(logical),
+              (unsigned long long)rewrites, full ? "full" : "short");
+
+  // Fill sequentially, then rewrite at random with GC at its reset settings
+  env.apb_write(kRegFrameHigh, kFieldFrameHigh);
+  for (uint64_t lfn = 0; lfn < span; ++lfn) {
+    b.room(32);
+    env.host.write_random(b.id(), Bench::addr(lfn, 0), kBeatsPerFrame, b.rng(), false);
+    if (lfn % 10000 == 9999)
+      std::printf("cycle %llu: %llu frames filled\n", (unsigned long long)env.now(), (unsigned long long)(lfn + 1));
+  }
+  b.idle();
+  wait_cleaned(env, kFieldFrameHigh);
+  env.wait_quiet(5000, b.long_wait());
+  uint64_t nand_mark = watch.data_frames_programmed;
+  uint32_t gc_mark = env.apb_read(kRegGcFrames);
+  uint32_t host_mark = env.apb_read(kRegHostFrames);
+  std::set<uint64_t> checked;
+  for (uint64_t i = 0; i < rewrites; ++i) {
+    b.room(32);
+    uint64_t lfn = b.rng().below(span);
+    env.host.write_random(b.id(), Bench::addr(lfn, 0), kBeatsPerFrame, b.rng(), false);
+    if (checked.size() < 2000) checked.insert(lfn);
+    if (i % 10000 == 9999)
+      std::printf("cycle %llu: %llu rewrites, %llu data frames programmed\n", (unsigned long long)env.now(),
+                  (unsigned long long)(i + 1), (unsigned long long)(watch.data_frames_programmed - nand_mark));
+  }
+  b.idle();
+  wait_cleaned(env, kFieldFrameHigh);
+  env.wait_quiet(5000, b.long_wait());
+
+  // Compare the port count with the counters
+  uint64_t programmed = watch.data_frames_programmed - nand_mark;
+  bool gc_error = false, host_error = false;
+  uint32_t gc_frames = env.apb_read(kRegGcFrames, &gc_error) - gc_mark;
+  uint32_t host_frames = env.apb_read(kRegHostFrames, &host_error) - host_mark;
+  double port_wa = double(programmed) / double(rewrites);
+  std::printf("write amplification at the NAND ports: %llu data frames programmed for %llu frames written, %.3f\n",
+              (unsigned long long)programmed, (unsigned long long)rewrites, port_wa);
+  std::printf("GC_FRAMES %u, HOST_FRAMES %u (PSLVERR %d %d)\n", gc_frames, host_frames, gc_error, host_error);
+  env.check(!gc_error && !host_error, "GC_FRAMES or HOST_FRAMES answer PSLVERR");
+  if (host_frames)
+    std::printf("write amplification from the counters: %.3f\n", double(gc_frames + host_frames) / double(host_frames));
+  env.check(uint64_t(gc_frames) + host_frames == programmed,
+            strf("GC_FRAMES + HOST_FRAMES = %llu, data frames programmed at the ports %llu",
+                 (unsigned long long)(uint64_t(gc_frames) + host_frames), (unsigned long long)programmed));
+
+  // Read back a sample and check the mapping
+  for (uint64_t lfn : checked) b.read_frame(lfn);
+  b.idle();
+  env.wait_quiet(5000, b.long_wait());
+  int faults = env.check_invariants();
+  env.check(faults == 0, strf("%d mapping invariant faults", faults));
+}
+
+// Registration -------------------------------------------------------------------
+
+TestRegistrar dr3({"dr3_gc_pin", "Where requests meet; DRAM layout", false, test_dr3_gc_pin});
+TestRegistrar dr8({"dr8_reserve", "Registers; Dirty budgets", false, test_dr8_reserve});
+TestRegistrar dr14({"dr14_gc_reprogram", "Faults; Where requests meet", false, test_dr14_gc_reprogram});
+TestRegistrar dr15({"dr15_merge_seq", "Spare beats; Power failure; Reset", false, test_dr15_merge_seq});
+TestRegistrar dr16({"dr16_dirty_victim", "Registers; Dirty budgets", false, test_dr16_dirty_victim});
+TestRegistrar dr17({"dr17_resident_uncorr", "Faults; Responses", false, test_dr17_resident_uncorr});
+TestRegistrar race({"gc_write_race", "Where requests meet", false, test_gc_write_race});
+TestRegistrar retire({"gc_retire", "Faults; Registers", false, test_gc_retire});
+TestRegistrar uncorr({"gc_uncorr", "Faults; Responses; Error log and interrupt", false, test_gc_uncorr});
+TestRegistrar program_fail({"gc_program_fail", "Faults", false, test_gc_program_fail});
+TestRegistrar miss_gc({"miss_gc", "Latency and bandwidth", true, test_miss_gc});
+TestRegistrar write_amp({"write_amp", "Registers; DRAM layout", false, test_write_amp});
+
+}  // namespace
 }  // namespace iol

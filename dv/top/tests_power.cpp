@@ -1,7 +1,911 @@
 // Top-level tests of power loss and recovery
 
+#include <algorithm>
+#include <cmath>
+
 #include "tests.h"
 
 namespace iol {
-namespace {}  // namespace
+namespace {
+
+// Host traffic over the frames a test writes
+class Traffic {
+ public:
+  explicit Traffic(Env& e) : env(e) {}
+
+  Env& env;
+  std::set<uint64_t> lfns;
+  std::vector<uint32_t> ids = {0, 1, 2, 3, 6, 9, 64, 200};
+  uint64_t cursor = 0;
+
+  static uint64_t addr(uint64_t lfn, int line, int half = 0) {
+    return (lfn << 12) | (uint64_t(line) << 6) | (uint64_t(half) << 5);
+  }
+  uint32_t id() { return ids[env.rng.below(ids.size())]; }
+  Rng& rng() { return env.rng; }
+
+  // Keep the request queue short so that requests enter in test order
+  void room(size_t limit = 32) {
+    env.wait_until([&] { return env.host.pending() < limit; }, 50 * env.config.watchdog, "room in the host queue");
+  }
+  void idle() { env.wait_host_idle(50 * env.config.watchdog); }
+
+  void write_line(uint64_t lfn, int line, bool partial = false) {
+    room();
+    lfns.insert(lfn);
+    env.host.write_random(id(), addr(lfn, line), 2, rng(), partial);
+  }
+  void write_frame(uint64_t lfn) {
+    room();
+    lfns.insert(lfn);
+    env.host.write_random(id(), addr(lfn, 0), kBeatsPerFrame, rng(), false);
+  }
+  void read_line(uint64_t lfn, int line) {
+    room();
+    env.host.read(id(), addr(lfn, line), 2);
+  }
+  void read_frame(uint64_t lfn) {
+    room();
+    env.host.read(id(), addr(lfn, 0), kBeatsPerFrame);
+  }
+
+  // Read back every byte of every frame written so far
+  void verify(const char* what) {
+    std::printf("cycle %llu: reading back all %zu frames written (%s)\n", (unsigned long long)env.now(), lfns.size(),
+                what);
+    uint64_t beats = env.ref.checked_beats;
+    for (uint64_t lfn : lfns) read_frame(lfn);
+    idle();
+    std::printf("cycle %llu: %llu beats checked\n", (unsigned long long)env.now(),
+                (unsigned long long)(env.ref.checked_beats - beats));
+  }
+
+  // Read whole frames of a sample and one line of every other frame
+  void verify_sample(const char* what, size_t whole) {
+    std::vector<uint64_t> all(lfns.begin(), lfns.end());
+    std::printf("cycle %llu: reading back %zu whole frames and one line of the other %zu (%s)\n",
+                (unsigned long long)env.now(), std::min(whole, all.size()),
+                all.size() - std::min(whole, all.size()), what);
+    for (size_t i = 0; i < all.size(); ++i) {
+      if (i % std::max<size_t>(1, all.size() / std::max<size_t>(1, whole)) == 0)
+        read_frame(all[i]);
+      else
+        read_line(all[i], int(rng().below(64)));
+    }
+    idle();
+  }
+
+  // Write one line of many other frames so that the cache drops older ones
+  void displace(uint64_t base, int count) {
+    std::printf("cycle %llu: displacing the cache with %d frames from LFN %llu\n", (unsigned long long)env.now(), count,
+                (unsigned long long)base);
+    for (int i = 0; i < count; ++i) write_line(base + uint64_t(i), int(rng().below(64)));
+    idle();
+  }
+
+  // One request of a mix of sequential runs and random accesses
+  void mixed_op(uint64_t base, uint64_t span, double write_share) {
+    uint64_t kind = rng().below(100);
+    if (kind < 25) {
+      // Continue a sequential run of whole frames
+      uint64_t lfn = base + cursor;
+      cursor = (cursor + 1) % span;
+      if (rng().chance(write_share))
+        write_frame(lfn);
+      else
+        read_frame(lfn);
+      return;
+    }
+    uint64_t lfn = base + rng().below(span);
+    int line = int(rng().below(64));
+    if (rng().chance(write_share)) {
+      room();
+      lfns.insert(lfn);
+      int beats = int(rng().range(1, 8));
+      if (line * 2 + beats > kBeatsPerFrame * 2) beats = 2;
+      env.host.write_random(id(), addr(lfn, line), beats, rng(), kind < 45);
+    } else {
+      room();
+      env.host.read(id(), addr(lfn, line), int(rng().range(1, 8)));
+    }
+  }
+};
+
+// Reset with a read waiting at the port from the first cycle
+void bring_up(Env& env) {
+  std::printf("cycle %llu: reset, with an AR waiting from the first cycle\n", (unsigned long long)env.now());
+  env.reset([&] { env.host.read(0, 0, 2); });
+  env.wait_port_open();
+  env.apply_timing_registers();
+}
+
+// Reset with one read and one write waiting at the port from the first cycle
+void restart(Env& env, Traffic& t) {
+  std::printf("cycle %llu: reset, with an AR and an AW waiting from the first cycle\n", (unsigned long long)env.now());
+  env.reset([&] {
+    if (t.lfns.empty()) return;
+    std::vector<uint64_t> all(t.lfns.begin(), t.lfns.end());
+    env.host.read(t.id(), Traffic::addr(all[t.rng().below(all.size())], int(t.rng().below(64))), 2);
+    env.host.write_random(t.id(), Traffic::addr(all[t.rng().below(all.size())], int(t.rng().below(64))), 2, t.rng(),
+                          false);
+  });
+  env.wait_port_open();
+  env.apply_timing_registers();
+}
+
+// Checks that let a test go on to recovery, reported when it ends
+std::vector<std::string> deferred;
+
+void finish(Env& env) {
+  for (const auto& d : deferred) std::printf("deferred check: %s\n", d.c_str());
+  std::string first = deferred.empty() ? "" : deferred[0];
+  size_t count = deferred.size();
+  deferred.clear();
+  env.check(count == 0, strf("%zu deferred checks failed, first: %s", count, first.c_str()));
+}
+
+// Raise power_fail and check the drain against its bound. Right after a reset the
+// budgets are at their reset values, so the caller passes D 4,096 then.
+uint64_t drain(Env& env, const char* what, uint64_t reset_frames = 0) {
+  uint64_t bound = env.drain_bound();
+  if (reset_frames) bound = ((reset_frames + 127) / 128 + 2) * timing_set(env.config.ci_timing).t_program + 5000;
+  std::printf("cycle %llu: power_fail (%s), %d reads and %d writes outstanding\n", (unsigned long long)env.now(), what,
+              env.host.outstanding_reads(), env.host.outstanding_writes());
+  env.raise_power_fail();
+  uint64_t took = env.wait_drain(bound + bound / 2 + 20000);
+  uint64_t frames = reset_frames ? reset_frames : env.drain_frames() ? env.drain_frames() : 4096;
+  std::printf("drain took %llu cycles, bound %llu for D %llu\n", (unsigned long long)took, (unsigned long long)bound,
+              (unsigned long long)frames);
+  if (took > bound) {
+    deferred.push_back(strf("drain took %llu cycles, bound %llu", (unsigned long long)took, (unsigned long long)bound));
+    std::printf("ERROR: drain took %llu cycles, bound %llu (reported when the test ends, after recovery)\n",
+                (unsigned long long)took, (unsigned long long)bound);
+  }
+  env.run(20);
+  return took;
+}
+
+void power_cut(Env& env, Traffic& t, const char* what) {
+  drain(env, what);
+  restart(env, t);
+}
+
+void report_recovery(Env& env) {
+  std::printf("recovery: %llu recoveries, last %llu cycles, worst %llu cycles from reset release to host port open\n",
+              (unsigned long long)env.recoveries, (unsigned long long)env.last_recovery,
+              (unsigned long long)env.worst_recovery);
+}
+
+// Run mixed traffic until a chosen cycle, keeping requests in flight
+void traffic_until(Traffic& t, uint64_t cycle, uint64_t base, uint64_t span, double write_share) {
+  while (t.env.now() < cycle) t.mixed_op(base, span, write_share);
+}
+
+// Power cuts at random cycles ------------------------------------------------
+
+void test_power_cut_random(Env& env) {
+  Traffic t(env);
+  int rounds = std::atoi(env.config.plusargs.count("rounds") ? env.config.plusargs["rounds"].c_str() : "4");
+  bring_up(env);
+  env.set_drain_budget(1024);
+  for (int round = 0; round < rounds; ++round) {
+    uint64_t cut = env.now() + env.rng.range(2000, 60000);
+    std::printf("round %d: traffic until cycle %llu\n", round, (unsigned long long)cut);
+    traffic_until(t, cut, 0, 1200, 0.6);
+    if (round == 1) {
+      // Flush in mid-traffic once, then go on
+      env.flush(50 * env.config.watchdog);
+      traffic_until(t, env.now() + env.rng.range(500, 5000), 0, 1200, 0.6);
+    }
+    power_cut(env, t, "random cycle in mid-traffic");
+    t.verify("after recovery");
+  }
+  report_recovery(env);
+  finish(env);
+}
+
+void test_power_fail_in_recovery(Env& env) {
+  Traffic t(env);
+  bring_up(env);
+  env.set_drain_budget(1024);
+
+  // Measure one ordinary recovery first
+  traffic_until(t, env.now() + 20000, 0, 1000, 0.7);
+  power_cut(env, t, "before the measured recovery");
+  t.verify("after the first recovery");
+  uint64_t recovery = std::max<uint64_t>(env.last_recovery, 8);
+
+  for (int round = 0; round < 4; ++round) {
+    traffic_until(t, env.now() + env.rng.range(5000, 30000), 0, 1000, 0.7);
+    drain(env, "ahead of a recovery that is cut");
+    uint64_t when = env.rng.range(1, recovery - 1);
+    env.reset();
+    env.run(when);
+    if (round % 2 == 0) {
+      std::printf("cycle %llu: power_fail %llu cycles into recovery (an ordinary recovery took %llu)\n",
+                  (unsigned long long)env.now(), (unsigned long long)when, (unsigned long long)recovery);
+      drain(env, "during recovery", 4096);
+    } else {
+      std::printf("cycle %llu: reset %llu cycles into recovery\n", (unsigned long long)env.now(),
+                  (unsigned long long)when);
+    }
+    restart(env, t);
+    t.verify("after the cut recovery");
+  }
+  report_recovery(env);
+  finish(env);
+}
+
+void test_power_fail_after_reset(Env& env) {
+  Traffic t(env);
+  bring_up(env);
+  env.set_drain_budget(1024);
+  const uint64_t delays[] = {0, 1, 2, 3, 4, 6, 10, 40};
+  int round = 0;
+  for (uint64_t delay : delays) {
+    traffic_until(t, env.now() + env.rng.range(3000, 12000), 0, 600, 0.7);
+    if (round++ % 2 == 0) {
+      // Make the state durable by a flush, then reset without a drain
+      t.idle();
+      env.flush(50 * env.config.watchdog);
+      std::printf("cycle %llu: plain reset after a flush\n", (unsigned long long)env.now());
+    } else {
+      drain(env, "ahead of the reset");
+    }
+    env.reset();
+    env.run(delay);
+    std::printf("cycle %llu: power_fail %llu cycles after reset release\n", (unsigned long long)env.now(),
+                (unsigned long long)delay);
+    drain(env, "in the first cycles after reset", 4096);
+    restart(env, t);
+    t.verify("after power failure at reset");
+  }
+  report_recovery(env);
+  finish(env);
+}
+
+// Drain bound ----------------------------------------------------------------
+
+enum class Mix { kFull, kSparse, kUneven };
+
+void drain_case(Env& env, uint64_t budget, Mix mix) {
+  Traffic t(env);
+  TimingSet ts = timing_set(env.config.ci_timing);
+  uint64_t lines = Env::line_budget_max(budget, ts.t_program);
+  bring_up(env);
+  env.set_drain_budget(budget);
+
+  // Keep background cleaning off, so that the dirty state reaches the budgets
+  env.apb_write(kRegFrameHigh, uint32_t(budget));
+  env.apb_write(kRegLineHigh, uint32_t(lines));
+  const char* names[] = {"full", "sparse", "uneven"};
+  std::printf("drain test: D %llu frames, line budget %llu (largest for this D), %s frames\n",
+              (unsigned long long)budget, (unsigned long long)lines, names[int(mix)]);
+
+  // Plan frames and lines without passing either budget
+  uint64_t full = 0;
+  uint64_t lines_per_sparse = 1;
+  if (mix == Mix::kFull) {
+    full = std::min(budget, (lines - budget) / 63);
+  } else if (mix == Mix::kSparse) {
+    lines_per_sparse = std::min<uint64_t>(3, lines / budget);
+  } else {
+    full = std::min((lines - budget) / 63, budget - budget / 4);
+  }
+  uint64_t sparse = budget - full;
+  uint64_t planned = full * 64 + sparse * lines_per_sparse;
+  std::printf("plan: %llu full frames, %llu frames of %llu lines, %llu dirty lines\n", (unsigned long long)full,
+              (unsigned long long)sparse, (unsigned long long)lines_per_sparse, (unsigned long long)planned);
+
+  // Uneven puts the sparse frames first, so that they lead the sweep
+  auto write_sparse = [&]() {
+    for (uint64_t i = 0; i < sparse; ++i) {
+      uint64_t lfn = 20000 + full + i;
+      for (uint64_t k = 0; k < lines_per_sparse; ++k) t.write_line(lfn, int((i * 7 + k * 23) % 64));
+    }
+  };
+  if (mix == Mix::kUneven) write_sparse();
+  for (uint64_t i = 0; i < full; ++i) t.write_frame(20000 + i);
+  if (mix != Mix::kUneven) write_sparse();
+  t.idle();
+
+  uint32_t frames = env.apb_read(kRegDirtyFrames);
+  uint32_t dirty = env.apb_read(kRegDirtyLines);
+  std::printf("dirty frames %u of %llu, dirty lines %u of %llu before power failure\n", frames,
+              (unsigned long long)budget, dirty, (unsigned long long)planned);
+  env.check(frames * 4 >= budget * 3 && dirty * 4 >= planned * 3,
+            strf("the dirty state did not reach the budgets (%u frames, %u lines), so the drain bound is not tested",
+                 frames, dirty));
+  uint64_t took = drain(env, "drain bound");
+  std::printf("drain bound result: D %llu, %s, %llu cycles against %llu (%.1f %%)\n", (unsigned long long)budget,
+              names[int(mix)], (unsigned long long)took, (unsigned long long)env.drain_bound(),
+              100.0 * double(took) / double(env.drain_bound()));
+  restart(env, t);
+  if (t.lfns.size() <= 1024)
+    t.verify("after drain");
+  else
+    t.verify_sample("after drain", 512);
+  report_recovery(env);
+  finish(env);
+}
+
+// Design-review cases --------------------------------------------------------
+
+// GC runs from the start on a small logical range
+void gc_config(Env& env) {
+  env.apb_write(kRegGcReserve, 4);
+  env.apb_write(kRegGcLow, 29);
+  env.apb_write(kRegGcHigh, 30);
+  env.apb_write(kRegFrameHigh, 128);
+}
+
+void test_dr13_journal_gate(Env& env) {
+  Traffic t(env);
+  bring_up(env);
+  env.set_drain_budget(512);
+  gc_config(env);
+
+  // Make a set of frames durable, then overwrite around them until GC reclaims blocks
+  for (uint64_t lfn = 0; lfn < 1500; ++lfn) t.write_frame(lfn);
+  t.idle();
+  env.flush(50 * env.config.watchdog);
+  for (int round = 0; round < 3; ++round) {
+    if (round) env.flush(50 * env.config.watchdog);
+    uint64_t reclaimed = env.nand.reclaim_erases;
+    uint64_t start = env.now();
+    std::printf("round %d: overwriting until GC erases a reclaimed block\n", round);
+    while (env.nand.reclaim_erases == reclaimed) {
+      if (env.now() - start > 40 * env.config.watchdog)
+        throw TestFailure("no block was reclaimed and erased under GC load, so the journal gate is not reached");
+      t.mixed_op(0, 1500, 0.9);
+    }
+
+    // Reset without power failure right behind the erase
+    uint64_t delay = env.rng.range(0, 300);
+    env.run(delay);
+    std::printf("cycle %llu: reset %llu cycles after a reclaimed block was erased\n", (unsigned long long)env.now(),
+                (unsigned long long)delay);
+    restart(env, t);
+    gc_config(env);
+    t.verify("after reset behind a GC erase");
+  }
+  std::printf("reclaimed erases %llu, NAND operations cut by reset %llu\n", (unsigned long long)env.nand.reclaim_erases,
+              (unsigned long long)env.nand.interrupted);
+}
+
+void test_dr15_image_vs_merge(Env& env) {
+  Traffic t(env);
+  bring_up(env);
+  env.set_drain_budget(512);
+  gc_config(env);
+
+  // Give frames F a NAND home among filler frames that will be overwritten
+  std::vector<uint64_t> merged;
+  for (uint64_t i = 0; i < 2000; ++i) {
+    t.write_frame(i);
+    if (i % 8 == 0) merged.push_back(i);
+  }
+  t.idle();
+  env.flush(50 * env.config.watchdog);
+
+  // Leave a drain image of F with one dirty line
+  for (uint64_t lfn : merged) t.write_line(lfn, 3);
+  t.idle();
+  power_cut(env, t, "image I1 holds F");
+  gc_config(env);
+
+  // Dirty F again and overwrite the fillers so that GC merges F
+  uint32_t gc_before = env.apb_read(kRegGcFrames);
+  for (uint64_t lfn : merged) t.write_line(lfn, 40);
+  t.idle();
+  uint64_t start = env.now();
+  while (env.now() - start < 40 * env.config.watchdog) {
+    for (int i = 0; i < 200; ++i) {
+      uint64_t lfn = env.rng.below(2000);
+      if (lfn % 8 == 0) ++lfn;
+      t.write_line(lfn, int(env.rng.below(64)));
+    }
+    t.idle();
+    uint32_t gc_now = env.apb_read(kRegGcFrames);
+    if (gc_now - gc_before >= merged.size() * 2) break;
+  }
+  uint32_t gc_after = env.apb_read(kRegGcFrames);
+  std::printf("GC relocated %u frames while F was partly dirty\n", gc_after - gc_before);
+  env.check(gc_after > gc_before, "GC relocated nothing, so no merge of F was reached");
+
+  // Flush, then reset without a drain: F must read its flushed value
+  env.flush(50 * env.config.watchdog);
+  std::printf("cycle %llu: plain reset after the flush\n", (unsigned long long)env.now());
+  restart(env, t);
+  t.verify("F after merge, flush and reset");
+  finish(env);
+}
+
+// Corner cases of the requirements -------------------------------------------
+
+void test_power_suspended_relocation(Env& env) {
+  Traffic t(env);
+  bring_up(env);
+  env.set_drain_budget(512);
+  gc_config(env);
+  for (uint64_t lfn = 0; lfn < 1500; ++lfn) t.write_frame(lfn);
+  t.idle();
+  env.flush(50 * env.config.watchdog);
+  t.displace(60000, 1024);
+  env.flush(50 * env.config.watchdog);
+
+  // Reads of cold frames suspend programs while GC relocates
+  uint64_t start = env.now();
+  bool hit = false;
+  while (env.now() - start < 40 * env.config.watchdog) {
+    if (env.rng.chance(0.4))
+      t.read_line(env.rng.below(1500), int(env.rng.below(64)));
+    else
+      t.write_line(env.rng.below(1500), int(env.rng.below(64)));
+    if (env.nand.suspended_programs() > 0 && env.nand.background_reads() > 0 && env.nand.reclaim_erases > 0) {
+      hit = true;
+      break;
+    }
+  }
+  if (!hit)
+    throw TestFailure("no cycle had a suspended program and a background read during GC, so the case was not reached");
+  std::printf("cycle %llu: %d programs suspended, %d background reads in flight, %llu blocks reclaimed\n",
+              (unsigned long long)env.now(), env.nand.suspended_programs(), env.nand.background_reads(),
+              (unsigned long long)env.nand.reclaim_erases);
+  power_cut(env, t, "suspended program with a relocation in flight");
+  t.verify("after power failure during a suspended program");
+  finish(env);
+}
+
+void test_power_reserve_budget(Env& env) {
+  Traffic t(env);
+  bring_up(env);
+  env.set_drain_budget(256);
+
+  // Stop GC and keep all but one block per die in reserve, so that the host stream runs out
+  uint32_t free_blocks = env.apb_read(kRegFreeBlocks);
+  uint32_t per_die = free_blocks / uint32_t(env.config.nand.dies);
+  uint32_t reserve = per_die > 1 ? per_die - 1 : 1;
+  std::printf("free blocks %u, %u per die; GC off, GC_RESERVE %u\n", free_blocks, per_die, reserve);
+  env.apb_write(kRegCtrl, 0);
+  env.apb_write(kRegGcReserve, reserve);
+  env.apb_write(kRegGcLow, reserve);
+  env.apb_write(kRegGcHigh, reserve + 1);
+
+  // Write new frames until the dirty budget stays full at the reserve, short of the watchdog
+  uint64_t lfn = 0;
+  uint64_t stalled_since = env.now();
+  uint64_t writes_seen = 0;
+  uint64_t next_poll = env.now();
+  while (true) {
+    if (env.host.pending() < 32) {
+      t.lfns.insert(lfn);
+      env.host.write_random(t.id(), Traffic::addr(lfn, int(env.rng.below(64))), 2, env.rng, env.rng.chance(0.2));
+      ++lfn;
+    } else {
+      env.step();
+    }
+    if (env.host.writes_done != writes_seen) {
+      writes_seen = env.host.writes_done;
+      stalled_since = env.now();
+    }
+    if (env.now() < next_poll) continue;
+    next_poll = env.now() + 1000;
+    uint32_t dirty = env.apb_read(kRegDirtyFrames);
+    uint32_t free_now = env.apb_read(kRegFreeBlocks);
+    if (dirty * 10 >= 256 * 9 && free_now <= reserve * uint32_t(env.config.nand.dies) &&
+        env.now() - stalled_since > 5000) {
+      std::printf("cycle %llu: %u dirty frames, %u free blocks, writes waiting for %llu cycles\n",
+                  (unsigned long long)env.now(), dirty, free_now, (unsigned long long)(env.now() - stalled_since));
+      break;
+    }
+    if (env.now() - stalled_since > env.config.watchdog / 2)
+      throw TestFailure(strf("writes stalled with %u dirty frames and %u free blocks, not the case under test", dirty,
+                             free_now));
+    if (lfn > 40000) throw TestFailure("the free pool never reached the reserve with the dirty budget full");
+  }
+  power_cut(env, t, "free pool at the reserve and dirty budget full");
+  t.verify("after power failure at the reserve");
+  finish(env);
+}
+
+// Acceptance: memory semantics through power loss ----------------------------
+
+void test_accept_power(Env& env) {
+  Traffic t(env);
+  bool full = env.config.plusargs.count("full") != 0;
+  uint64_t capacity = env.config.logical_frames;
+  uint64_t span = full ? capacity : 1024;
+  uint64_t fill = span * 9 / 10;
+  int cuts = full ? 4 : 2;
+  std::printf("acceptance run (%s): %llu of %llu frames filled, %d power cuts\n", full ? "full" : "short",
+              (unsigned long long)fill, (unsigned long long)capacity, cuts);
+  if (!full) std::printf("note: the short run fills 90 %% of a 1,024-frame range, not of the logical capacity\n");
+  bring_up(env);
+  env.set_drain_budget(1024);
+
+  // Fill sequentially and check every byte
+  for (uint64_t lfn = 0; lfn < fill; ++lfn) {
+    t.write_frame(lfn);
+    if (lfn % 8192 == 8191)
+      std::printf("cycle %llu: filled %llu frames\n", (unsigned long long)env.now(), (unsigned long long)(lfn + 1));
+  }
+  t.idle();
+  t.verify("after the fill, before the first power cut");
+
+  // Mix random and sequential traffic, cut power at a random cycle, and check every byte again
+  for (int cut = 0; cut < cuts; ++cut) {
+    traffic_until(t, env.now() + env.rng.range(20000, full ? 400000 : 60000), 0, fill, 0.6);
+    power_cut(env, t, "acceptance");
+    t.verify("after recovery");
+  }
+  report_recovery(env);
+  finish(env);
+}
+
+// Registers ------------------------------------------------------------------
+
+int hist_bin(uint64_t latency) {
+  if (latency < 16) return 0;
+  int log2 = 63 - __builtin_clzll(latency);
+  return std::min(15, log2 - 3);
+}
+
+struct PathHistogram {
+  uint64_t bins[16] = {0};
+  uint64_t max = 0;
+  uint64_t count = 0;
+  void add(uint64_t latency) {
+    latency = std::min<uint64_t>(latency, 0xffffff);
+    ++bins[hist_bin(latency)];
+    max = std::max(max, latency);
+    ++count;
+  }
+};
+
+void test_hist_latency(Env& env) {
+  Traffic t(env);
+  bring_up(env);
+
+  // Prepare cold frames in NAND only, then hot frames with every line valid
+  std::vector<uint64_t> cold, hot;
+  for (uint64_t i = 0; i < 160; ++i) cold.push_back(3000 + i * 5);
+  for (uint64_t lfn : cold) t.write_frame(lfn);
+  t.idle();
+  env.flush(50 * env.config.watchdog);
+  t.displace(70000, 2048);
+  env.flush(50 * env.config.watchdog);
+  for (uint64_t i = 0; i < 16; ++i) hot.push_back(5000 + i);
+  for (uint64_t lfn : hot) t.write_frame(lfn);
+  t.idle();
+  env.wait_quiet(2000, 50 * env.config.watchdog);
+
+  // Time NAND read commands at the channel handshakes
+  PathHistogram expect[4];
+  std::map<uint32_t, uint64_t> issued;
+  bool measuring = false;
+  env.monitors.push_back([&](uint64_t now) {
+    for (const auto& bus : env.pins.nand) {
+      if (bus.cmd_valid && bus.cmd_ready && (bus.cmd_data & 0xf) == uint64_t(kNandRead))
+        issued[uint32_t(((bus.cmd_data >> 4) & 0xf) << 8 | ((bus.cmd_data >> 48) & 0xff))] = now;
+      if (bus.cpl_valid && bus.cpl_ready && ((bus.cpl_data >> 8) & 0xf) == uint32_t(kNandRead)) {
+        uint32_t key = ((bus.cpl_data >> 12) & 0xf) << 8 | (bus.cpl_data & 0xff);
+        auto it = issued.find(key);
+        if (it != issued.end()) {
+          if (measuring) expect[3].add(now - it->second);
+          issued.erase(it);
+        }
+      }
+    }
+  });
+
+  // Clear the live bins, then run reads one at a time so that each is known as hit or miss
+  env.apb_write(kRegHistCtrl, 1);
+  env.run(16);
+  measuring = true;
+  // Vary the DRAM and NAND times so that the latencies spread over many bins
+  int hits = 0, misses = 0;
+  size_t next_cold = 0;
+  DramConfig dram_before = env.dram.config();
+  uint64_t t_read_before = env.nand.config().t_read;
+  for (int i = 0; i < 300; ++i) {
+    // Each cold frame is read once, because the miss brings it into the cache
+    bool want_miss = i % 3 == 0 && next_cold < cold.size();
+    uint64_t lfn = want_miss ? cold[next_cold++] : hot[env.rng.below(hot.size())];
+    uint64_t host_reads = env.nand.host_reads;
+    env.dram.config().latency = int(env.rng.range(1, 1500));
+    env.nand.mutable_config().t_read = env.rng.range(100, 6000);
+    t.room();
+    auto txn = env.host.read(t.id(), Traffic::addr(lfn, int(env.rng.below(64))), 2);
+    t.idle();
+    bool miss = env.nand.host_reads != host_reads;
+    if (!miss && want_miss)
+      std::printf("note: read of cold LFN %llu was served from the cache\n", (unsigned long long)lfn);
+    (miss ? expect[1] : expect[0]).add(txn->first_valid - txn->ordered);
+    (miss ? misses : hits)++;
+
+    // Writes to hot frames, timed from AW to the first BVALID
+    env.dram.config().write_response_delay = int(env.rng.range(1, 1000));
+    auto write = env.host.write_random(t.id(), Traffic::addr(hot[env.rng.below(hot.size())], int(env.rng.below(64))),
+                                       2, env.rng, false);
+    t.idle();
+    expect[2].add(write->first_valid - write->ordered);
+  }
+  env.dram.config() = dram_before;
+  env.nand.mutable_config().t_read = t_read_before;
+  env.wait_quiet(2000, 50 * env.config.watchdog);
+  measuring = false;
+  env.run(16);
+  env.apb_write(kRegHistCtrl, 1);
+  env.monitors.pop_back();
+  std::printf("measured %d hits, %d misses, %llu writes, %llu NAND reads\n", hits, misses,
+              (unsigned long long)expect[2].count, (unsigned long long)expect[3].count);
+  env.check(hits > 50 && misses > 50, "too few hits or misses to compare the histograms");
+
+  // Compare every bin and the maximum of every path, then fail once
+  const char* names[] = {"read hit", "read miss", "write", "NAND read"};
+  std::vector<std::string> errors;
+  for (int path = 0; path < 4; ++path) {
+    std::printf("%-9s harness:", names[path]);
+    for (int bin = 0; bin < 16; ++bin) std::printf(" %llu", (unsigned long long)expect[path].bins[bin]);
+    std::printf(", max %llu\n%-9s design: ", (unsigned long long)expect[path].max, names[path]);
+    for (int bin = 0; bin < 16; ++bin) {
+      uint32_t got = env.apb_read(kRegHistBase + 64 * uint32_t(path) + 4 * uint32_t(bin));
+      std::printf(" %u", got);
+      if (got != expect[path].bins[bin])
+        errors.push_back(strf("%s bin %d reads %u, harness counted %llu", names[path], bin, got,
+                              (unsigned long long)expect[path].bins[bin]));
+    }
+    uint32_t max = env.apb_read(kRegHistMax + 4 * uint32_t(path)) & 0xffffff;
+    std::printf(", max %u\n", max);
+    if (max != expect[path].max)
+      errors.push_back(strf("%s maximum reads %u, harness measured %llu", names[path], max,
+                            (unsigned long long)expect[path].max));
+  }
+  // Nothing counts while frozen
+  env.apb_write(kRegHistCtrl, 2);
+  uint32_t ctrl = env.apb_read(kRegHistCtrl);
+  if (ctrl != 2) errors.push_back(strf("HIST_CTRL reads %08x after writing 2", ctrl));
+  for (int i = 0; i < 20; ++i) t.read_line(hot[env.rng.below(hot.size())], int(env.rng.below(64)));
+  t.idle();
+  env.run(16);
+  env.apb_write(kRegHistCtrl, 3);
+  env.apb_write(kRegHistCtrl, 0);
+  for (int path = 0; path < 4; ++path)
+    for (int bin = 0; bin < 16; ++bin) {
+      uint32_t got = env.apb_read(kRegHistBase + 64 * uint32_t(path) + 4 * uint32_t(bin));
+      if (got) errors.push_back(strf("%s bin %d reads %u after traffic while frozen", names[path], bin, got));
+    }
+
+  for (const auto& e : errors) std::printf("histogram check: %s\n", e.c_str());
+  env.check(errors.empty(), strf("%zu histogram checks failed, first: %s", errors.size(),
+                                 errors.empty() ? "" : errors[0].c_str()));
+}
+
+// Check one interrupt source: raw status, enable, irq and clear
+class IrqCheck {
+ public:
+  explicit IrqCheck(Env& e) : env(e) {}
+  Env& env;
+  std::vector<std::string> errors;
+
+  void expect_status(int bit, bool set, const char* when) {
+    env.run(2);
+    uint32_t status = env.apb_read(kRegIrqStatus);
+    bool got = (status >> bit) & 1;
+    std::printf("IRQ_STATUS %02x %s\n", status, when);
+    if (got != set) note(strf("IRQ_STATUS bit %d is %d %s", bit, got, when));
+  }
+  void check(bool ok, const std::string& what) {
+    if (!ok) note(what);
+  }
+  void note(const std::string& what) {
+    errors.push_back(what);
+    std::printf("interrupt check failed: %s\n", what.c_str());
+  }
+  void expect_irq(bool level, const char* when) {
+    env.run(2);
+    if (env.pins.misc.irq != level) note(strf("irq is %d %s", env.pins.misc.irq, when));
+  }
+
+  // The raised bit drives irq only while enabled
+  void enable_cycle(int bit) {
+    expect_irq(false, strf("with bit %d raised and IRQ_ENABLE 0", bit).c_str());
+    env.apb_write(kRegIrqEnable, 1u << bit);
+    expect_irq(true, strf("with bit %d raised and enabled", bit).c_str());
+    uint32_t status = env.apb_read(kRegIrqStatus);
+    env.apb_write(kRegIrqEnable, 0xffu & ~status);
+    expect_irq(false, "with only the other clear bits enabled");
+    env.apb_write(kRegIrqEnable, 1u << bit);
+  }
+
+  // An event bit clears by writing one, a level bit does not
+  void clear(int bit, bool event) {
+    uint32_t status = env.apb_read(kRegIrqStatus);
+    env.apb_write(kRegIrqStatus, 0xffu & ~status);
+    expect_status(bit, true, "after writing one to the other bits");
+    env.apb_write(kRegIrqStatus, 1u << bit);
+    expect_status(bit, !event, event ? "after writing one to the event bit" : "after writing one to the level bit");
+    if (event) expect_irq(false, "after clearing the only enabled bit");
+    env.apb_write(kRegIrqEnable, 0);
+  }
+};
+
+void test_irq_sources(Env& env) {
+  Traffic t(env);
+  IrqCheck irq(env);
+  bring_up(env);
+  uint32_t status = env.apb_read(kRegIrqStatus);
+  irq.check((status & ~0x20u) == 0, strf("IRQ_STATUS %02x after reset", status));
+
+  // Bit 7: flush_ack rose
+  t.write_line(100, 1);
+  t.idle();
+  env.flush(50 * env.config.watchdog);
+  irq.expect_status(7, true, "after a flush");
+  irq.enable_cycle(7);
+  irq.clear(7, true);
+
+  // Bit 0 level and bit 1 event: error log entries and overflow from host DECERR bursts
+  for (int i = 0; i < 20; ++i) {
+    t.room();
+    env.host.read(t.id(), Traffic::addr(env.config.logical_frames + uint64_t(i), 0), 1);
+  }
+  t.idle();
+  irq.expect_status(0, true, "with error log entries");
+  irq.expect_status(1, true, "after the error log overflowed");
+  irq.enable_cycle(0);
+  irq.clear(0, false);
+  irq.enable_cycle(1);
+  irq.clear(1, true);
+  uint32_t log = env.apb_read(kRegErrlogStatus);
+  irq.check(!((log >> 8) & 1), strf("ERRLOG_STATUS %08x: overflow left set after IRQ_STATUS bit 1 was cleared", log));
+  while (env.apb_read(kRegErrlogStatus) & 0x1f) env.apb_write(kRegErrlogPop, 0);
+  irq.expect_status(0, false, "after the error log was emptied");
+
+  // Bit 6: an uncorrectable read after all retries
+  std::vector<uint64_t> bad;
+  for (uint64_t i = 0; i < 4; ++i) bad.push_back(900 + i * 3);
+  for (uint64_t lfn : bad) env.nand.arm_lfn_fault(uint32_t(lfn), 8);
+  for (uint64_t lfn : bad) t.write_frame(lfn);
+  t.idle();
+  env.flush(50 * env.config.watchdog);
+  t.displace(80000, 2048);
+  env.flush(50 * env.config.watchdog);
+  for (uint64_t lfn : bad) env.ref.mark_suspect_frame(lfn);
+  for (uint64_t lfn : bad) t.read_line(lfn, 0);
+  t.idle();
+  irq.expect_status(6, true, "after an uncorrectable read");
+  irq.enable_cycle(6);
+  irq.clear(6, true);
+  while (env.apb_read(kRegErrlogStatus) & 0x1f) env.apb_write(kRegErrlogPop, 0);
+  env.apb_write(kRegIrqStatus, 0x02);
+
+  // Bit 3: a program failure retires its block
+  for (int die = 0; die < env.config.nand.dies; ++die) env.nand.fail_next_programs(die, 1);
+  for (uint64_t i = 0; i < 400; ++i) t.write_frame(90000 + i);
+  t.idle();
+  env.flush(50 * env.config.watchdog);
+  irq.check(env.nand.program_failures > 0, "no program failure was injected");
+  irq.expect_status(3, true, "after program failures");
+  irq.enable_cycle(3);
+  irq.clear(3, true);
+
+  // Bit 5 level: the free pool at or below GC_RESERVE
+  uint32_t per_die = env.apb_read(kRegFreeBlocks) / uint32_t(env.config.nand.dies);
+  env.apb_write(kRegGcReserve, per_die + 2);
+  irq.expect_status(5, true, "with GC_RESERVE above the free pool");
+  irq.enable_cycle(5);
+  irq.clear(5, false);
+  env.apb_write(kRegGcReserve, 4);
+  irq.expect_status(5, false, "with GC_RESERVE back at 4");
+
+  // Bit 2: a drain finished
+  t.write_line(101, 2);
+  t.idle();
+  env.raise_power_fail();
+  env.wait_drain(env.drain_bound() * 2);
+  uint32_t seen = env.apb_read(kRegStatus);
+  irq.check((seen >> 2) & 1, strf("STATUS %08x: power fail seen bit low after a drain", seen));
+  irq.expect_status(2, true, "after a drain");
+  irq.enable_cycle(2);
+  irq.clear(2, true);
+
+  // Bit 4: recovery meets unreadable drain images
+  std::vector<uint32_t> images = env.nand.frames_of_type(0x02);
+  std::printf("making %zu drain image frames unreadable at every retry level\n", images.size());
+  irq.check(!images.empty(), "the drain wrote no image frame, so a recovery error cannot be provoked");
+  for (uint32_t pfa : images) env.nand.set_read_fault(pfa, 8);
+  // The host port opens after a recovery error too
+  env.reset();
+  env.wait_port_open();
+  uint32_t recovery = env.apb_read(kRegRecoveryStatus) & 7;
+  std::printf("RECOVERY_STATUS %u after unreadable images\n", recovery);
+  irq.check(recovery == 4, strf("RECOVERY_STATUS %u after a recovery that met unreadable images, expected 4", recovery));
+  irq.expect_status(4, true, "after a recovery error");
+  irq.enable_cycle(4);
+  irq.clear(4, true);
+  env.check(irq.errors.empty(), strf("%zu interrupt checks failed, first: %s", irq.errors.size(),
+                                     irq.errors.empty() ? "" : irq.errors[0].c_str()));
+  finish(env);
+}
+
+void test_recovery_regs(Env& env) {
+  Traffic t(env);
+  bring_up(env);
+
+  // A blank NAND is formatted
+  uint32_t state = env.apb_read(kRegRecoveryStatus) & 7;
+  uint32_t cycles = env.apb_read(kRegRecoveryCycles);
+  std::printf("first recovery: RECOVERY_STATUS %u, RECOVERY_CYCLES %u, harness %llu\n", state, cycles,
+              (unsigned long long)env.last_recovery);
+  env.check(state == 3, strf("RECOVERY_STATUS %u after the first reset, expected 3 (blank NAND formatted)", state));
+  env.check(cycles > 0 && cycles <= env.last_recovery,
+            strf("RECOVERY_CYCLES %u outside 1 to %llu", cycles, (unsigned long long)env.last_recovery));
+
+  // STATUS shows the flush acknowledge while it is high
+  t.write_line(10, 1);
+  t.idle();
+  env.pins.misc.flush_req = true;
+  env.wait_until([&] { return env.pins.misc.flush_ack; }, 50 * env.config.watchdog, "flush_ack");
+  uint32_t status = env.apb_read(kRegStatus);
+  env.check(status & 8, strf("STATUS %08x while flush_ack is high", status));
+  env.pins.misc.flush_req = false;
+  env.wait_until([&] { return !env.pins.misc.flush_ack; }, 1000, "flush_ack to fall");
+  status = env.apb_read(kRegStatus);
+  env.check(!(status & 4), strf("STATUS %08x: power fail seen before any power failure", status));
+
+  // After a drain the next recovery reads NAND
+  for (uint64_t lfn = 0; lfn < 200; ++lfn) t.write_line(lfn, int(lfn % 64));
+  t.idle();
+  drain(env, "recovery registers");
+  restart(env, t);
+  state = env.apb_read(kRegRecoveryStatus) & 7;
+  cycles = env.apb_read(kRegRecoveryCycles);
+  std::printf("second recovery: RECOVERY_STATUS %u, RECOVERY_CYCLES %u, harness %llu\n", state, cycles,
+              (unsigned long long)env.last_recovery);
+  env.check(state == 2, strf("RECOVERY_STATUS %u after a recovery from NAND, expected 2", state));
+  env.check(cycles > 0 && cycles <= env.last_recovery,
+            strf("RECOVERY_CYCLES %u outside 1 to %llu", cycles, (unsigned long long)env.last_recovery));
+  t.verify("after recovery");
+  finish(env);
+}
+
+// Register every test of this file
+static TestRegistrar power_cut_random({"power_cut_random", "Power failure; Reset", false, test_power_cut_random});
+static TestRegistrar power_fail_in_recovery({"power_fail_in_recovery", "Power failure; Reset", false,
+                                            test_power_fail_in_recovery});
+static TestRegistrar power_fail_after_reset({"power_fail_after_reset", "Power failure; Reset", false,
+                                            test_power_fail_after_reset});
+static TestRegistrar drain_1024({"drain_1024", "Power failure; Dirty budgets", true,
+                                [](Env& env) { drain_case(env, 1024, Mix::kFull); }});
+static TestRegistrar drain_2048({"drain_2048", "Power failure; Dirty budgets", true,
+                                [](Env& env) { drain_case(env, 2048, Mix::kFull); }});
+static TestRegistrar drain_sparse_256({"drain_sparse_256", "Power failure; Dirty budgets", true,
+                                      [](Env& env) { drain_case(env, 256, Mix::kSparse); }});
+static TestRegistrar drain_sparse_1024({"drain_sparse_1024", "Power failure; Dirty budgets", true,
+                                       [](Env& env) { drain_case(env, 1024, Mix::kSparse); }});
+static TestRegistrar drain_sparse_2048({"drain_sparse_2048", "Power failure; Dirty budgets", true,
+                                       [](Env& env) { drain_case(env, 2048, Mix::kSparse); }});
+static TestRegistrar drain_sparse_4096({"drain_sparse_4096", "Power failure; Dirty budgets", true,
+                                       [](Env& env) { drain_case(env, 4096, Mix::kSparse); }});
+static TestRegistrar drain_uneven_256({"drain_uneven_256", "Power failure; Dirty budgets", true,
+                                      [](Env& env) { drain_case(env, 256, Mix::kUneven); }});
+static TestRegistrar drain_uneven_1024({"drain_uneven_1024", "Power failure; Dirty budgets", true,
+                                       [](Env& env) { drain_case(env, 1024, Mix::kUneven); }});
+static TestRegistrar drain_uneven_2048({"drain_uneven_2048", "Power failure; Dirty budgets", true,
+                                       [](Env& env) { drain_case(env, 2048, Mix::kUneven); }});
+static TestRegistrar dr13_journal_gate({"dr13_journal_gate", "Reset; Power failure", false, test_dr13_journal_gate});
+static TestRegistrar dr15_image_vs_merge({"dr15_image_vs_merge", "Power failure; Persistence flush; Reset", false,
+                                         test_dr15_image_vs_merge});
+static TestRegistrar power_suspended_relocation({"power_suspended_relocation", "Power failure; NAND channel contract",
+                                                false, test_power_suspended_relocation});
+static TestRegistrar power_reserve_budget({"power_reserve_budget", "Power failure; Dirty budgets", false,
+                                          test_power_reserve_budget});
+static TestRegistrar accept_power({"accept_power", "Persistence; Power failure", false, test_accept_power});
+static TestRegistrar hist_latency({"hist_latency", "Latency histograms", false, test_hist_latency});
+static TestRegistrar irq_sources({"irq_sources", "Interrupts", false, test_irq_sources});
+static TestRegistrar recovery_regs({"recovery_regs", "Registers; Counters; Reset", false, test_recovery_regs});
+
+}  // namespace
 }  // namespace iol
