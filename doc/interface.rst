@@ -100,7 +100,9 @@ The ``m_axi_*`` signals mirror the host port with a 34-bit address and
 ``DRAM_ID_W`` IDs. The bridge issues only INCR bursts of 32-byte beats, 1 to 16
 beats long, that never cross a 4 KiB boundary. Every write uses ID 0, so writes
 complete in issue order. Reads use several IDs, and the DRAM can return reads
-with different IDs in any order. A burst that gets a non-OKAY response is
+with different IDs in any order. A read on behalf of a host read hit has the top
+ID bit clear, and every other read (fills, cleaning, mapping, poison map and the
+power-loss unit) has it set, so a DRAM controller can serve host reads first. A burst that gets a non-OKAY response is
 treated as a fatal DRAM error and logged; its data is used as is.
 
 NAND channels
@@ -196,6 +198,18 @@ A write beat with all 32 strobes set is a full-beat write and clears the
 beat's poison. A write beat with no strobe set writes nothing and is never an
 error. Read data of a beat with an error response is undefined.
 
+A beat is poisoned when NAND lost it. A fill from NAND poisons every beat
+that its spare beats list as poisoned, and every beat of a packet that is
+uncorrectable or fails its CRC, unless a valid line or a written byte of the
+cache covers it. A
+read-around returns SLVERR on such a beat as well. Poison is written back to
+NAND with the frame, so it survives cleaning, relocation and eviction.
+
+A read miss whose mapping is stale on four NAND reads in a row (the spare
+beats name another LFN, or the page is erased) gives up: every beat of the
+frame that no valid line and no written byte covers is poisoned, the read
+returns SLVERR on those beats, and the error log gets one entry with code 6.
+
 A write is acknowledged when its B handshake completes with OKAY or SLVERR.
 The bytes it wrote are then part of the persistent state as described under
 Persistence.
@@ -203,9 +217,12 @@ Persistence.
 Outstanding requests and ordering
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The bridge accepts up to 64 read bursts and 64 write bursts. It also limits
-lines in flight: up to 128 read lines and 64 write lines. AWREADY or ARREADY
-stays low while either limit would be exceeded.
+The bridge accepts up to 64 read bursts and 64 write bursts, and ARREADY or
+AWREADY stays low while 64 bursts of that kind are outstanding. A read burst
+is outstanding until its last R handshake and a write burst until BVALID
+rises for it. Inside, at most 128 read lines and 64 write lines are in
+flight. A burst whose lines do not fit is split line by line as buffer lines
+free up.
 
 The ordering point of a request is the cycle in which its AR or AW handshake
 completes. At most one AR and one AW complete in a cycle.
@@ -225,16 +242,56 @@ completes. At most one AR and one AW complete in a cycle.
 6. A write's B is sent after every line of the burst is written to the cache
    and the directory updated. A read that starts after that B sees the data.
 
+Reads and writes are split into line operations by two separate engines, each
+in its own acceptance order. They meet only on a shared line. A read burst
+that touches a line of an earlier write burst waits until that write burst
+has been split, and a read of that line then waits for the write's data. A
+write burst that touches a line of an earlier read burst waits in the same way
+until the read burst has been split, and the write to that line takes effect
+after the read has its data. Bursts that share no line never wait for each
+other, so a read hit meets its latency bound while write bursts to other lines
+wait for buffer space or for the cache.
+
+Because of this, you may hold back the W data of a write until you have seen
+the R data of later reads, as long as none of those reads touches a line of a
+write whose data you are holding back, and none follows such a read in the
+same ID. Note that the read buffer is filled in acceptance order. A read line
+that waits for held-back W data therefore stops the splitting of later reads
+once the 127 read lines accepted after it are all in use.
+
+Refused operations
+~~~~~~~~~~~~~~~~~~
+
+The cache can refuse a line operation for a while, for example while the dirty
+budget is full or the frame's set has no replaceable way. The bridge then
+retries the operation. Retries go out at most one every 8 cycles. Refused
+reads are retried oldest first by acceptance, refused writes the same way, and
+the two kinds take turns when both wait. While refused operations of one kind
+wait, one of them is retried within 17 cycles of the previous retry of that
+kind or of the first refusal, not counting cycles in which the cache's
+operation channel is stalled or takes a new read line. A refused operation
+holds back no operation on another line.
+
 Latency and bandwidth
 ~~~~~~~~~~~~~~~~~~~~~
 
 A read that hits the cache returns its first beat at most 8 cycles later than
 the DRAM's own latency, measured from the AR handshake on the host port to the
 first R beat valid, less the time from the DRAM AR handshake to its first R beat
-valid. Random 64-byte read hits sustain at least 90 % of the port's 32 bytes per
-cycle. A read miss on a die with ``q`` host reads queued ahead of it completes
+valid. The bound also holds while write bursts to other lines wait for buffer
+space or for the cache. Random 64-byte read hits sustain at least 90 % of the
+port's 32 bytes per cycle.
+
+A read miss on a die with ``q`` host reads queued ahead of it completes
 within ``tR x (1 + q) + tSUS + MIN_RUN + 1500`` cycles with the default
-registers and the NAND timings of the channel section.
+registers and the NAND timings of the channel section. The reads ahead are the
+host-class reads of the same die that the bridge holds or has sent to the die
+and that have not finished when the miss's AR is accepted, wherever they wait.
+
+With the DRAM port otherwise idle, the 1,040 program data beats of a page pair
+leave on ``nand_wr`` within 1,144 cycles of the first beat while the channel
+is ready. A program command is sent only once its first frame can stream, so
+its first data beat follows the command within a few cycles.
 
 Persistence
 -----------
@@ -267,6 +324,11 @@ After the following reset and recovery, every byte returns the value of the
 latest acknowledged write. A write that was accepted but not acknowledged
 leaves each of its lines either entirely old or entirely new.
 
+If ``power_fail`` rises after a reset but before the host port has opened,
+recovery stops and ``drain_done`` rises within a few cycles. NAND is left as
+recovery found it, apart from erases of blocks that held no data, so the next
+recovery starts from the same state.
+
 Reset
 ~~~~~
 
@@ -285,6 +347,29 @@ a completed drain, writes that were held only in the cache are lost. Each line
 then returns the value it had at some moment between the last completed
 persistence flush or drain and the reset. The first AR or AW accepted after
 recovery sees this state.
+
+Recovery runs after every reset. It reads the spare beats of every block that
+holds data, rebuilds the mapping, the valid counts and the block states, and
+then reloads the newest committed drain image. RECOVERY_STATUS and
+RECOVERY_CYCLES show its outcome and time. The scan reads whole frame
+packets, one beat per cycle over all channels together, so it takes about 130
+cycles per block plus 1,040 cycles per programmed page pair. The table below
+gives measured times from reset release to the port opening, with the fast
+NAND timings of the test geometry.
+
+============================== ================ ===========================================
+Case                           Cycles           Make target
+============================== ================ ===========================================
+blank NAND                     163,311          ``make test TESTS=top_flush`` (first reset)
+1,140 frames after a flush     348,925          ``make test TESTS=top_flush`` (second reset)
+============================== ================ ===========================================
+
+At the product size a full NAND holds 67,108,864 page pairs, so a recovery
+takes about 7 x 10^10 cycles (three minutes at 400 MHz).
+
+Recovery uses the sequence table of the DRAM layout, so the DRAM behind
+the master port must decode its addresses. A blank NAND leaves every byte
+reading zero.
 
 NAND channel contract
 ---------------------
@@ -431,6 +516,8 @@ Cache frames     1_0000_0000h    frame ``set x 16 + way`` at base + 4 KiB x inde
 Staging          1_0800_0000h    64 page pairs of 32 KiB
 Journal ring     1_0820_0000h    64 KiB ring of 16-byte entries
 Poison map       1_0840_0000h    16 bytes per cache frame, one bit per beat
+Sequence table   2_0000_0000h    8 bytes per LFN (3.5 GiB at the product size), the sequence
+                                 number of each mapped frame's home, used only by recovery
 ================ =============== =============================================================
 
 Every mapping update appends a journal entry: the LFN in bytes 3:0, the new
@@ -465,13 +552,12 @@ CTRL               008h    RW     00000001h    bit 0 GC enable, bit 1 GC cost-be
                                                bit 2 static wear leveling enable
 STATUS             00Ch    RO     0            bit 0 host port open, bit 1 mapping ready,
                                                bit 2 power fail seen, bit 3 flush acknowledged
-IRQ_STATUS         010h    RW1C   0            bit 0 error log not empty, bit 1 error log
-                                               overflow, bit 2 drain done, bit 3 block retired
+IRQ_STATUS         010h    RW1C   0            interrupt sources, bits 7:0 (see Interrupts)
 IRQ_ENABLE         014h    RW     0            same bits; ``irq`` is the OR of enabled status
 FRAME_BUDGET       020h    RW     4096         dirty frame budget ``D``
 FRAME_HIGH         024h    RW     3584         dirty frames that start background cleaning
-LINE_BUDGET        028h    RW     262144       dirty line budget
-LINE_HIGH          02Ch    RW     229376       dirty lines that start background cleaning
+LINE_BUDGET        028h    RW     163840       dirty line budget
+LINE_HIGH          02Ch    RW     143360       dirty lines that start background cleaning
 GC_LOW             040h    RW     8            free blocks per die that start GC
 GC_HIGH            044h    RW     16           free blocks per die that stop GC
 GC_RESERVE         048h    RW     4            free blocks per die kept for GC and system writes
@@ -485,6 +571,7 @@ BASE_CACHE         068h    RW     00100000h    cache frames base
 BASE_STAGING       06Ch    RW     00108000h    staging base
 BASE_JOURNAL       070h    RW     00108200h    journal base
 BASE_POISON        074h    RW     00108400h    poison map base
+BASE_SEQ           078h    RW     00200000h    recovery sequence table base
 DIRTY_FRAMES       080h    RO     0            frames with a dirty or pending line
 DIRTY_LINES        084h    RO     0            dirty lines, pending byte-mask lines included
 FREE_BLOCKS        088h    RO     0            free blocks over all dies
@@ -496,17 +583,27 @@ BLOCK_SELECT       098h    RW     0            block shown by BLOCK_INFO: die 14
 BLOCK_INFO         09Ch    RO     0            selected block: valid count 15:0, state 19:16
                                                (0 free, 1 open, 2 closed, 3 erasing, 4 retiring,
                                                5 bad, 6 not yet erased)
+RECOVERY_STATUS    0B0h    RO     0            state of the last recovery, 2:0 (0 none yet,
+                                               1 running, 2 recovered from NAND, 3 blank NAND
+                                               formatted, 4 ended with an error)
+RECOVERY_CYCLES    0B4h    RO     0            cycles the last recovery took
+GC_BLOCKS          0C0h    RO     0            victim blocks that GC finished
+GC_FRAMES          0C4h    RO     0            frames programmed by GC relocation
+HOST_FRAMES        0C8h    RO     0            frames programmed by cleaning
 ERRLOG_STATUS      100h    RO     0            entries 4:0, overflow bit 8
 ERRLOG_ENTRY       104h    RO     0            oldest entry: code 3:0, source 7:4
 ERRLOG_INFO        108h    RO     0            oldest entry's information word
 ERRLOG_POP         10Ch    WO     n/a          any write removes the oldest entry
-HIST_CTRL          200h    RW     0            latency histograms, reserved
-HIST_BASE          400h    RO     0            histogram bins, reserved
+HIST_CTRL          200h    RW     0            bit 0 snapshot (write 1, reads 0), bit 1 freeze
+HIST_MAX           210h    RO     0            largest latency of path ``p`` at 210h + 4 x ``p``,
+                                               snapshot copy, bits 23:0
+HIST_BASE          400h    RO     0            bin ``b`` of path ``p`` at 400h + 64 x ``p`` + 4 x ``b``,
+                                               snapshot copy
 ================== ======= ====== ============ =====================================================
 
 Change the region bases and the geometry-dependent budgets only while the host
-port is idle. The histogram block at 200h to 7FCh is reserved, reads as zero
-and gets no ``pslverr``.
+port is idle. Addresses from 200h to 7FCh that the table does not list read as
+zero and get no ``pslverr``.
 
 Dirty budgets
 ~~~~~~~~~~~~~
@@ -517,14 +614,53 @@ dirty or holds bytes of a partial write still waiting for its fill. A write
 that would exceed a budget waits until cleaning makes room. Background
 cleaning starts above FRAME_HIGH or LINE_HIGH.
 
-For the drain to meet its bound, LINE_BUDGET must be at or below
+The drain writes the dirty lines as image frames of at least 56 lines each
+(sparse frames are packed line by line), streams each page pair of the image in
+1,040 cycles and then the commit record, whose program ends one ``tPROG`` after
+its data. For the drain to meet its bound, LINE_BUDGET must therefore be at or
+below
 
-``Lmax(D) = ((ceil(D / 128) + 1) x tPROG) / 2``
+``Lmax(D) = 56 x (8 x P(D) - 1)`` lines, with
+``P(D) = floor(((ceil(D / 128) + 1) x tPROG + 3000) / 1040) - 1`` page pairs.
 
-lines, because the drain reads two beats per dirty line at one beat per cycle
-and the last program adds one ``tPROG``. At ``tPROG`` 12,000 and ``D`` 4,096
-this is 198,000 lines (about 12 MiB). The reset value of LINE_BUDGET,
-``64 x D``, sets no cap.
+=========== ============ ============
+``D``       ``P(D)``     ``Lmax(D)``
+=========== ============ ============
+256         36           16,072
+1,024       105          46,984
+2,048       198          88,648
+4,096       382          171,080
+=========== ============ ============
+
+The table is for ``tPROG`` 12,000. The reset value of LINE_BUDGET meets the
+bound at the reset value of FRAME_BUDGET.
+
+Garbage collection
+~~~~~~~~~~~~~~~~~~
+
+Garbage collection frees NAND blocks die by die, paced by the free blocks of
+each die and three registers.
+
+=========================== ===========================================================
+Free blocks on a die        Behaviour
+=========================== ===========================================================
+below GC_LOW                collection starts on the die while CTRL bit 0 is set
+GC_LOW up to GC_HIGH        collection that has started continues, none starts
+GC_HIGH or more             no new victim is taken on the die, the current one finishes
+GC_RESERVE or fewer         host-stream programs on the die wait for a free block, while
+                            GC, system and drain streams go on
+=========================== ===========================================================
+
+Collection runs on up to four dies at once, one victim block per die, with up
+to 32 frames in flight. It sends its frames to be programmed in groups of up to
+one page pair. While no die is at GC_RESERVE, a group starts at least 4,096
+cycles after the previous one. Once a die is at GC_RESERVE, groups follow each
+other without a gap. CTRL bit 1 selects the victim policy: 0 takes the
+closed block with the fewest valid frames (greedy), 1 weighs utilization
+against age (cost-benefit). A block whose program failed is taken first and
+retired once its valid data has moved. Clearing CTRL bit 0 stops new victims,
+and victims already taken are finished. A die at GC_RESERVE programs nothing
+for the host until collection has freed one of its blocks.
 
 Error log and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -535,6 +671,90 @@ code (1 uncorrectable after all retries, 2 read corrected by retry, 3 program
 failure, 4 erase failure, 5 CRC mismatch, 6 stale mapping, 7 host SLVERR,
 8 host DECERR) and an information word (the LFN or PFA concerned). An entry that
 arrives when the log is full is dropped and sets the overflow bit.
+
+A read miss that finds a stale mapping (the NAND frame holds another LFN or is
+erased) looks the address up again and logs nothing. Only when four reads of
+the frame in a row were stale does it log code 6 from source 2, with the LFN,
+and the read completes with SLVERR.
+
+Interrupts
+~~~~~~~~~~
+
+IRQ_STATUS holds the raw status of every source, whether enabled or not.
+``irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE. An event
+bit is set by its event and stays set until you write 1 to it. A level bit
+follows its condition one cycle late, and a write of 1 to it has no effect. An
+event in the same cycle as the write that clears its bit leaves the bit set.
+
+=== ================= ======= ===========================================================
+Bit Name              Kind    Set by
+=== ================= ======= ===========================================================
+0   ERRLOG            level   the error log holds at least one entry
+1   ERRLOG_OVERFLOW   event   an error-log entry was dropped (as ERRLOG_STATUS bit 8)
+2   DRAIN_DONE        event   a power-fail drain finished, with or without error
+3   BLOCK_RETIRED     event   an error-log entry with code 3 arrived (a program failed, so
+                              its block is retired), also when the full log dropped it
+4   POWER_ERROR       event   a drain ended with an error, or RECOVERY_STATUS became 4
+5   RESERVE           level   the free pool of some die is at or below GC_RESERVE
+6   UNCORRECTABLE     event   an error-log entry with code 1 arrived at the log, also when
+                              the full log dropped it
+7   FLUSH_DONE        event   ``flush_ack`` rose
+=== ================= ======= ===========================================================
+
+ERRLOG_STATUS bit 8 and IRQ_STATUS bit 1 are one flop, so clearing either
+clears both.
+
+Counters
+~~~~~~~~
+
+GC_BLOCKS, GC_FRAMES and HOST_FRAMES are 32-bit counters that wrap and are
+cleared only by reset. A frame counts when its program passed. You can compute
+the write amplification over an interval from the differences of two readings
+as (GC_FRAMES + HOST_FRAMES) / HOST_FRAMES.
+
+RECOVERY_CYCLES counts the cycles in which RECOVERY_STATUS reads 1. It restarts
+from zero when a recovery starts and keeps its value when the recovery ends. It
+saturates at FFFFFFFFh.
+
+Latency histograms
+~~~~~~~~~~~~~~~~~~
+
+The bridge measures four paths:
+
+==== ============ ======================================================================
+Path Name         Latency
+==== ============ ======================================================================
+0    read hit     from the AR handshake to the first cycle with RVALID high for the burst,
+                  when every line of the burst was served from the cache
+1    read miss    the same, for a burst with a line that came from a read-around or
+                  was replayed after a fill
+2    write        from the AW handshake to the first cycle with BVALID high for the burst
+3    NAND read    from the handshake of a read command on a NAND command queue to the
+                  handshake of its completion, for every read command (a read-retry
+                  is a command of its own)
+==== ============ ======================================================================
+
+A latency is the difference of the two cycle numbers, so a response in the
+cycle after the handshake has latency 1. Latencies above FFFFFFh count as
+FFFFFFh. A burst that its decode answers with DECERR or SLVERR is counted too,
+a read on path 0 and a write on path 2.
+
+Each path has sixteen bins. Bin 0 counts latencies below 16 cycles, bin ``k``
+from 1 to 14 counts latencies from 2^(k+3) to 2^(k+4) - 1, and bin 15 counts
+latencies of 2^18 cycles and more. Bins are 32-bit counters that saturate at
+FFFFFFFFh. Each path can count a latency in every cycle. The host interface
+reports one host latency per cycle, reads first, and holds up to four write
+latencies meanwhile. A write latency that finds those four places taken is not
+counted, which can happen only while reads and writes both complete a burst in
+nearly every cycle.
+
+The live bins and maxima cannot be read. Writing 1 to HIST_CTRL bit 0 copies
+every live bin and maximum into the snapshot copy that the bins and HIST_MAX
+addresses read, and clears the live ones. Take a snapshot after the measured
+traffic has ended, because a latency reported less than 8 cycles before the
+write of HIST_CTRL can land on either side of the snapshot. While HIST_CTRL
+bit 1 (freeze) is 1 no latency is counted. Reset clears both copies and
+counting is enabled.
 
 Where requests meet
 -------------------

@@ -7,22 +7,22 @@ every signal carries the prefix of the unit that drives it. The shared widths,
 field positions and codes are in ``rtl/include/iol_defs.vh`` and
 ``rtl/include/iol_nand.vh``.
 
-================ ======================= ======== ================================================
-Unit             Module                  Prefix   Job
-================ ======================= ======== ================================================
-Host interface   ``iol_host``            ``hst``  AXI4 slave, request table, read and write buffers
-Frame directory  ``iol_dir``             ``dir``  way tables, lookup pipeline, PLRU, dirty counts
-Miss handler     ``iol_miss``            ``mis``  frame entries, fills, read-arounds
-DRAM port        ``iol_dram``            ``drm``  AXI4 master, arbitration, line hazards, poison
-Evictor          ``iol_evict``           ``evc``  dirty budgets, victim choice, flush sweep
-Page writer      ``iol_page_writer``     ``pgw``  staging, spare beats, programs, completions
-Mapping          ``iol_map``             ``map``  L2P cache, CAS, valid and reader counts, journal
-Block manager    ``iol_block``           ``blk``  free pool, open blocks, erases, bad blocks, bins
-Garbage collector ``iol_gc``             ``gc``   victims, relocation (not built yet)
-Die scheduler    ``iol_sched``           ``sch``  per-die queues, retries, suspend, channel ports
-Power-loss unit  ``iol_power``           ``pwr``  drain, checkpoints, recovery (not built yet)
-Registers        ``iol_regs``            ``reg``  APB4 registers, interrupt, error log
-================ ======================= ======== ================================================
+================= ======================= ======== ================================================
+Unit              Module                  Prefix   Job
+================= ======================= ======== ================================================
+Host interface    ``iol_host``            ``hst``  AXI4 slave, request table, read and write buffers
+Frame directory   ``iol_dir``             ``dir``  way tables, lookup pipeline, PLRU, dirty counts
+Miss handler      ``iol_miss``            ``mis``  frame entries, fills, read-arounds
+DRAM port         ``iol_dram``            ``drm``  AXI4 master, arbitration, line hazards, poison
+Evictor           ``iol_evict``           ``evc``  dirty budgets, victim choice, flush sweep
+Page writer       ``iol_page_writer``     ``pgw``  staging, spare beats, programs, completions
+Mapping           ``iol_map``             ``map``  L2P cache, CAS, valid and reader counts, journal
+Block manager     ``iol_block``           ``blk``  free pool, open blocks, erases, bad blocks, bins
+Garbage collector ``iol_gc``              ``gc``   victims, relocation, merges
+Die scheduler     ``iol_sched``           ``sch``  per-die queues, retries, suspend, channel ports
+Power-loss unit   ``iol_power``           ``pwr``  drain, image reload, recovery scan
+Registers         ``iol_regs``            ``reg``  APB4 registers, interrupt, error log
+================= ======================= ======== ================================================
 
 Conventions
 -----------
@@ -33,6 +33,77 @@ valid of the same channel. A response channel has no ready: its receiver
 reserved room for it before it sent the request. Responses on one channel come
 back in request order. Every unit resets its control state with the common
 active-low reset and takes no request until its own initialization is done.
+
+Host interface
+--------------
+
+The host interface turns AXI4 bursts into line operations on the directory and
+moves their data between the host and the DRAM port.
+
+====================== ==================================================================
+Module                 Job
+====================== ==================================================================
+``iol_host_split``     one per direction: takes bursts, checks them and splits them into
+                       line operations in acceptance order
+``iol_host_table``     line entries, hazards on a line, directory operations, retries
+``iol_host_rd``        read bursts, 128-line read buffer, R channel, read latency
+``iol_host_wr``        write bursts, 64-line write buffer, W and B channels, write latency
+``iol_host``           error log slots and the latency event output
+====================== ==================================================================
+
+Splitting
+~~~~~~~~~
+
+Each splitter keeps its bursts by position, the count of accepted bursts
+modulo 128, in 64 slots. A burst is pending from its handshake until its last
+line operation is issued or its error response is decided. Every pending burst
+publishes the range of lines it touches (the whole region for WRAP) to the
+other splitter. Buffer lines are allocated in circular order, and a burst
+waits at the first line that is still busy.
+
+A burst issues lines only when no older pending burst of the other direction
+overlaps its range. A burst that enters an idle splitter is compared at its
+handshake, when every pending burst of the other direction is older. A burst
+that had to queue stores the other direction's acceptance count at its
+handshake and a flag, set when older bursts of the other direction were
+pending. The flag drops when the other direction's split count reaches the
+stored count. A burst that still has the flag when it is loaded spends one
+more cycle being compared against the other direction's positions below the
+stored count. The resulting conflict vector loses a bit each time one of those
+bursts finishes splitting.
+
+Line table
+~~~~~~~~~~
+
+A new read line waits for the youngest older write to its line, and a new write
+line waits until the older reads of its line have their data. The splitters can
+insert a read line and a write line in the same cycle. Those share a line only
+when their bursts were accepted in the same cycle, and the ordering rules leave
+such a pair unordered, so neither checks the other.
+
+A read line that is not blocked goes straight to the directory. Other lines are
+picked round robin, reads and writes in turn. A refused operation is flagged in
+its entry. Because both buffers are allocated in circular order, the oldest
+flagged entry of a kind is the first one at or after the allocation pointer,
+and a priority pick from that pointer finds it. Retries alternate between the
+kinds, and 8 cycles pass between retries so that retries do not take directory
+slots from new operations and the background ports.
+
+Latency events
+~~~~~~~~~~~~~~
+
+A 24-bit counter is the time base. Each burst stores the time of its handshake
+and counts the wraps of the counter up to two, which is enough to saturate an
+interval at ``2^24 - 1`` cycles. A read's interval ends when its first beat is
+at the head of the R queue with RVALID high, and its event goes out after the
+last beat pops. A read burst therefore keeps its burst index until that pop. A
+read counts as a miss when any of its lines got a replay from the miss handler
+or data from a read-around. A write's interval ends when BVALID rises.
+
+Both directions share one event output, and read events go first. Write events
+wait in a four-entry queue, and a write event that finds the queue full is
+lost. The queue fills only while reads and writes both complete a burst in
+nearly every cycle.
 
 Directory
 ---------
@@ -161,21 +232,54 @@ the set and way, the LFN, the waiting reads per line and a 64 x 64 byte mask.
    with zeros and no NAND read. A mapped frame's reader count was raised by
    the lookup.
 2. It reads the single frame on its die with a host-class read.
-3. The fill engine takes the packet into a frame buffer and checks the
-   uncorrectable flag, the CRC and the LFN. A wrong LFN or an erased page means
-   the address went stale: the entry releases the reader count and goes back to
-   step 1. An uncorrectable packet after the scheduler's retries poisons every
-   beat that no valid line and no byte-mask byte covers.
-4. It releases the reader count (``MOP_RELEASE``), sends ``DOP_FILL_COMMIT``,
-   writes every line invalid at commit with strobes equal to the inverse of the
-   line's byte mask, waits for the write completions and sends
-   ``DOP_FILL_CLOSE``.
-5. It replays every waiting read to the host (``mis_hst_replay``), frees the
-   entry and pulses ``mis_dir_credit``.
+3. The receiver takes the packet into one of two frame buffers. On the second
+   beat of the packet it has seen spare beat 0, and the fill starts at once
+   when the LFN and page type match, when the packet is flagged uncorrectable,
+   or when this is the entry's last try. Otherwise the receiver keeps the whole
+   packet and decides at its end.
+4. The fill engine sends ``DOP_FILL_COMMIT`` and writes every line invalid at
+   commit, in line order, with strobes equal to the inverse of the line's byte
+   mask. It follows the receiver through the frame buffer and never reads a
+   beat before it has arrived, so the last line goes out right after the
+   packet's last beat.
+5. At the end of the packet the receiver checks the CRC. The entry releases the
+   reader count (``MOP_RELEASE``) while the fill goes on. The fill engine then
+   writes the frame's poison map entry, waits for the write completions and
+   sends ``DOP_FILL_CLOSE`` with ``DFLAG_POISON`` when any beat is poisoned.
+6. It replays every waiting read to the host (``mis_hst_replay``), frees the
+   entry and pulses ``mis_dir_credit``. The entry is freed only after its
+   release has gone to the mapping.
+
+A written beat that no byte-mask byte covers is poisoned when the packet was
+uncorrectable or failed its CRC, and otherwise when spare beat 1 lists it in
+its poison mask. The page writer copies a cleaned frame's poisoned beats into
+that mask, so poison survives a trip through NAND. Beats of lines valid at
+commit are never written and never poisoned. A fill that failed its CRC may
+leave packet data in the bytes of a partly written beat, because those bytes
+are written before the CRC is known.
+
+A packet with a wrong LFN or an erased page means that the address went stale,
+usually because garbage collection moved the frame after the lookup. The entry
+releases the reader count and goes back to step 1, and nothing is logged. On
+the fourth packet in a row that is stale (``STALE_TRIES``), the fill poisons
+every beat as for an uncorrectable packet, so the waiting reads complete with
+SLVERR, and the error log gets one entry with code 6 and the LFN.
 
 A read-around takes no entry: it looks up L2P, reads the frame and sends only
-the requested line to the host on ``mis_hrd`` (two beats, ``mis_hrd_err`` set
-on an uncorrectable packet).
+the requested line to the host on ``mis_hrd`` (two beats). ``mis_hrd_err`` is
+set on both beats of an uncorrectable packet, a failed CRC or a read that ran
+out of tries, and on a single beat that the spare poison mask lists.
+Read-arounds count their stale tries like entries.
+
+The receiver owns a frame buffer from the packet's first beat until the fill
+engine has issued its last write, not until the close, so a second packet can
+stream while the first fill waits for its completions. The unit testbench
+measures the time from the packet's last beat to the ``DOP_FILL_CLOSE``
+response with the DRAM stand-in accepting every beat and completing writes
+within 60 cycles, and fails a fill that takes more than 150 cycles. The worst
+case over the three listed seeds is 87 cycles (``make test
+TESTS="miss_e8_s1 miss_e8_s2 miss_e32_rel"``). Under the random phases, where
+the stand-in DRAM accepts as few as 30 % of the beats, fills take longer.
 
 DRAM port
 ---------
@@ -202,29 +306,52 @@ Evictor and page writer
 The evictor cleans when dirty frames exceed FRAME_HIGH or dirty lines exceed
 LINE_HIGH, and first for every set reported by ``dir_evc_demand``. It takes a
 victim with ``DOP_CLEAN_PICK``, which sets ``CLEANING``, and hands the page
-writer a job (LFN, way, valid mask). A persistence flush sweeps every set once
-with ``DOP_FLUSH_SCAN``, at most 16 picks per set, waits for every job to
-finish and then raises ``flush_ack``.
+writer a job (LFN, way, valid mask and the way's ``POISON`` flag). A
+persistence flush sweeps every set once with ``DOP_FLUSH_SCAN``, at most 16
+picks per set, waits for every job to finish and then raises ``flush_ack``.
 
 The page writer keeps 16 page-pair descriptors, each with its own 32 KiB
 staging slot. The host stream may hold at most 12 of them, so the GC and
 system streams always find one. A descriptor is opened only after the block
 manager has granted its destination page, so staging is never held by a page
 pair that has nowhere to go. Frames fill the open descriptor's eight slots in
-arrival order. A descriptor is closed when it is full, or after 512 cycles
-without a new frame, and its unused slots are then programmed as empty slots.
+arrival order. A descriptor is closed when it is full, after 2,048 cycles
+without a new frame, or at once after ``pwr_stop`` when no job waits for it,
+and its unused slots are then programmed as empty slots. Jobs that the evictor
+or the collector picked before ``pwr_stop`` are still taken and programmed,
+because the drain waits for every frame that is ``CLEANING``.
 
 Only the holes of a frame go to staging. For each frame the page writer looks
 up the old copy (``MOP_LOOKUP_READ``), reads it from NAND and writes the lines
 that are not valid in the cache to the frame's staging slot. An unmapped
-frame's holes are zeros and are not written. When the page pair is programmed,
-the program stream reads each frame line by line in runs of up to eight lines,
-valid lines from the cache frame and holes from staging, into an on-chip frame
-buffer, computes the CRC over the spare beats and the data, and sends the
-packet. Reading the valid lines at program time rather than copying them at
-cleaning time halves the DRAM traffic of cleaning. It is safe because a frame
-that is ``CLEANING`` is never replaced, and a host write that lands during the
-program sets ``REDIRTY``, so the frame stays dirty and is cleaned again.
+frame's holes are zeros and are not written.
+
+The program stream reads each frame of a staged page pair line by line in runs
+of up to eight lines, valid lines from the cache frame and holes from staging,
+into one of three on-chip frame buffers. DRAM may return the runs in any order.
+A CRC walker follows the fill in transfer order, one beat per cycle as soon as
+the beat has landed, so a frame is ready one or two cycles after its last beat
+arrives. The page writer offers its staged page pairs to the scheduler, the
+oldest page grant first, and the stream prefetches the oldest page pair that
+the scheduler has taken and not yet pulled, because it is the likeliest next
+pull. The scheduler pulls a page pair when it issues the program, and the pull
+is answered once the pair's first frame is ready. The next two frames fill
+while the first one is sent. A pull for another page pair than the prefetched
+one drops the prefetch: the stream stops fetching, waits for the reads in
+flight to land, and starts over with the pulled pair. With DRAM otherwise idle
+a page pair's 1,040 beats leave in about 1,062 cycles (``make test
+TESTS=pgw_seed1``, rate phase, DRAM latency 40 cycles). Reading the valid lines
+at program time rather than copying them at cleaning time halves the DRAM
+traffic of cleaning. It is safe because a frame that is ``CLEANING`` is never
+replaced, and a host write that lands during the program sets ``REDIRTY``, so
+the frame stays dirty and is cleaned again.
+
+The spare poison mask of a frame carries every beat that is not good data. A
+hole takes the poison of its source's spare beat, and every hole of a source
+that was uncorrectable or failed its CRC is poisoned. For a job whose way has
+``POISON``, the stream first reads the frame's poison map entry and adds the
+poisoned beats of the valid lines. The entry is read only for such jobs,
+because the map of a frame without ``POISON`` holds stale bits.
 
 A cleaned frame's sequence number is the descriptor's, taken from a 64-bit
 counter when the descriptor opens. A relocated frame keeps the sequence number
@@ -232,8 +359,10 @@ of its source. On program success the page writer updates each frame's mapping
 (``MOP_UPDATE`` for cleaning, ``MOP_CAS`` on the source address for
 relocation) and sends ``DOP_CLEAN_DONE``, with ``DFLAG_KEEP_DIRTY`` when the CAS
 failed, because the frame's newest data then is not in the copy just written.
-On program failure it reports the block to the block manager, takes a new page
-and programs the same staging again.
+A relocation that does not own its way (``gc_job_clean`` low) gets no
+directory operation, and only the CAS and ``pgw_gc_done``. On program failure
+it reports the block to the block manager, takes a new page and programs the
+same staging again.
 
 Mapping and block manager
 -------------------------
@@ -252,37 +381,346 @@ erases blocks whose counts are both zero once they are closed, keeps the free
 pool above the reserves, and answers GC victim requests from its valid-count
 bins.
 
+After reset every block is not yet erased. Recovery marks used blocks on the
+``pwr_mark`` port, one at a time, with one of three kinds.
+
+============ ===============================================================
+Kind         Action
+============ ===============================================================
+data (0)     a block not yet erased becomes closed and held, so count changes
+             move it into no list
+drain (1)    a block not yet erased becomes a drain block, never erased or
+             allocated, shown as closed in BLOCK_INFO
+release (2)  a drain block becomes closed and joins the list its counts give
+============ ===============================================================
+
+No block is erased while ``pwr_blk_go`` is low. Once it rises, a walker
+visits every block of every die in order.
+It erases a block that is still not yet erased, releases a held closed block
+into its valid-count bin (or the erase list when both counts are zero), and
+skips every other block. The drain reserve is one erased block per die, taken
+from the free pool and refilled after use.
+
+``blk_reserve_low`` is high while the free pool of any die is at or below
+GC_RESERVE, from the time the block manager is ready.
+
 Garbage collector
 -----------------
 
-The garbage collector is not built yet. It must follow these rules.
+The garbage collector moves the valid frames out of victim blocks so that the
+block manager can erase them. It works on several victims, page pairs and
+frames at once, each held in a context of its own.
 
-1. A frame is relocated by ``MOP_CAS`` on the victim address, and its copy keeps
-   the sequence number of its source.
-2. A merge that sets ``CLEANING`` and then loses its CAS sends ``DOP_CLEAN_DONE``
-   with ``DFLAG_KEEP_DIRTY``, so the dirty lines stay dirty.
-3. A fully dirty frame is not copied, and its mapping is not dropped either.
-   Its old copy keeps its valid count until the evictor has cleaned the frame,
-   so the victim block stays unerasable until the frame's new copy and journal
-   entry are in NAND. That cleaning may use the GC reserve, so the rule cannot
-   deadlock when the free pool is at the reserve.
-4. The GC's mapping check raises the victim block's reader count until its CAS
-   or its decision to leave the frame.
+================ ======= ===============================================================
+Context          Number  Holds
+================ ======= ===============================================================
+Victim           4       the victim block and the next page pair to scan, one per die
+Page pair        4       the eight P2L entries of a page pair, their mapping checks, and
+                         the spare beats read back from NAND
+Frame            32      one valid frame from its directory probe to its completion
+================ ======= ===============================================================
+
+Victims
+~~~~~~~
+
+While CTRL bit 0 is set, the collector visits the dies in turn and asks the
+block manager for a victim (``gc_vic``, with CTRL bit 1 as the policy) on a die
+whose ``blk_gc_need`` bit is set and that has no victim in progress. A request
+that finds no victim holds back the next one for 64 cycles. The victim is
+released with ``gc_vic_done`` once every page pair has been scanned and no
+page pair or frame context holds one of its frames. The block manager keeps the
+victim out of its bins and its erase list until then. Page pairs and job
+bursts go to the lowest victim context that can use them, so that one victim
+empties and frees its block first rather than all of them late.
+
+Page pairs
+~~~~~~~~~~
+
+For each page pair of a victim, a page pair context reads the pair's P2L beat
+from DRAM, one 32-byte beat with the LFNs of its eight frames. Each LFN below
+``LOGICAL_FRAMES`` is checked with ``MOP_LOOKUP_READ``. A frame is valid when
+its LFN maps to exactly this physical frame. A lookup that finds the LFN mapped
+elsewhere raised the reader count of another block, so the context releases it
+at once with ``MOP_RELEASE``. The valid frames are then read from NAND with one
+background two-plane read and the pair's frame mask (retries as for every
+read). The collector keeps only spare beat 0 of each packet. It trusts the
+sequence number when the packet is correctable, of page type data, with a good
+CRC and the expected LFN. The frames then go to free frame contexts, one at a
+time, and a frame whose LFN another context still holds waits.
+
+Frames
+~~~~~~
+
+Each frame context probes the directory with ``DOP_PROBE`` and ``DFLAG_PIN`` and
+sends the page writer one GC job on the victim's die. Every job names the victim
+address as its source and hands the reader count of the mapping check to the
+page writer, which releases it after its hole read (or at once when no line
+comes from NAND) and, on program success, updates the mapping with ``MOP_CAS``
+on the victim address.
+
+======================================== ============== ====== ========= ===================
+Probe result                             Data           vmask  Sequence  Directory
+======================================== ============== ====== ========= ===================
+absent                                   NAND           none   source    none
+clean, all lines valid, no flag          cache way      all    source    pinned until done
+clean with lines missing, or flagged     NAND           none   source    none
+dirty, no blocking flag                  cache lines    valid  fresh     ``CLEANING`` set by
+                                         over NAND      mask             ``DOP_CLEAN_START``
+======================================== ============== ====== ========= ===================
+
+A dirty frame is cleaned by the collector itself on the GC stream, so the GC
+reserve serves it. After ``DOP_CLEAN_START`` sets ``CLEANING``, the context
+checks the mapping again with ``MOP_LOOKUP``. If the LFN still maps to the
+victim, the job carries ``gc_job_clean``, the valid mask from the clean start
+and no source sequence number, and the page writer ends it with
+``DOP_CLEAN_DONE``. If it does not, the frame has already moved, and the context
+sends ``DOP_CLEAN_DONE`` with ``DFLAG_KEEP_DIRTY`` and releases its reader count.
+A clean start answered ``DRSP_ABSENT`` or ``DRSP_REFUSED`` falls back to a copy
+from NAND. A job without ``gc_job_clean`` gets no directory operation from the
+page writer. A pinned way is unpinned with ``DOP_UNPIN`` after its
+``pgw_gc_done``.
+
+Jobs go to the page writer in bursts of up to one page pair (eight frames) from
+one victim, because the page writer closes its open GC page pair as soon as a
+job for another die arrives. A victim starts a burst when eight of its frames
+are ready, or fewer when no more of its frames are coming or every frame
+context is taken. A new burst starts at least 4,096 cycles after the previous
+one unless ``blk_reserve_low`` shows a die at the GC reserve, so that
+collection between the watermarks leaves most of the program stream to host
+cleaning. The page writer serves GC jobs ahead of evictor jobs, so this gap is
+the only thing that shares the program stream between the two.
+
+Rules
+~~~~~
+
+1. A copy that carries the source's data alone (from NAND or from a pinned
+   way) keeps the source's sequence number, and its CAS on the victim address
+   keeps a stale copy from replacing newer data.
+2. A frame that the collector cleans (a merge of a partly dirty frame, or a
+   fully dirty frame) carries new data and takes a fresh sequence number. The
+   mapping is checked again after ``CLEANING`` is set, and no other agent can
+   clean the frame while the flag is held, so its CAS cannot lose (DR-15).
+3. A fully dirty frame has every line valid, so its job has a full valid mask
+   and its NAND copy is never read. It is cleaned on the GC stream, and no GC
+   frame waits for the host stream at the reserve (DR-16).
+4. A way copied from the cache stays ``PINNED`` until its program has succeeded
+   and its CAS is done, so a reprogram after a program failure reads the same
+   frame (DR-3, DR-14). ``CLEANING`` protects a merge in the same way.
+5. The victim block cannot be erased while a frame of it is in flight. The
+   reader count raised by the mapping check covers the NAND reads, the frame's
+   valid count covers the time up to its CAS, and the block manager holds the
+   victim until ``gc_vic_done``.
+6. For a merge whose NAND source is uncorrectable after every retry level, the
+   page writer poisons only the beats that no valid cache line covers (DR-17).
+
+Limitations
+~~~~~~~~~~~
+
+* A clean resident frame with lines missing is copied from NAND alone. If its
+  source is uncorrectable, the copy is poisoned in lines that the cache still
+  holds clean, and those lines read as poisoned once the way is replaced.
+* A relocation whose spare beats are uncorrectable or fail the CRC cannot keep
+  its source's sequence number and takes a fresh one. If its CAS then loses to
+  a cleaning, the stale copy carries a newer number than the winner until the
+  block is erased, and recovery in that window could prefer it.
+* The pacing gap is the same on every die, because the collector sees only
+  ``blk_gc_need`` and ``blk_reserve_low`` and no free-block count per die.
+* The collector reads every valid frame of a page pair once from NAND for its
+  spare beats, and the page writer reads the holes again, so a relocated frame
+  costs two NAND reads.
 
 Power-loss unit
 ---------------
 
-The power-loss unit is not built yet. It must follow these rules.
+``iol_power`` holds two halves. The drain half (``iol_power_image``) writes the
+dirty cache to the drain blocks when power fails and reloads that image at the
+next power-up. The recovery half (``iol_power_scan`` and ``iol_power_apply``)
+rebuilds the mapping and the block states from the spare beats after every
+reset. The wrapper sequences recovery and shares the unit's channels between
+the halves. Both halves follow these rules.
 
 1. Every drain writes a commit record, even when no frame is dirty.
 2. The drain packs the dirty lines of sparse frames, each with a header naming
    its frame and line, into shared image frames, so that programming time
    follows the dirty line count as the DRAM read time does.
-3. Recovery replaces a mapping found in the journal only with a copy whose
-   sequence number is strictly greater, and reloads an image frame only when
-   the frame is unmapped or the image is newer than the frame's current home.
+3. Recovery replaces a mapping only with a copy whose sequence number is
+   strictly greater, and reloads an image frame only when the frame is
+   unmapped or the image is newer than the frame's current home.
 4. The 64-bit sequence counter continues after recovery from the largest
    sequence number found.
+
+Drain
+~~~~~
+
+The drain starts when ``pwr_stop`` rises after the last reload has finished.
+``iol_power_image`` sweeps the directory with ``DOP_FLUSH_SCAN`` one set per
+cycle, a set again after every frame it yields, and the whole pass again while
+any set declined. A set declines while its dirty ways are being filled or
+cleaned, so the drain waits for fills and cleanings in flight to end. A pending
+partial write (a dirty bit on an invalid line) is therefore never imaged. Its
+fill completes first and turns it into a valid dirty line. Each picked frame is
+answered with ``DOP_CLEAN_DONE`` once all of its line reads are issued.
+
+Only the dirty lines are read from the cache, in runs of up to eight lines for
+a whole frame and one line at a time for a packed one.
+Each image frame is assembled in one of six 4 KiB frame buffers.
+
+============== ================ ================================================
+Frame          Chosen when      Contents
+============== ================ ================================================
+whole          56 or more dirty the dirty lines at their own positions, the
+               lines            other beats zero, line mask of the lines carried
+packed         up to 55 dirty   up to 56 lines from any frames in positions
+               lines            0 to 55, each with a header in beats 112 to 125
+============== ================ ================================================
+
+A packed frame carries LFN field 8000_0000h in spare beat 0 and the mask of the
+positions used in the line mask field. Header ``p`` is the 64-bit word at byte
+``3584 + 8p`` of the frame: LFN in bits 28:0, line in bits 37:32 and a valid
+bit in bit 63. The lines of one sparse frame are packed in line order and may
+continue in the next packed frame. A frame with the ``POISON`` flag has its
+poison map entry read first, and the poison bits of its carried beats move with
+the lines to the poison mask in spare beat 1.
+
+Every image frame of one drain carries sequence number ``S``, the page
+writer's next free number when the drain starts. The buffers are written
+twice, once for a CRC pass and once for the program stream, so that both run at
+one beat per cycle. A page pair is allocated on ``STREAM_DRAIN`` on
+the next die in turn. Its program command is issued once its first frame is
+ready, while the page pair before it streams its last slot, so that the
+scheduler pulls it as soon as that stream ends. When the stream needs a frame
+and none is on its way, the open packed frame is closed early, or an empty slot
+is sent, so that a drain stream never holds the program path while the sweep
+waits for another unit. An empty slot has LFN field FFFF_FFFFh and sequence
+number 0.
+
+When the sweep is over and every image page pair is sent, the drain waits for
+``pwr_img_tail_done`` and programs the commit record: slot 0 with page type 06h,
+sequence number ``S + 1``, the number of image frames in the LFN field and ``S``
+in the line mask field, and seven empty slots. ``img_drain_done`` rises when
+every program of the drain has completed. A failed image program is reported
+to the block manager and the drain goes on. The image is then short of those
+frames, which recovery reports as an error.
+
+A power failure seen before the reload of the current recovery has finished
+writes nothing, so the newest committed image stays the one to reload.
+
+Image reload
+~~~~~~~~~~~~
+
+The reload runs once per recovery, after the mapping and block state are
+restored (``pwr_img_rcv_start``).
+
+1. Frame 0 of page 0 of every block is read, all dies in parallel. A block
+   whose first page holds an image or a commit record is a drain block and is
+   read on, page by page, until a page holds neither. Up to 64 drain blocks are
+   remembered. The commit record with the largest sequence number names the
+   image to reload. Without a commit record nothing is reloaded.
+2. Each drain block is read again a page pair at a time into the frame buffers.
+   Every frame of image ``S`` is taken apart into units: a whole frame is one
+   unit, and each packed line is one unit.
+3. For a unit whose LFN differs from the unit before, the L2P entry is looked
+   up (``MOP_LOOKUP``). An unmapped frame is reloaded. For a mapped frame, the
+   LFN's entry in the sequence table is read from DRAM, and the frame is
+   reloaded only when that number is smaller than ``S``. Recovery wrote the
+   entry together with the L2P word, so it holds the number of the current
+   home, and no NAND read is needed.
+4. ``DOP_PROBE`` finds a frame that an earlier unit already installed, and its
+   masks are merged. Otherwise the next way of the set is taken, in order from
+   way 0. ``DOP_RELOAD`` installs the way with the lines dirty, the poison map
+   entry is written (merged by a read when the way already had ``POISON``), and
+   the lines are written to the cache frame.
+5. After the last DRAM write completes, every drain block that holds neither a
+   frame of image ``S`` nor its commit record is released to the block manager,
+   and ``img_rcv_done`` pulses with ``img_seq_max``, the largest sequence number
+   of any image frame or commit record seen.
+
+The blocks of image ``S`` stay held until a later recovery finds a newer
+commit record. A reset without a drain therefore reloads the same image again,
+and rule 3 keeps it from overwriting frames cleaned since.
+
+Every frame of an image was resident in the cache when it was drained, so its
+set has room for it after a reset. The reloaded frames count as dirty, and
+they may exceed FRAME_BUDGET or LINE_BUDGET when those registers are lower than
+at the drain (a reset restores their reset values). Host writes then wait while
+the evictor cleans down to the budgets, as they do whenever a budget is
+exceeded.
+
+``img_rcv_error`` is set when fewer image frames are found than the commit
+record counts, when an image frame is uncorrectable, when more than 64 drain
+blocks exist, or when a set has no way left. The frames that could be read are
+reloaded in every case.
+
+Recovery
+~~~~~~~~
+
+Recovery starts when the block manager has cleared its table, and the apply
+engine takes frames once the mapping has formatted L2P (every entry unmapped).
+The scan reads frame 0 of page 0 of every block, one read per die at a time
+over all dies. An erased frame (page type FFh) means the block is blank.
+Otherwise the scan reads every page pair of the block, all eight frames,
+until the first page whose frame 0 is erased or until the last page. Pages
+are programmed in order, so no programmed page follows an erased one.
+
+A program or an erase cut by a reset leaves pages that are uncorrectable at
+every retry level. A page whose eight frames are all uncorrectable is taken
+as such a page and yields no frame, and a second one right after it ends the
+block, because it marks a cut erase. The block is then closed with no valid
+frame, so it is erased again after recovery. Only a page with some frames
+readable and some not counts as a media error, which sets RECOVERY_STATUS to
+4. A whole page lost to a media fault is therefore not reported, and two such
+pages in a row hide the rest of their block.
+
+Each frame with a good CRC, no uncorrectable flag and page type 01h goes to
+the apply engine as (LFN, sequence number, PFA). The engine reads the LFN's
+L2P word and its entry in the sequence table. If the LFN is unmapped or the
+scanned copy is strictly newer, it writes the L2P word, the sequence table
+entry and the P2L entry of the new home straight to DRAM, and sends the count
+change (old block down, new block up) to the mapping's count queue on the
+``pwr_cnt`` port. The mapping cache holds no line during recovery, because no
+client issues a mapping operation before the host port opens, so these DRAM
+writes need no cache coherence. Up to eight frames are in flight. A frame
+waits while an earlier frame of the same LFN is in flight, and the DRAM port
+orders a read behind a write to the same line. A relocated copy has the
+number of its source, so of two equal copies the one found first stays
+mapped.
+
+The sequence table is the DRAM region of that name in the specification. Its
+entries are meaningful only where L2P is mapped, so it needs no
+initialization.
+
+When a used block's scan ends, the wrapper marks it in the block manager:
+closed and held (data), or held as a drain block when its first frame has
+page type 02h, 06h or 07h. After the last frame, the wrapper waits until the
+mapping's count queue has been empty for 32 cycles, loads the page writer's
+sequence counter with the largest number found plus one, and pulses
+``pwr_img_rcv_start``. At ``img_rcv_done`` it raises ``pwr_blk_go``, so the
+block manager starts its erases only once the reload has read what it needs,
+and it loads the counter again with the image's largest number plus one if
+that is larger. The host port opens when the block manager holds its reserves
+(``blk_ready``). ``pwr_blk_go`` falls at a power failure, so no erase starts
+after it.
+
+A power failure before the port opens stops the scan's reads, is not passed
+to the drain half, and raises ``drain_done`` at once. Nothing has been
+programmed, and only blocks without data have been erased, so the next
+recovery starts from the same state.
+
+The recovery half reads no journal and no checkpoint. A flush therefore ends
+with the evictor's sweep (``flush_ack`` is ``evc_flush_ack``), and the tail
+request of the drain half is answered at once. Recovery time grows with the
+number of programmed pages.
+
+Wrapper channels
+~~~~~~~~~~~~~~~~
+
+The drain half alone uses the directory, page allocation and program channels,
+which pass straight through. DRAM, mapping and NAND-read requests of the two
+halves are arbitrated with a grant that holds while valid is high and ready is
+low. DRAM write data follow the owner of the pending write requests, and a
+half may issue a write request only while no write data of the other half are
+pending. Responses are routed by tag: bit 7 of DRAM and mapping tags and bit 4
+of NAND tags is 1 for the drain half.
 
 Die scheduler
 -------------
@@ -293,14 +731,30 @@ MIN_RUN cycles since it started or resumed. The scheduler retries an
 uncorrectable read at rising levels up to RETRY_LIMIT and forwards only the
 final packet. It routes read packets to their client by tag bits 7:5. For a
 program it pulls the staging data from the page writer (``sch_*_pull``) when it
-issues the command, so that program data on each channel follows command order.
+issues the program, and it sends the command to the channel only after the pull
+is answered, so that the data streams at once. The data follows once the
+channel has taken the command, so program data on each channel follows command
+order.
 
-The minimum run of a program's first run is counted from its command, so that
-it includes the transfer of the page data. Every resumed run is counted from
-the resume. A suspend serves the host reads that were waiting when it took
-effect and then resumes, so a stream of new host reads cannot starve a program
-or an erase. A background read uses at most one of a die's two read slots, so a
-host read always finds one. Only one program at a time, over all dies, waits
-for or streams its data. A client that is not ready stalls the read stream of
-the channel it is served from. ``NUM_CH`` must be a power of two that divides
+The first run of a program is counted from the cycle after the channel takes
+its command, so that it includes the transfer of the page data. A host read
+that arrives behind a fresh program therefore waits for the source to answer
+the pull (about one frame's fill when the prefetch missed) and then for the
+longer of the transfer and MIN_RUN. Every resumed run is counted from the
+resume. A suspend serves the host reads that were waiting when it took effect
+and then resumes, so a stream of new host reads cannot starve a program or an
+erase. A background read uses at most one of a die's two read slots, so a host
+read always finds one. Only one program at a time, over all dies, waits for or
+streams its data. A client that is not ready stalls the read stream of the
+channel it is served from. ``NUM_CH`` must be a power of two that divides
 ``NUM_DIES``.
+
+After ``pwr_stop`` a suspended program is resumed at once and finished.
+Reads keep running on a die that is idle or whose erase is parked, because the
+drain waits for the fills and hole reads that were queued. Erases are
+suspended and not resumed.
+
+Each finished read command gives one latency event (``sch_lat_valid``,
+``sch_lat_cycles``): the cycles from the channel taking the command to the
+channel taking its completion, saturated at FFFFFFh. A retry is a command of
+its own.

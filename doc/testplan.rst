@@ -63,14 +63,24 @@ handshake. A write accepted in the same cycle as a read of the same line adds
 the line's previous value to the read's candidates, and both beats of that
 line must then come from one candidate.
 
-Each line also keeps the values it had since the last completed persistence
-flush. When ``flush_req`` rises, the model notes for each line the newest value
-that only acknowledged writes produced, and when ``flush_ack`` rises it drops
-the older values. A reset without a completed drain turns each line's
-candidates into every value it had since then. A reset after a completed drain
-keeps the value of the latest acknowledged write and allows old or new for
-lines of writes that were accepted but not acknowledged. The first read after a
-reset narrows the candidates to those that match, so later reads must agree.
+Each line also keeps the values it had since the last persistence point, which
+is a completed flush or a completed drain. Every write keeps the bytes it wrote
+in each line. When ``flush_req`` rises, the model replays each line from its
+value before the first write that was not yet acknowledged: acknowledged writes
+apply, and each unacknowledged write applies to the whole line or not at all.
+When ``flush_ack`` rises, these replayed values replace the older ones. A reset
+without a completed drain turns each line's candidates into every value it had
+since the last persistence point. A reset after a completed drain replays every
+line in the same way at the reset and makes the result the new persistence
+point. The first read after a reset narrows the candidates to those that match,
+so later reads must agree, and while nothing has written the line since, the
+read narrows the persistence point too. A line with more than 256 replayed
+values keeps every value instead, and the run counts it.
+
+The NAND model treats a program or erase that is running or suspended when
+``rst_n`` falls as cut. A cut program leaves its page pair programmed and
+unreadable, and a cut erase leaves the whole block programmed and unreadable
+until its next erase.
 
 Error responses follow the precedence table of the specification. A beat may
 read as SLVERR only where the harness made the frame's NAND copy uncorrectable
@@ -91,6 +101,8 @@ reason``, or ``PASS name`` when every check held. The checks are:
   is low, and no host transfer accepted from the fourth cycle after
   ``power_fail`` rises,
 - APB wait states once the host port is open,
+- ``flush_ack`` rising only while ``flush_req`` is high and falling only after
+  it fell, and ``drain_done`` staying high until reset,
 - the DRAM burst rules and the NAND command and program stream rules,
 - program order and program-once per block, reported as an invariant failure
   and failing the program,
@@ -102,11 +114,20 @@ reason``, or ``PASS name`` when every check held. The checks are:
 - no journal entry gives an LFN an older sequence number than its previous
   one,
 - a cycle watchdog: a host request that sees no progress for 100,000 cycles
-  (600,000 with the CI timings) fails the test,
+  (600,000 with the CI timings) while the host port is open fails the test,
 - any assertion of the bound checkers.
 
 The mapping checks hold only while the shadow mapping is complete, so a test
 stops them after its first reset in mid-run and says so in its log.
+
+Every reset prints the recovery time, counted from the cycle in which ``rst_n``
+rises to the first APB read that completes with STATUS bit 0 set. Because
+``pready`` stays low until recovery ends, this read completes in the cycle the
+recovery ends. The specification sets no bound on recovery, so the harness
+allows 2,000,000 cycles at the fast timings and 12,000,000 at the CI ones
+before it fails the test. Tests that reset in mid-run present one AR and one AW from the
+first cycle after ``rst_n`` rises, and the reference model checks both against
+the recovered state.
 
 Running the tests
 -----------------
@@ -135,8 +156,8 @@ Test               Checks                                           Specificatio
 smoke              ID and VERSION, host port opens, a few lines     Registers, Host port                  port open after reset
                    written and read back
 regs               reset value of every register, PSLVERR on        Registers                             every offset, byte strobes, RO write
-                   undefined addresses, reserved histogram block,
-                   byte strobes, read-only writes, interrupt
+                   undefined addresses, unlisted histogram
+                   addresses, byte strobes, read-only writes, irq
 hits               repeated reads and writes of resident frames     Outstanding requests and ordering     hit, hit after partial write
 misses             unwritten frames read zero, first and last LFN   Persistence                           unmapped fill
 partial            random strobes, empty strobes, repeated partial  Responses, Where requests meet        byte-mask line, fill over byte mask
@@ -169,12 +190,46 @@ hit_bandwidth   random 64-byte hits with 64 reads outstanding over 6,000     Lat
                 reads                                                                                     per cycle
 miss_bound      every read against tR x (1 + q) + tSUS + MIN_RUN + 1,500     Latency and bandwidth        bound on every read
                 under a write load that keeps GC busy, CI timings
+miss_gc         2,000 read misses (20,000 with ``+full``) to 4,096 cold      Latency and bandwidth        bound on every read
+                frames, two reads to each random 4 KiB write to 3,000
+                frames, GC_LOW 29 and GC_HIGH 30 so that GC stays busy,
+                each read against the bound with ``q`` counted on its own
+                die, CI timings
+write_amp       sequential fill, then random 4 KiB rewrites; data frames     Counters                     reported only
+                programmed at the NAND ports over frames written, and
+                GC_FRAMES + HOST_FRAMES against the port count
+program_rate    512 whole dirty frames flushed with DRAM otherwise idle;     NAND channel contract        1,144 cycles from the first
+                command to first data beat and first to last beat of every                                to the last beat
+                page pair
 =============== ============================================================ ============================ =========================
 
 In ``miss_bound`` the harness takes ``q`` as the largest number of host-class
 NAND reads queued on one die while the read was in flight, less one. This is
 never smaller than the count the specification means, so the check can only
 be lenient.
+
+``miss_gc`` counts ``q`` on the read's own die. For each host read it finds the
+NAND read that brought the frame: the earliest read, of either class, whose
+spare beat 0 carries the read's LFN and whose completion falls between the AR
+handshake and the last R beat, and that read's die is the die of the host
+read. ``q`` is the larger of two counts. The port count is the number of
+host-class reads on that die that were accepted at the NAND port before it and
+had not completed at the AR handshake. The host count is the number of host
+reads that were accepted on AR before this one, had not completed at its AR
+handshake and needed a NAND read on the same die, which takes in the reads
+that the bridge still holds inside. A host read with no such NAND read is a hit
+and is held to ``q`` 0. The bounds are checked once the run has ended, when
+every read's die is known. The short run is in CI. The acceptance run is
+``make test-long TESTS=top_miss_gc_full``, which adds ``+full``.
+
+``write_amp`` keeps FRAME_HIGH at 64 and takes its readings once the dirty
+frames are down to it, so up to 64 frames of either phase can be counted in
+the other. In CI it fills 4,000 frames and rewrites 4,000, so GC does not run
+and the figure is near one. The acceptance run (``make test-long
+TESTS=top_write_amp_full``) fills 90 % of ``LOGICAL_FRAMES`` (103,808 frames),
+which with the 12 % spare area of the test geometry is the fill of the
+requirements, and rewrites as many frames at random with GC at its reset
+thresholds. The requirements give no target, so the figure is reported only.
 
 Media faults
 ~~~~~~~~~~~~
@@ -196,22 +251,86 @@ erase_fail         one factory bad block and one erase failure per die,       Fa
 Persistence and power
 ~~~~~~~~~~~~~~~~~~~~~
 
-================== ========================================================== =================== ===============================
-Test               Checks                                                     Specification       Cover points
-                                                                              section
-================== ========================================================== =================== ===============================
-flush              flushed data survives a reset, later writes old or new     Persistence flush   flush under traffic
-power_fail         drain within its bound with D 4,096, every acknowledged    Power failure       drain with random dirty state
-                   write after recovery
-drain_256          drain bound at D 256 with full frames, CI timings          Power failure,      smallest D
-                                                                              Dirty budgets
-drain_4096         drain bound at D 4,096 with the line budget at Lmax(D)     Power failure,      largest D
-                                                                              Dirty budgets
-drain_mixed        drain bound at D 1,024 with a quarter full frames          Power failure,      mixed frames
-                                                                              Dirty budgets
-recovery           three power cycles, one after a flush                      Power failure,      repeated recovery
-                                                                              Reset
-================== ========================================================== =================== ===============================
+Every test that checks the drain bound sets FRAME_BUDGET to its ``D`` and
+LINE_BUDGET to ``Lmax(D)`` at the NAND timings in use, and writes both again
+after each recovery. The drain tests also set FRAME_HIGH and LINE_HIGH to the
+budgets, so that no background cleaning lowers the dirty state before
+``power_fail`` rises, and they fail if DIRTY_FRAMES or DIRTY_LINES is below
+three quarters of the planned state. Drain tests with ``D`` above 256 run a
+build with 512 sets (8,192 cache frames), because the 1,024 frames of the
+usual build cannot hold the budget. A drain that starts before the budgets are
+written again after a reset is held to the bound of the reset value, ``D``
+4,096.
+
+====================== ========================================================== =================== ===============================
+Test                   Checks                                                     Specification       Cover points
+                                                                                  section
+====================== ========================================================== =================== ===============================
+flush                  flushed data survives a reset, later writes old or new     Persistence flush   flush under traffic
+power_fail             drain within its bound with D 4,096, every acknowledged    Power failure       drain with random dirty state
+                       write after recovery
+power_cut_random       four power cuts at random cycles in mixed traffic, one     Power failure,      cut with requests in flight
+                       after a flush in mid-traffic, every frame read back after  Reset
+                       each recovery, recovery time printed
+power_fail_in_recovery power_fail and reset at random cycles inside a recovery,   Power failure,      drain during recovery,
+                       every frame read back after the recovery that follows      Reset               reset during recovery
+power_fail_after_reset power_fail 0 to 40 cycles after ``rst_n`` rises, after a   Power failure,      power failure at reset release
+                       flush and a plain reset or after a drain                   Reset
+power_suspended\_      power fails while a program is suspended and a background  Power failure,      suspended program at drain
+relocation             read is in flight after GC has reclaimed a block           NAND channel
+                                                                                  contract
+power_reserve_budget   GC off and GC_RESERVE one block below the free pool, so    Power failure,      drain at the GC reserve
+                       that writes stall with the dirty budget full before the    Dirty budgets
+                       power fails
+drain_256,             drain bound at D 256, 1,024, 2,048 and 4,096 with full     Power failure,      every D, full frames
+drain_1024,            frames up to the line budget and one line in each other    Dirty budgets
+drain_2048,            frame, CI timings
+drain_4096
+drain_sparse_256 to    the same with three lines in every frame                   Power failure,      sparse frames
+drain_sparse_4096                                                                 Dirty budgets
+drain_uneven_256 to    one-line frames written first, at least a quarter of D,    Power failure,      sparse frames ahead of full ones
+drain_uneven_2048,     and full frames after them up to the line budget           Dirty budgets
+r2_4_drain_uneven
+drain_mixed            drain bound at D 1,024 with a quarter full frames          Power failure,      mixed frames
+                                                                                  Dirty budgets
+recovery               three power cycles, one after a flush                      Power failure,      repeated recovery
+                                                                                  Reset
+accept_power           acceptance of memory semantics: a sequential fill to       Persistence,        fill, cuts, full read-back
+                       90 % of the range, every byte read back, then mixed        Power failure
+                       random and sequential traffic with a power cut at a
+                       random cycle and every byte read back after each
+                       recovery
+====================== ========================================================== =================== ===============================
+
+In CI, ``accept_power`` fills 90 % of a 1,024-frame range and cuts power
+twice, which does not meet the acceptance fill. The acceptance run fills 90 %
+of ``LOGICAL_FRAMES`` (103,808 frames) and cuts power four times when you add
+``+full``, and it runs outside CI in ``make test-long``.
+
+Registers
+~~~~~~~~~
+
+================ ========================================================== =================== ===============================
+Test             Checks                                                     Specification       Cover points
+                                                                            section
+================ ========================================================== =================== ===============================
+hist_latency     after a snapshot, 100 misses and 200 hits one at a time,   Latency histograms  every path, snapshot, freeze
+                 and 300 writes; every bin and maximum of the four paths
+                 against the latencies the harness measured at the host
+                 and NAND ports; no count while frozen
+irq_sources      each of the eight IRQ_STATUS sources raised, seen with     Interrupts          every source, enable, clear
+                 IRQ_ENABLE 0 and 1 on ``irq``, and cleared by a write of
+                 one (events) or left set (levels)
+recovery_regs    RECOVERY_STATUS 3 after a blank start and 2 after a drain, Registers,          recovery states
+                 RECOVERY_CYCLES at most the measured recovery time,        Counters
+                 STATUS bits 2 and 3
+================ ========================================================== =================== ===============================
+
+The harness classes a read as a miss when a host-class NAND read was issued
+while it was in flight. It times NAND reads from the command handshake to the
+completion handshake with the same die and tag. The test makes the bridge
+quiet for 2,000 cycles before each snapshot, so that no latency lands near
+one.
 
 Collection
 ~~~~~~~~~~
@@ -219,11 +338,72 @@ Collection
 =========== ================================================================== =================== ==========================
 Test        Checks                                                             Specification       Cover points
                                                                                section
-=========== ================================================================== =================== ==========================
-gc          GC_LOW 29 and GC_HIGH 30, so that GC runs from the start while     Registers, Faults   GC erase, relocation
-            15,000 requests overwrite 3,000 frames, data read back,
-            invariants, erases beyond one per block
-=========== ================================================================== =================== ==========================
+==================== ========================================================= =================== ==========================
+gc                   GC_LOW 29 and GC_HIGH 30, so that GC runs from the start  Registers, Faults   GC erase, relocation
+                     while 15,000 requests overwrite 3,000 frames, data read
+                     back, invariants, erases beyond one per block
+dr3_gc_pin           see DR-3 below                                            Where requests      GC copy from the cache
+                                                                               meet
+dr8_reserve          see DR-8 below                                            Dirty budgets       pool at the reserve
+dr14_gc_reprogram    see DR-14 below                                           Faults              GC reprogram
+dr15_merge_seq       see DR-15 below                                           Spare beats         merge sequence number
+dr16_dirty_victim    see DR-16 below                                           Dirty budgets       fully dirty victim
+dr17_resident_uncorr see DR-17 below                                           Faults, Responses   uncorrectable GC source,
+                                                                                                   resident frame
+gc_write_race        a host write and read issued in the cycle after GC's      Where requests      write during relocation
+                     background read of the frame's home is accepted, frames   meet
+                     read back from NAND, invariants
+gc_retire            one program failure and one erase failure on every        Faults              block retired during GC
+                     second die while GC runs and the host writes the kept
+                     frames; failed blocks in state 4 or 5, IRQ_STATUS bit 3
+gc_uncorr            GC sources uncorrectable at every level (poisoned beats   Faults, Error log   uncorrectable GC source,
+                     allowed there only) and correct from retry level 2 (no    and interrupt       retried GC source
+                     poison), error-log entries, IRQ_STATUS bit 6,
+                     invariants
+gc_program_fail      with the host quiet, two GC program failures on every     Faults              GC reprogram
+                     die, data read back, invariants, failed blocks retired
+==================== ========================================================= =================== ==========================
+
+Every GC test except ``gc`` builds its victim blocks the same way. With GC
+disabled (CTRL bit 0 clear) and FRAME_HIGH at 64, so that cleaning writes the
+frames out as they come, it writes one line of each of 4,608 frames, which
+closes a block on every die, and then rewrites every second frame whole. The
+first blocks then hold the other half of the frames, the kept frames. The test enables GC with GC_LOW and GC_HIGH two and three blocks
+above the free blocks per die (FREE_BLOCKS over 16) and waits until GC has
+erased as many blocks as there are dies, for at most 4,000,000 cycles. It then sets the reset thresholds again,
+reads back the kept frames and every eighth rewritten frame, and checks the
+mapping invariants once the bridge is quiet. To make a read-back come from
+NAND rather than the cache, a test first reads one line of each rewritten
+frame. Reads of frames that were never written are not used for this, because
+the bridge can answer them without taking a cache way.
+
+Built path
+~~~~~~~~~~
+
+=============== ============================================================ =================== ===============================
+Test            Checks                                                       Specification       Cover points
+                                                                             section
+=============== ============================================================ =================== ===============================
+host_w_withheld four rounds: 24 write addresses with their W data held back, Bursts,             AW without W, reads behind
+                then 48 later reads (hits, misses and other lines of the     Outstanding         writes without data
+                written frames) that must all return before the data is      requests and
+                sent, then every write completes and is read back            ordering
+poison_clean    a frame whose NAND copy is uncorrectable at every level gets Where requests      uncorrectable fill of a partly
+                whole-line writes to lines 0 to 9, a partial write to line   meet, Responses     dirty frame
+                50 and a miss on line 20; after a flush and eviction exactly
+                the 107 beats that no line and no written byte covers read
+                as SLVERR, and the neighbouring frames read no SLVERR
+stale_bound     two L2P words written in the DRAM model behind the bridge,   Error log and       stale mapping given up
+                one pointing at another LFN's frame and one at an erased     interrupt,
+                page; each read ends with SLVERR on both beats and one       Responses
+                error-log entry (code 6, source 2), after at most four NAND
+                reads of the stale home
+=============== ============================================================ =================== ===============================
+
+The built-path tests push frames out of the cache by writing one line of
+2,048 new frames with FRAME_HIGH at 64. ``stale_bound`` first reads one line of
+1,200 never-written frames 16 LFNs apart, so that the mapping cache no longer
+holds the lines it then changes.
 
 Design-review cases
 -------------------
@@ -239,9 +419,11 @@ DR-1   dr1_fill_race              A read miss starts the fill of a frame held on
                                   The writes must win.
 DR-2   dr2_partial_flush          Partial writes to lines of frames held only in NAND, then a
                                   flush and a reset. The partial bytes must survive.
-DR-3   gc, dr1_fill_race          GC runs while host misses replace ways, and every relocated
-                                  frame is read back. No test can force the exact interleaving
-                                  from the ports.
+DR-3   dr3_gc_pin, gc,            512 kept frames are read whole, so they are resident, clean and
+       dr1_fill_race              fully valid, when GC starts. Misses to 2,304 other frames then
+                                  replace ways while GC copies them. Every kept frame is read
+                                  back from NAND. No test can force the exact interleaving from
+                                  the ports.
 DR-4   gc, miss_bound             Reads of cold frames while GC moves and erases blocks.
 DR-5   miss_bound                 Host reads behind background reads on the same die, CI timings.
 DR-6   dr6_image_replay           A power cycle, a rewrite of the same frames and their cleaning,
@@ -249,9 +431,15 @@ DR-6   dr6_image_replay           A power cycle, a rewrite of the same frames an
                                   rewritten data must survive both.
 DR-7   dr7_partial_uncorr         A partial write to a line of a frame whose NAND copy is
                                   uncorrectable at every level. The written bytes must read back.
-DR-8   gc                         Free pool near the GC reserve with a small dirty budget. The
-                                  watchdog catches a stall.
-DR-9   drain_256, drain_4096,     Drain time at D 256, 1,024 and 4,096 with full and mixed frames.
+DR-8   dr8_reserve, gc            After the GC field is built, GC_RESERVE equal to the free blocks
+                                  per die, so the pool starts at the reserve, and FRAME_BUDGET 48,
+                                  then 3,000 random 4 KiB writes to the rewritten frames.
+                                  The watchdog catches a stall, DIRTY_FRAMES must stay within the
+                                  budget, IRQ_STATUS bit 5 must show the reserve and a block must be
+                                  reclaimed.
+DR-9   drain_256 to drain_4096,   Drain time at D 256, 1,024, 2,048 and 4,096 with full, sparse,
+       drain_sparse_*,            uneven and mixed frames, CI timings.
+       drain_uneven_*,
        drain_mixed
 DR-10  dr10_read_around           64 reads to distinct cold frames at once, each against the miss
                                   bound, CI timings.
@@ -271,6 +459,34 @@ R2-5   r2_5_sequence              Six flush rounds over the same frames with GC 
                                   journal entry of a frame must carry a larger sequence number.
 R2-6   r2_6_gc_durable            A flush, then overwrites while GC runs, and a reset in
                                   mid-traffic. Flushed data must survive.
+DR-13  dr13_journal_gate          Frames made durable by a flush, then overwrites under GC until a
+                                  block that held data is erased, and a reset without power
+                                  failure 0 to 300 cycles later, three times. Every frame must read
+                                  its durable value, and a frame mapped to an erased page would
+                                  stall its read until the watchdog fires.
+DR-15  dr15_image_vs_merge        Frames F among fillers, a flush, one dirty line of each F and a
+                                  power failure, so that image I1 holds F. After recovery a fresh
+                                  write to F, overwrites of the fillers until GC has relocated
+                                  frames, a flush and a reset without drain. F must read its flushed
+                                  value. The ports cannot show that GC merged F rather than cleaned
+                                  it.
+DR-15  dr15_merge_seq             As above with 512 kept frames of the GC field. The harness hashes
+                                  every programmed data frame, and a copy whose contents differ from
+                                  every earlier copy of its LFN under the same number must carry a
+                                  number above its LFN's earlier ones and, after a reset, above
+                                  every data and image number programmed before the reset.
+DR-14  dr14_gc_reprogram          As DR-3, and every fourth program after GC starts fails, one per
+                                  die, while misses replace the ways. Every kept frame is read back
+                                  from NAND and the failed blocks must be retired.
+DR-16  dr16_dirty_victim          Whole-frame writes to the kept frames of the victim blocks with
+                                  GC_RESERVE equal to the free blocks per die and FRAME_BUDGET 64.
+                                  The watchdog catches a stall, IRQ_STATUS bit 5 must show the
+                                  reserve and a block must be reclaimed. The test geometry cannot
+                                  hold 90 % fill in CI, so the high reserve stands in for it.
+DR-17  dr17_resident_uncorr       Lines 0 to 31 of 288 kept frames are read, their NAND sources are
+                                  made uncorrectable at every level and line 40 is written. After
+                                  GC has collected a source block and the frames are evicted, lines
+                                  0 to 31 and 40 must read back without SLVERR.
 ====== ========================== ================================================================
 
 Status
@@ -278,7 +494,12 @@ Status
 
 The table gives the result of each top-level test on seed 1 in ``make test``.
 A test that fails stays in the list and is tracked in ``dv/known_issues.list``
-until it passes.
+until it passes. The power and register rows come from the first version of
+the power-loss unit, run with ``make test TESTS=name`` and the runner's step
+time-out raised to 3,600 s, because the top-level build alone took longer
+than 900 s on a loaded machine. A recovery of a blank NAND took 208,521 cycles
+at the fast timings and 1,421,304 cycles at the CI timings (``make test
+TESTS=top_smoke`` and ``TESTS=top_drain_256``).
 
 =========================== ==========================================================================
 Test                        Result
@@ -298,14 +519,75 @@ hit_bandwidth               passes: 96.4 % of the port
 miss_bound,                 fail: 9,632 and 9,388 cycles against the bound of 8,900
 dr10_read_around
 dr11_hit_fairness           fails: a hit waits behind full-frame write bursts, 17,643 cycles at worst
-reset_traffic, flush,       fail: recovery is not built, and a reset formats the mapping
-dr2_partial_flush,
-r2_1_partial_clean,
+reset_traffic               fails: the first reset in mid-traffic passes (recovery 257,031 cycles, 780
+                            frames read back), and after the second, which follows a flush, the host
+                            port did not open within 400,000 cycles, the limit before it was raised
+flush                       passes: the recovery after the flush and a plain reset took 440,423 cycles,
+                            and 1,140 frames read back
+power_fail                  fails: after a drain of 32,455 of 45,800 cycles (fast timings) the host
+                            port does not open within 2,000,000 cycles
+dr2_partial_flush           passes: the partial bytes survive the flush and reset (recovery 606,303
+                            cycles)
+r2_1_partial_clean,         not run to the end on the power-loss unit; listed as known issues
 r2_2_merge_cas,
 r2_6_gc_durable
-power_fail, drain tests,    fail: the power-loss unit is not built, and ``drain_done`` never rises
-recovery, dr6_image_replay,
+drain_256, drain_1024       fail: the drain took 56,474 cycles against 53,000 (D 256, 16,069 dirty
+                            lines) and 127,140 cycles against 125,000 (D 1,024, 46,951 lines)
+drain_sparse_256            the drain meets its bound, 26,715 of 53,000 cycles (768 dirty lines), and
+                            then fails: recovery after the drain stops on an assertion in the power
+                            unit (``a_dmq_held``)
+power_cut_random,           fail: the drains meet their bounds (11,533 of 17,000 and 3,841 of 45,800
+recovery_regs,              cycles at the fast timings), and the recovery that follows stops on the
+power_fail_after_reset      same assertion. The first round of ``power_fail_after_reset`` passes,
+                            with ``drain_done`` 7 cycles after ``power_fail`` at reset release and
+                            every frame read back. ``recovery_regs`` shows RECOVERY_STATUS 3 and
+                            RECOVERY_CYCLES 207,999 after the first reset, within the 208,521 cycles
+                            measured at the ports.
+irq_sources                 fails: bit 3 was not set by 16 program failures. Every other source, the
+                            enables and ``irq`` behave as specified, and after a drain whose image
+                            frame was made unreadable, recovery ends with RECOVERY_STATUS 4 and the
+                            port opens after 660,214 cycles.
+hist_latency                passes: every bin and maximum of the four paths matches the harness
+recovery,                   not run on the power-loss unit; listed as known issues
+dr6_image_replay,
 r2_3_no_stale_copy,
-r2_4_drain_uneven
+r2_4_drain_uneven,
+drain_4096, drain_mixed,
+drain_2048, other drain
+tests, power_fail\_
+in_recovery, power\_
+suspended_relocation,
+power_reserve_budget,
+accept_power,
+dr13_journal_gate,
+dr15_image_vs_merge
 gc                          fails: the garbage collector is not built, so no block is reclaimed
+host_w_withheld,            pass; in ``host_w_withheld`` the 48 later reads of each round return
+poison_clean, stale_bound   within 8,238 cycles while the W data is held back, in ``poison_clean``
+                            every broken frame reads exactly 107 poisoned beats, and in
+                            ``stale_bound`` each read gives up after four NAND reads
+program_rate                passes: 1,054 to 1,120 cycles from the first to the last beat of a page
+                            pair (mean 1,060), 3 cycles from the program command to the first beat
+dr3_gc_pin, gc_write_race   pass: GC erases 16 blocks within 1.6 million cycles, every kept frame
+                            reads back from NAND and no mapping fault is found; in
+                            ``gc_write_race`` 1,479 writes land as GC starts reading their frames
+gc_uncorr                   fails: GC reads a source that is uncorrectable at every level again and
+                            again and never programs or erases
+dr17_resident_uncorr        fails: full-line writes to the resident frames stall behind endless
+                            uncorrectable NAND reads of their sources, with GC still disabled
+dr8_reserve                 not finished: at the reserve the writes slow to about one 4 KiB write
+                            per 38,000 cycles, and the run was stopped at 7.4 million cycles
+dr14_gc_reprogram           fails: after four GC program failures no host read completes for
+                            100,000 cycles
+gc_program_fail             fails: 15 of 16 erases in the 1.5 million cycles then allowed, with 30
+                            program failures injected; the wait is now 4 million cycles, not rerun
+dr15_merge_seq,             not yet run to the end with the garbage collector; see the known-issues
+dr16_dirty_victim,          list
+gc_retire, miss_gc,
+write_amp
 =========================== ==========================================================================
+
+The rows from ``host_w_withheld`` down were run with the garbage collector in
+the design. ``program_rate`` and ``stale_bound`` ran through ``make test``, and
+the others as the same binary started directly with the plusargs of their rows
+in ``dv/tests.list``.
