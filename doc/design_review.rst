@@ -4,7 +4,8 @@ Design review
 The plan of the bridge was reviewed before any RTL was written. The reviewers
 worked concrete cases through the plan and recomputed its budgets. Each fault
 they could show is listed below with its fix and the test or run that covers
-it. A second review of the plan added the cases marked R2.
+it. A second review of the plan added the cases marked R2, and a review of the
+garbage collector and power-loss rules added DR-13 to DR-17.
 
 .. list-table::
    :header-rows: 1
@@ -41,7 +42,7 @@ it. A second review of the plan added the cases marked R2.
      - GC copies only frames with every line valid and no fill pending, and pins the
        way until its last read. The DRAM port holds a write behind an in-flight read
        of the same line, as well as a read behind a write.
-     - ``dram_seed1`` (the DRAM model refuses a read over a write in flight and the reverse); the GC copy and pin are not built
+     - ``top_dr3_gc_pin`` (passes) and ``dram_seed1`` (the DRAM model refuses a read over a write in flight and the reverse); ``make model`` (host_line, copy path)
    * - DR-4
      - A fill takes F's address from L2P, GC then moves F and the old block is erased
        before the read reaches the die.
@@ -66,7 +67,7 @@ it. A second review of the plan added the cases marked R2.
      - Every drain writes a commit record, even when empty, and recovery reloads an
        image frame only when the frame is unmapped or the image is newer than the
        frame's current home.
-     - not yet covered (power-loss unit not built)
+     - ``top_dr6_image_replay`` in ``make test-long``, listed as a known issue (the port did not open in time after the second, empty drain)
    * - DR-7
      - An uncorrectable fill poisons every invalid line, including one that holds
        the bytes of an acknowledged partial write.
@@ -83,7 +84,7 @@ it. A second review of the plan added the cases marked R2.
      - Staging is reserved per stream (the host stream holds at most 12 of 16 page
        pairs), a page pair takes staging only after its page is granted, and the
        drain bypasses staging.
-     - ``pgw_seed1`` checks that relocations are programmed while the host stream holds its 12 page pairs; it is listed as a known issue for its job latencies
+     - ``pgw_seed1`` checks that relocations are programmed while the host stream holds its 12 page pairs (passes); ``top_dr8_reserve`` in ``make test-long`` does not hang but writes crawl at the reserve (known issue)
    * - DR-9
      - 4,096 fully dirty frames need 524,288 cycles of DRAM reads against a bound of
        413,000 cycles at the CI timings.
@@ -92,7 +93,7 @@ it. A second review of the plan added the cases marked R2.
        line budget register caps dirty lines, and the specification gives the
        largest value that fits the bound. The drain streams from the cache with
        cache program, and the journal tail goes out alongside the last image pages.
-     - not yet covered (power-loss unit not built)
+     - ``top_drain_256`` (47,929 cycles against 53,000, passes); the other drain tests run in ``make test-long``, and ``top_drain_1024`` missed its bound on an earlier state of the drain
    * - DR-10
      - With all 32 miss entries busy, a 33rd miss waits for an entry before its own
        NAND read and exceeds the miss bound.
@@ -132,7 +133,7 @@ it. A second review of the plan added the cases marked R2.
        cache while the cache calls it clean.
      - high
      - A completion whose CAS failed keeps the dirty mask (``DFLAG_KEEP_DIRTY``).
-     - ``make model`` (host_line, case b); the GC is not built
+     - ``make model`` (host_line, case b); ``top_r2_2_merge_cas`` in ``make test-long``, not run on the final RTL
    * - R2-3
      - GC's stale copy of F is programmed with a newer sequence number than the
        cleaned copy, its CAS fails, and after a completed drain the recovery scan
@@ -140,7 +141,7 @@ it. A second review of the plan added the cases marked R2.
      - high
      - A relocated copy keeps the sequence number of its source, and the recovery
        scan replaces a mapping only with a strictly newer copy.
-     - not yet covered (recovery not built)
+     - ``top_r2_3_no_stale_copy`` in ``make test-long``, not run on the final RTL
    * - R2-4
      - With D at 4,096 and the line budget at its largest, sparse frames early in
        the sweep fill every die's page pairs while DRAM idles, and the full frames
@@ -148,7 +149,7 @@ it. A second review of the plan added the cases marked R2.
      - high
      - The drain packs the dirty lines of several sparse frames, with their headers,
        into each image frame, so NAND time follows the line count like DRAM time.
-     - not yet covered (power-loss unit not built)
+     - ``top_drain_uneven_*`` and ``top_r2_4_drain_uneven`` in ``make test-long``, not run on the final RTL
    * - R2-5
      - A 32-bit sequence number wraps in service, and recovery then takes a drain
        image for older than the frame's home and drops it.
@@ -165,4 +166,51 @@ it. A second review of the plan added the cases marked R2.
      - The GC never drops a fully dirty frame. Its old copy keeps its valid count,
        so the victim cannot be erased, until the evictor has cleaned the frame, and
        that cleaning may use the GC reserve.
-     - ``make model`` (host_line, case c); the GC is not built
+     - ``make model`` (host_line, case c); ``top_r2_6_gc_durable`` in ``make test-long``, not run on the final RTL
+   * - DR-13
+     - GC relocates every valid frame of a victim, every CAS succeeds, both
+       counts reach zero and the victim is erased while the mapping updates are
+       still only in the DRAM journal ring. A reset without a power failure then
+       recovers the older mapping, which points into the erased victim.
+     - high
+     - A block whose counts reach zero is erased only once the mapping updates
+       that emptied it are durable in NAND. Recovery also scans the blocks
+       opened after the last durable mapping state.
+     - ``top_dr13_journal_gate`` in ``make test-long``, not run on the final RTL. The journal is not written to NAND yet; recovery instead rebuilds the mapping from the spare beats of every used block, so a mapping can only point at a page that exists
+   * - DR-14
+     - GC copies a clean frame from the cache and unpins the way when the copy
+       is read. A miss replaces the way, the program fails, and the reissue
+       reads the way again and programs another frame's data under this
+       frame's address.
+     - high
+     - A way copied by GC stays pinned until its program has succeeded and its
+       CAS is done, so a reissue never reads a replaced way.
+     - ``make model`` (``host_line_cx_unpin`` shows the fault without the rule); ``top_dr14_gc_reprogram`` in ``make test-long`` fails (reads stop after GC program failures)
+   * - DR-15
+     - A merge writes a partly dirty frame's new data under its source's
+       sequence number. An older drain image of the frame carries a larger
+       number, so after a flush and a reset without a drain recovery reloads
+       the image over the flushed data.
+     - high
+     - A merge carries new data and takes a fresh sequence number, and it checks
+       the mapping again after setting CLEANING, so its CAS cannot lose to a
+       cleaning. Only a pure relocation keeps its source's number.
+     - ``top_dr15_merge_seq`` and ``top_dr15_image_vs_merge`` in ``make test-long``, not run on the final RTL
+   * - DR-16
+     - At the GC reserve with the dirty budget full, each victim holds a fully
+       dirty resident frame that GC leaves to the evictor, whose jobs use the
+       host stream, which gets no pages at the reserve. No block is freed and
+       all traffic stops.
+     - high
+     - GC cleans a fully dirty frame itself on the GC stream (CLEANING set,
+       fresh sequence number, CAS on the victim address after a second check),
+       so the GC reserve serves it. The old NAND copy is still not read.
+     - ``make model`` (host_line: the GC cleans the frame); ``top_dr16_dirty_victim`` in ``make test-long`` reclaims blocks but host writes crawl at the reserve (known issue)
+   * - DR-17
+     - A resident frame has clean valid lines and one dirty line, and its NAND
+       source is uncorrectable at every level. The merge poisons every beat but
+       the dirty line's, including beats the cache held correctly.
+     - medium
+     - For a resident frame every valid cache line wins over the NAND data, and
+       only beats that no valid line covers are poisoned, as in a fill.
+     - ``top_dr17_resident_uncorr`` in ``make test-long`` fails (a source uncorrectable at every level is read again without end)

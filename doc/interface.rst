@@ -61,34 +61,34 @@ All ports are synchronous to ``clk`` except ``rst_n`` and ``power_fail``.
 Host AXI4 slave
 ~~~~~~~~~~~~~~~
 
-=============================== ===== ========= =====================================
-Signal                          Dir   Width     Notes
-=============================== ===== ========= =====================================
-``s_axi_awid``                  in    HOST_ID_W
-``s_axi_awaddr``                in    48        byte address
-``s_axi_awlen``                 in    8
-``s_axi_awsize``                in    3         must be 5 (32 bytes)
-``s_axi_awburst``               in    2         INCR or WRAP
+=============================== ====== ========= =====================================
+Signal                          Dir    Width     Notes
+=============================== ====== ========= =====================================
+``s_axi_awid``                  in     HOST_ID_W
+``s_axi_awaddr``                in     48        byte address
+``s_axi_awlen``                 in     8
+``s_axi_awsize``                in     3         must be 5 (32 bytes)
+``s_axi_awburst``               in     2         INCR or WRAP
 ``s_axi_awvalid/awready``       in/out
-``s_axi_wdata``                 in    256
-``s_axi_wstrb``                 in    32
-``s_axi_wlast``                 in    1
+``s_axi_wdata``                 in     256
+``s_axi_wstrb``                 in     32
+``s_axi_wlast``                 in     1
 ``s_axi_wvalid/wready``         in/out
-``s_axi_bid``                   out   HOST_ID_W
-``s_axi_bresp``                 out   2
+``s_axi_bid``                   out    HOST_ID_W
+``s_axi_bresp``                 out    2
 ``s_axi_bvalid/bready``         out/in
-``s_axi_arid``                  in    HOST_ID_W
-``s_axi_araddr``                in    48
-``s_axi_arlen``                 in    8
-``s_axi_arsize``                in    3
-``s_axi_arburst``               in    2
+``s_axi_arid``                  in     HOST_ID_W
+``s_axi_araddr``                in     48
+``s_axi_arlen``                 in     8
+``s_axi_arsize``                in     3
+``s_axi_arburst``               in     2
 ``s_axi_arvalid/arready``       in/out
-``s_axi_rid``                   out   HOST_ID_W
-``s_axi_rdata``                 out   256
-``s_axi_rresp``                 out   2
-``s_axi_rlast``                 out   1
+``s_axi_rid``                   out    HOST_ID_W
+``s_axi_rdata``                 out    256
+``s_axi_rresp``                 out    2
+``s_axi_rlast``                 out    1
 ``s_axi_rvalid/rready``         out/in
-=============================== ===== ========= =====================================
+=============================== ====== ========= =====================================
 
 AxLOCK, AxCACHE, AxPROT, AxQOS, AxREGION and the user signals are not
 implemented. Exclusive accesses are not supported.

@@ -335,7 +335,7 @@ one.
 Collection
 ~~~~~~~~~~
 
-=========== ================================================================== =================== ==========================
+==================== ========================================================= =================== ==========================
 Test        Checks                                                             Specification       Cover points
                                                                                section
 ==================== ========================================================= =================== ==========================
