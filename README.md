@@ -139,5 +139,5 @@ In short:
 | Static wear leveling | not built |
 | Four paths with less than 100 ps of slack before placement | not pipelined yet |
 | The die scheduler's formal bound | undecided within 300 seconds |
-| CI time | the test step no longer runs the long top-level tests, but the whole of `make ci` still takes more than the 20 minutes aimed at on 8 cores |
+| CI time | `.ci/run` passed with 133 passed and 0 failed in about 42 minutes on 8 cores (lint 39 s, test 1,399 s, elab 3 s, planted faults 1,066 s), against the 20 minutes aimed at; the longest single test (`top_dr3_gc_pin`, 5.3 million cycles) and the rebuilds of the top level for planted faults dominate |
 | Area | the directory's and mapping's two-port RAMs map to 2,498 small register-file macros at the product size |
