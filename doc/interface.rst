@@ -582,7 +582,8 @@ CACHE_GEOMETRY     094h    RO     parameter    log2 sets 7:0, ways 15:8, miss en
 BLOCK_SELECT       098h    RW     0            block shown by BLOCK_INFO: die 14:11, block 10:0
 BLOCK_INFO         09Ch    RO     0            selected block: valid count 15:0, state 19:16
                                                (0 free, 1 open, 2 closed, 3 erasing, 4 retiring,
-                                               5 bad, 6 not yet erased)
+                                               5 bad, 6 not yet erased), erase count 31:20
+                                               (saturates at FFFh)
 RECOVERY_STATUS    0B0h    RO     0            state of the last recovery, 2:0 (0 none yet,
                                                1 running, 2 recovered from NAND, 3 blank NAND
                                                formatted, 4 ended with an error)
@@ -661,6 +662,22 @@ against age (cost-benefit). A block whose program failed is taken first and
 retired once its valid data has moved. Clearing CTRL bit 0 stops new victims,
 and victims already taken are finished. A die at GC_RESERVE programs nothing
 for the host until collection has freed one of its blocks.
+
+Static wear leveling
+~~~~~~~~~~~~~~~~~~~~
+
+Every erase raises the block's erase count. While CTRL bit 2 is set, the block
+manager compares on each die the highest erase count of its free blocks with
+the lowest erase count of its closed data blocks. When the first exceeds the
+second by more than WEAR_DELTA, that cold block is handed to the collector as
+the die's next victim, after blocks whose program failed and ahead of the
+policy's choice, even when the die has GC_HIGH free blocks or more. Its valid
+frames move like those of any victim, and the block is erased and joins the
+free pool. The free pool hands out a block whose erase count exceeds the die's
+lowest free-block count by more than WEAR_DELTA only when no other free block
+is left. With CTRL bit 2 clear, or CTRL bit 0 clear, no block is forced.
+Erase counts start at zero at every reset, because the block table is not yet
+kept in NAND.
 
 Error log and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~
