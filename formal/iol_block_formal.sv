@@ -34,6 +34,8 @@ module iol_block_formal (
   localparam int NUM_DIES = 2;
   localparam int BLOCKS = 4;
   localparam int PAGES = 4;
+  // Two-bit erase counts, which saturate at 3, keep the wear-leveling state small
+  localparam int ECOUNT_W = 2;
   localparam int BLK_IDX_W = 2;
   localparam int PAGE_IDX_W = 2;
   localparam int STREAMS = 4;
@@ -88,6 +90,7 @@ module iol_block_formal (
   wire [15:0] blk_free_blocks;
   wire blk_ready;
   wire [3:0] blk_query_state;
+  wire [11:0] blk_query_ecount;
   wire blk_err_valid;
   wire [3:0] blk_err_code;
   wire [31:0] blk_err_info;
@@ -95,7 +98,8 @@ module iol_block_formal (
   iol_block #(
       .NUM_DIES(NUM_DIES),
       .BLOCKS  (BLOCKS),
-      .PAGES   (PAGES)
+      .PAGES   (PAGES),
+      .ECOUNT_W(ECOUNT_W)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -149,6 +153,7 @@ module iol_block_formal (
       .blk_ready(blk_ready),
       .reg_query_block({3'd0, query_blk[KEY_W-1], 9'd0, query_blk[BLK_IDX_W-1:0]}),
       .blk_query_state(blk_query_state),
+      .blk_query_ecount(blk_query_ecount),
       .blk_err_valid(blk_err_valid),
       .blk_err_code(blk_err_code),
       .blk_err_info(blk_err_info)
@@ -162,6 +167,7 @@ module iol_block_formal (
     blk_free_blocks,
     blk_ready,
     blk_query_state,
+    blk_query_ecount,
     blk_err_valid,
     blk_err_code,
     blk_err_info
@@ -170,7 +176,7 @@ module iol_block_formal (
   // Hold registers constant and a request until it is taken
   logic past_valid_q;
   initial past_valid_q = 1'b0;
-  logic [35:0] regs_q;
+  logic [52:0] regs_q;
   logic pgw_wait_q;
   logic [1:0] pgw_req_q;
   logic pwr_wait_q;
@@ -180,7 +186,7 @@ module iol_block_formal (
 
   always @(posedge clk) begin
     past_valid_q <= 1'b1;
-    regs_q <= {reg_gc_low, reg_gc_high, reg_gc_reserve};
+    regs_q <= {reg_gc_low, reg_gc_high, reg_gc_reserve, reg_wear_delta, reg_wear_enable};
     pgw_wait_q <= pgw_alloc_valid && !blk_pgw_alloc_ready;
     pgw_req_q <= pgw_alloc_stream;
     pwr_wait_q <= pwr_alloc_valid && !blk_pwr_alloc_ready;
@@ -191,7 +197,7 @@ module iol_block_formal (
 
   always_comb begin
     if (past_valid_q) begin
-      assume (regs_q == {reg_gc_low, reg_gc_high, reg_gc_reserve});
+      assume (regs_q == {reg_gc_low, reg_gc_high, reg_gc_reserve, reg_wear_delta, reg_wear_enable});
       assume (!pgw_wait_q || (pgw_alloc_valid && pgw_req_q == pgw_alloc_stream));
       assume (!pwr_wait_q || (pwr_alloc_valid && pwr_req_q == pwr_alloc_stream));
       assume (!vic_wait_q || (gc_vic_valid && vic_req_q == gc_vic_policy));
@@ -320,12 +326,13 @@ module iol_block_formal (
       for (int i = 0; i < BLOCKS; i++) begin
         if ((BLK_IDX_W + 1)'(i) < pool_count) begin
           free_set[{
-            d[0], u_dut.u_pool.u_free_ram.g_flop.storage[{d[0], pool_head+i[BLK_IDX_W-1:0]}]
+            d[0],
+            u_dut.u_pool.u_free_ram.g_flop.storage[{d[0], pool_head+i[BLK_IDX_W-1:0]}][BLK_IDX_W-1:0]
           }] = 1'b1;
         end
       end
       if (u_dut.u_pool.reserve_valid_q[d]) begin
-        free_set[{d[0], u_dut.u_pool.reserve_blk_q[d]}] = 1'b1;
+        free_set[{d[0], u_dut.u_pool.reserve_entry_q[d][BLK_IDX_W-1:0]}] = 1'b1;
       end
       for (int s = 0; s < STREAMS; s++) begin
         if (u_dut.open_valid_q[d*STREAMS+s]) begin

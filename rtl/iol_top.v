@@ -584,6 +584,7 @@ module iol_top (
   wire [BLOCK_ID_W-1:0] reg_query_block;
   wire [VCOUNT_W-1:0] map_query_vcount;
   wire [3:0] blk_query_state;
+  wire [11:0] blk_query_ecount;
   wire gc_nrd_valid;
   wire [PFA_W-1:0] gc_nrd_pfa;
   wire [FRAMES_PER_PAIR-1:0] gc_nrd_fmask;
@@ -948,7 +949,8 @@ module iol_top (
       .irq(irq),
       .reg_query_block(reg_query_block),
       .map_query_vcount(map_query_vcount),
-      .blk_query_state(blk_query_state)
+      .blk_query_state(blk_query_state),
+      .blk_query_ecount(blk_query_ecount)
   );
 
   iol_host #(
@@ -1725,7 +1727,8 @@ module iol_top (
       .blk_err_code(blk_err_code),
       .blk_err_info(blk_err_info),
       .reg_query_block(reg_query_block),
-      .blk_query_state(blk_query_state)
+      .blk_query_state(blk_query_state),
+      .blk_query_ecount(blk_query_ecount)
   );
 
   iol_sched #(

@@ -3,6 +3,7 @@
 rtl/block/iol_block_victim.v
 rtl/block/iol_block_lists.v
 rtl/block/iol_block_pool.v
+rtl/block/iol_block_wear.v
 rtl/block/iol_block_inputs.v
 rtl/block/iol_block.v
 -f dv/macro_models/macro_models.f

@@ -13,12 +13,18 @@ module tb_iol_block;
   localparam int EPOCHS = 3;
   localparam int PAGES_PER_EPOCH = 900;
   localparam int WATCHDOG = 30000;
+  localparam int WEAR_PAGES = 2500;
+  localparam int WEAR_SETTLE = 1000;
 
   `include "iol_defs.vh"
   `include "iol_nand.vh"
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
+  logic [15:0] wear_delta = 16'd256;
+  logic wear_enable = 1'b0;
+  logic [11:0] gc_low = 12'(GC_LOW);
+  logic [11:0] gc_high = 12'(GC_HIGH);
 
   always #5 clk = ~clk;
 
@@ -68,6 +74,7 @@ module tb_iol_block;
   logic blk_ready;
   logic [BLOCK_ID_W-1:0] query_block;
   logic [3:0] query_state;
+  logic [11:0] query_ecount;
   logic err_valid;
   logic [ERR_CODE_W-1:0] err_code;
   logic [ERR_INFO_W-1:0] err_info;
@@ -79,11 +86,11 @@ module tb_iol_block;
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
-      .reg_gc_low(12'(GC_LOW)),
-      .reg_gc_high(12'(GC_HIGH)),
+      .reg_gc_low(gc_low),
+      .reg_gc_high(gc_high),
       .reg_gc_reserve(12'(GC_RESERVE)),
-      .reg_wear_delta(16'd256),
-      .reg_wear_enable(1'b0),
+      .reg_wear_delta(wear_delta),
+      .reg_wear_enable(wear_enable),
       .pgw_alloc_valid(pgw_alloc_valid),
       .blk_pgw_alloc_ready(pgw_alloc_ready),
       .pgw_alloc_stream(pgw_alloc_stream),
@@ -136,6 +143,7 @@ module tb_iol_block;
       .blk_ready(blk_ready),
       .reg_query_block(query_block),
       .blk_query_state(query_state),
+      .blk_query_ecount(query_ecount),
       .blk_err_valid(err_valid),
       .blk_err_code(err_code),
       .blk_err_info(err_info)
@@ -168,6 +176,9 @@ module tb_iol_block;
   bit held[NUM_DIES][BLOCKS];
   int retire_cycle[NUM_DIES][BLOCKS];
   int cur_block[NUM_DIES][4];
+  int ecount[NUM_DIES][BLOCKS];
+  bit cold_data[NUM_DIES][BLOCKS];
+  bit wear_traffic = 0;
   int erasing_block[NUM_DIES];
   int stats_erase = 0;
   int stats_bad = 0;
@@ -191,6 +202,38 @@ module tb_iol_block;
     int n = 0;
     for (int d = 0; d < NUM_DIES; d++) for (int b = 0; b < BLOCKS; b++) n += vcount[d][b];
     return n;
+  endfunction
+
+  // Erase-count extremes of a die in the model: erased blocks, and closed blocks holding data
+  function automatic bit wear_candidate(int die, int blk);
+    return state[die][blk] == M_CLOSED && !held[die][blk] && vcount[die][blk] + rcount[die][blk] != 0;
+  endfunction
+
+  function automatic int free_min(int die);
+    int n = -1;
+    for (int b = 0; b < BLOCKS; b++)
+    if (state[die][b] == M_ERASED && (n < 0 || ecount[die][b] < n)) n = ecount[die][b];
+    return n;
+  endfunction
+
+  function automatic int free_max(int die);
+    int n = -1;
+    for (int b = 0; b < BLOCKS; b++)
+    if (state[die][b] == M_ERASED && ecount[die][b] > n) n = ecount[die][b];
+    return n;
+  endfunction
+
+  function automatic int closed_min(int die);
+    int n = -1;
+    for (int b = 0; b < BLOCKS; b++)
+    if (wear_candidate(die, b) && (n < 0 || ecount[die][b] < n)) n = ecount[die][b];
+    return n;
+  endfunction
+
+  // Spread that static wear leveling compares with the delta, or -1 without both kinds of block
+  function automatic int wear_spread(int die);
+    if (free_max(die) < 0 || closed_min(die) < 0) return -1;
+    return free_max(die) - closed_min(die);
   endfunction
 
   // Count events and program results, serialized like the page writer and mapping would
@@ -227,6 +270,8 @@ module tb_iol_block;
         rcount[d][b] = 0;
         next_page[d][b] = 0;
         held[d][b] = 0;
+        ecount[d][b] = 0;
+        cold_data[d][b] = 0;
       end
       for (int s = 0; s < 4; s++) cur_block[d][s] = -1;
       erasing_block[d] = -1;
@@ -307,6 +352,7 @@ module tb_iol_block;
   typedef struct {
     int die;
     int stream;
+    int taken;
   } areq_t;
   areq_t pgw_req_q[$];
   areq_t pwr_req_q[$];
@@ -314,9 +360,46 @@ module tb_iol_block;
   int directed_die = 0;
   int directed_ok = 0;
   int directed_refused = 0;
+  bit pool_check = 0;
+  int pool_kept_back = 0;
+  int pool_worn_given = 0;
+
+  // The drain reserve is kept apart from the pool, so the pool rule does not count it
+  function automatic bit is_reserve(int die, int blk);
+    return dut.u_pool.reserve_valid_q[die] &&
+        int'(dut.u_pool.reserve_entry_q[die][$clog2(BLOCKS)-1:0]) == blk;
+  endfunction
+
+  // A block whose count exceeds the lowest free count by more than the delta goes out last
+  function automatic void check_pool_rule(int die, int blk);
+    int limit = free_min(die) + int'(wear_delta);
+    bit other_fresh = 0;
+    bit worn_waiting = 0;
+    for (int b = 0; b < BLOCKS; b++) begin
+      if (b == blk || state[die][b] != M_ERASED || is_reserve(die, b)) continue;
+      if (ecount[die][b] <= limit) other_fresh = 1;
+      else worn_waiting = 1;
+    end
+    if (debug)
+      $display("  opened %0d.%0d erases %0d limit %0d fresh left %0b worn left %0b", die, blk,
+               ecount[die][blk], limit, other_fresh, worn_waiting);
+    if (ecount[die][blk] > limit) begin
+      if (other_fresh)
+        fail($sformatf(
+             "worn block %0d.%0d (erase count %0d, limit %0d) handed out while a fresher one is free",
+             die,
+             blk,
+             ecount[die][blk],
+             limit
+             ));
+      pool_worn_given++;
+    end else if (worn_waiting) begin
+      pool_kept_back++;
+    end
+  endfunction
 
   function automatic void check_alloc(int die, int stream, bit ok, logic [PFA_W-1:0] pfa,
-                                      bit from_pwr);
+                                      bit from_pwr, int taken);
     int d = int'(pfa[PFA_W-1:PFA_DIE_LSB]);
     int b = int'(pfa[PFA_BLK_LSB+:BLK_W]);
     int p = int'(pfa[PFA_PAGE_LSB+:PAGE_W]);
@@ -336,12 +419,13 @@ module tb_iol_block;
       if (stream == STREAM_HOST && e <= GC_RESERVE) fail("host stream took the GC reserve");
       if (cur_block[die][stream] >= 0) fail("new block while the stream still has pages");
       for (int s = 0; s < 4; s++) if (cur_block[d][s] == b) fail("block open in two streams");
+      if (pool_check && !from_pwr) check_pool_rule(d, b);
       state[d][b] = M_OPEN;
       next_page[d][b] = 0;
       cur_block[die][stream] = b;
     end
-    // A page may still come from a block whose failure the DUT has not yet taken
-    if (state[d][b] == M_RETIRING && cycle - retire_cycle[d][b] <= 256 && cur_block[die][stream] < 0 &&
+    // A page may still come from a failed block only for a request taken before the failure
+    if (state[d][b] == M_RETIRING && taken <= retire_cycle[d][b] + 2 && cur_block[die][stream] < 0 &&
         next_page[d][b] == p) begin
       next_page[d][b] = p + 1;
       if (directed_stream < 0)
@@ -383,14 +467,14 @@ module tb_iol_block;
     end else begin
       if (pgw_alloc_ready && !blk_ready) fail("allocation ready before blk_ready");
       if (pgw_alloc_valid && pgw_alloc_ready)
-        pgw_req_q.push_back('{int'(pgw_alloc_die), int'(pgw_alloc_stream)});
+        pgw_req_q.push_back('{int'(pgw_alloc_die), int'(pgw_alloc_stream), cycle});
       if (pwr_alloc_valid && pwr_alloc_ready)
-        pwr_req_q.push_back('{int'(pwr_alloc_die), int'(pwr_alloc_stream)});
+        pwr_req_q.push_back('{int'(pwr_alloc_die), int'(pwr_alloc_stream), cycle});
       if (pgw_rsp_valid) begin
         areq_t r;
         if (pgw_req_q.size() == 0) fail("allocation response without request");
         r = pgw_req_q.pop_front();
-        check_alloc(r.die, r.stream, pgw_rsp_ok, pgw_rsp_pfa, 0);
+        check_alloc(r.die, r.stream, pgw_rsp_ok, pgw_rsp_pfa, 0, r.taken);
         if (directed_stream >= 0) begin
           if (pgw_rsp_ok) directed_ok++;
           else directed_refused++;
@@ -400,7 +484,7 @@ module tb_iol_block;
         areq_t r;
         if (pwr_req_q.size() == 0) fail("drain allocation response without request");
         r = pwr_req_q.pop_front();
-        check_alloc(r.die, r.stream, pwr_rsp_ok, pwr_rsp_pfa, 1);
+        check_alloc(r.die, r.stream, pwr_rsp_ok, pwr_rsp_pfa, 1, r.taken);
         if (directed_stream >= 0) begin
           if (pwr_rsp_ok) directed_ok++;
           else directed_refused++;
@@ -471,7 +555,7 @@ module tb_iol_block;
       if (traffic_on && actions.size() < 4 && $urandom_range(0, 1) == 0) begin
         automatic int d = $urandom_range(0, NUM_DIES - 1);
         automatic int b = $urandom_range(0, BLOCKS - 1);
-        if (pending_valid(d, b) > 0 && !(held[d][b])) queue_count(d, b, -1, 0);
+        if (pending_valid(d, b) > 0 && !(held[d][b]) && !cold_data[d][b]) queue_count(d, b, -1, 0);
       end
 
       // Reads raise and later drop reader counts
@@ -557,6 +641,38 @@ module tb_iol_block;
     end
   endfunction
 
+  // A forced victim is a retiring block with data, else a closed block of the lowest erase count
+  int wear_ask_die = -1;
+  bit wear_answered = 0;
+  int forced_victims = 0;
+
+  function automatic void check_cold(int die, bit ok, logic [PFA_W-1:0] pfa);
+    int b = int'(pfa[PFA_BLK_LSB+:BLK_W]);
+    int coldest = closed_min(die);
+    bit retiring_left = 0;
+    for (int k = 0; k < BLOCKS; k++)
+    if (state[die][k] == M_RETIRING && !held[die][k] && vcount[die][k] + rcount[die][k] != 0)
+      retiring_left = 1;
+    if (!ok) fail($sformatf("die %0d is due for wear leveling, but its victim request was refused", die));
+    if (int'(pfa[PFA_W-1:PFA_DIE_LSB]) != die) fail("forced victim on the wrong die");
+    if (retiring_left) begin
+      if (state[die][b] != M_RETIRING) fail("forced victim taken ahead of a retiring block");
+      return;
+    end
+    if (!wear_candidate(die, b))
+      fail($sformatf("forced victim %0d.%0d is not a closed block with data (state %0d)", die, b,
+                     state[die][b]));
+    if (ecount[die][b] != coldest)
+      fail($sformatf(
+           "forced victim %0d.%0d has erase count %0d, the coldest closed block has %0d",
+           die,
+           b,
+           ecount[die][b],
+           coldest
+           ));
+    forced_victims++;
+  endfunction
+
   // GC stand-in: ask for victims, move their data, hand them back
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -571,8 +687,12 @@ module tb_iol_block;
         vic_valid <= 1'b1;
         vic_die <= DIE_W'(enum_die);
         vic_policy <= 1'b0;
+      end else if (!vic_valid && !victim_wait && victim_die < 0 && wear_ask_die >= 0 && !wear_answered) begin
+        vic_valid  <= 1'b1;
+        vic_die    <= DIE_W'(wear_ask_die);
+        vic_policy <= 1'($urandom_range(0, 1));
       end else if (!vic_valid && !victim_wait && victim_die < 0 && blk_ready && traffic_on &&
-                   directed_stream < 0 && $urandom_range(
+                   !wear_traffic && directed_stream < 0 && $urandom_range(
               0, 150
           ) == 0) begin
         vic_valid <= 1'b1;
@@ -584,6 +704,10 @@ module tb_iol_block;
         check_greedy(vic_rsp_ok, vic_rsp_pfa);
       end else if (vic_rsp_valid) begin
         victim_wait = 0;
+        if (wear_ask_die >= 0) begin
+          check_cold(wear_ask_die, vic_rsp_ok, vic_rsp_pfa);
+          wear_answered = 1;
+        end
         if (vic_rsp_ok) begin
           automatic int d = int'(vic_rsp_pfa[PFA_W-1:PFA_DIE_LSB]);
           automatic int b = int'(vic_rsp_pfa[PFA_BLK_LSB+:BLK_W]);
@@ -663,6 +787,7 @@ module tb_iol_block;
           cpl_tag   <= {NCLIENT_ERASE, 1'b0, DIE_W'(d)};
           cpl_pass  <= erase_pass[d];
           state[d][b] = erase_pass[d] ? M_ERASED : M_BAD;
+          ecount[d][b]++;
           if (!erase_pass[d]) stats_bad++;
           erasing_block[d] = -1;
           break;
@@ -783,6 +908,14 @@ module tb_iol_block;
           M_BAD: expect_state = 5;
           default: expect_state = 3;
         endcase
+        if (int'(query_ecount) != ((ecount[d][b] > 4095) ? 4095 : ecount[d][b]))
+          fail($sformatf(
+               "BLOCK_INFO of %0d.%0d shows erase count %0d, expected %0d",
+               d,
+               b,
+               query_ecount,
+               ecount[d][b]
+               ));
         if (int'(query_state) != expect_state &&
             !(state[d][b] == M_RETIRING && query_state == 4'd5 && vcount[d][b] + rcount[d][b] == 0))
           fail(
@@ -791,14 +924,11 @@ module tb_iol_block;
               ));
       end
     end
-    $display("  BLOCK_INFO states of all %0d blocks match", NUM_DIES * BLOCKS);
+    $display("  BLOCK_INFO states and erase counts of all %0d blocks match", NUM_DIES * BLOCKS);
   endtask
 
-  // Exhaust one die stream by stream and check each reserve
-  task automatic directed_reserves();
-    int die = 0;
-    int total = 0;
-    int expect_pool = 0;
+  // Stop traffic and wait until every count, victim and erase has settled
+  task automatic quiesce();
     traffic_on = 0;
     while (actions.size() != 0 || victim_die >= 0 || victim_wait || pgw_req_q.size() != 0 ||
            pwr_req_q.size() != 0 || programs[0].size() + programs[1].size() + programs[2].size() +
@@ -810,6 +940,17 @@ module tb_iol_block;
           erasing_block[3] != -4)
         quiet = 0;
     end
+  endtask
+
+  // Exhaust one die stream by stream and check each reserve
+  task automatic directed_reserves();
+    int die = 0;
+    int total = 0;
+    int expect_pool = 0;
+
+    // Raise GC_HIGH over the die size, so every block not yet erased is erased before the count
+    gc_high = 12'(BLOCKS + 1);
+    quiesce();
     for (int d = 0; d < NUM_DIES; d++) begin
       total += erased_count(d);
       if (erased_count(d) > 0) expect_pool += erased_count(d) - 1;
@@ -879,6 +1020,139 @@ module tb_iol_block;
     if (!gc_need[die]) fail("gc_need low on an empty die");
   endtask
 
+  // Static wear leveling: off, forced cold victims, then the free-pool rule
+  task automatic wear_level_test();
+    int die = -1;
+    int top_spread = -1;
+    int rounds = 0;
+    do_reset();
+    wait_ready();
+    $display("wear: blk_ready at cycle %0d, running traffic", cycle);
+    progress = cycle;
+    wear_traffic = 1;
+    traffic_on = 1;
+
+    // Keep the data of the first closed blocks of each die, so they stay cold
+    while (stats_alloc < WEAR_PAGES / 8) @(posedge clk);
+    for (int d = 0; d < NUM_DIES; d++) begin
+      int pinned = 0;
+      for (int b = 0; b < BLOCKS && pinned < 2; b++) begin
+        if (state[d][b] == M_CLOSED && vcount[d][b] != 0) begin
+          cold_data[d][b] = 1;
+          pinned++;
+        end
+      end
+    end
+    while (stats_alloc < WEAR_PAGES) @(posedge clk);
+    quiesce();
+    wear_traffic = 0;
+
+    // Drop every reader and all data outside the pinned blocks, so the hot blocks are erased.
+    // Counts of one block are sent 4 cycles apart, because the unit takes one block's counts
+    // every other cycle at best and the count queue has no ready.
+    $display("wear: traffic stopped at cycle %0d, dropping the hot data", cycle);
+    while (releases.size() != 0) begin
+      automatic int id = releases.pop_front();
+      queue_count(id / BLOCKS, id % BLOCKS, 0, -1);
+      repeat (4) @(posedge clk);
+    end
+    for (int d = 0; d < NUM_DIES; d++)
+    for (int b = 0; b < BLOCKS; b++)
+    if ((state[d][b] == M_CLOSED || state[d][b] == M_RETIRING) && !cold_data[d][b])
+      while (pending_valid(d, b) > 0) begin
+        queue_count(d, b, -1, 0);
+        repeat (4) @(posedge clk);
+      end
+    quiesce();
+    if (debug)
+      for (int d = 0; d < NUM_DIES; d++)
+      for (int b = 0; b < BLOCKS; b++)
+      $display("  block %0d.%0d state %0d vc %0d rc %0d erases %0d", d, b, state[d][b], vcount[d][b],
+               rcount[d][b], ecount[d][b]);
+    for (int d = 0; d < NUM_DIES; d++) begin
+      $display("wear: die %0d free counts %0d to %0d, coldest closed block %0d", d, free_min(d),
+               free_max(d), closed_min(d));
+      if (wear_spread(d) > top_spread) begin
+        top_spread = wear_spread(d);
+        die = d;
+      end
+    end
+    if (top_spread < 1) fail("the traffic left no erase-count spread to level");
+
+    // Clear the enable with the spread over the delta, and the GC watermarks out of the way
+    gc_low = 12'd0;
+    gc_high = 12'd0;
+    wear_delta = 16'(top_spread - 1);
+    wear_enable = 1'b0;
+    for (int i = 0; i < WEAR_SETTLE; i++) begin
+      @(posedge clk);
+      if (i > 10 && gc_need != '0) fail("gc_need raised with static wear leveling disabled");
+    end
+    enum_count = 0;
+    enum_done  = 0;
+    enum_die   = die;
+    while (!enum_done) @(posedge clk);
+    enum_die = -1;
+    while (enum_return.size() != 0) @(posedge clk);
+    quiesce();
+    $display("wear: enable clear, delta %0d: gc_need low, %0d victims of die %0d in policy order",
+             wear_delta, enum_count, die);
+
+    // Set the enable and check which dies are due
+    wear_enable = 1'b1;
+    repeat (WEAR_SETTLE) @(posedge clk);
+    for (int d = 0; d < NUM_DIES; d++)
+    if (gc_need[d] != (wear_spread(d) > int'(wear_delta)))
+      fail($sformatf("die %0d spread %0d, delta %0d, but gc_need is %0b", d, wear_spread(d),
+                     wear_delta, gc_need[d]));
+
+    // Take forced victims until the die is level
+    while (gc_need[die]) begin
+      if (rounds > BLOCKS) fail("static wear leveling does not converge");
+      wear_answered = 0;
+      wear_ask_die  = die;
+      while (!wear_answered) @(posedge clk);
+      wear_ask_die = -1;
+      quiesce();
+      repeat (WEAR_SETTLE) @(posedge clk);
+      rounds++;
+    end
+    if (forced_victims == 0) fail("no cold block was forced");
+    if (wear_spread(die) > int'(wear_delta))
+      fail($sformatf("gc_need fell on die %0d with spread %0d over delta %0d", die, wear_spread(die),
+                     wear_delta));
+    $display("wear: enable set: %0d cold victims of die %0d in %0d requests, spread now %0d",
+             forced_victims, die, rounds, wear_spread(die));
+
+    // Lower the delta so that the most-erased pool block is worn, and drain the pool with host pages
+    begin
+      int pool_max = -1;
+      for (int b = 0; b < BLOCKS; b++)
+      if (state[die][b] == M_ERASED && !is_reserve(die, b) && ecount[die][b] > pool_max)
+        pool_max = ecount[die][b];
+      if (pool_max - free_min(die) < 1) fail("no worn pool block to keep back");
+      wear_delta = 16'(pool_max - free_min(die) - 1);
+    end
+    if (debug)
+      for (int b = 0; b < BLOCKS; b++)
+      if (state[die][b] == M_ERASED)
+        $display("  free block %0d.%0d erases %0d reserve %0b", die, b, ecount[die][b], is_reserve(die, b));
+    pool_check = 1;
+    progress = cycle;
+    directed_die = die;
+    directed_ok = 0;
+    directed_refused = 0;
+    directed_stream = STREAM_HOST;
+    while (directed_refused == 0) @(posedge clk);
+    directed_stream = -1;
+    pool_check = 0;
+    repeat (10) @(posedge clk);
+    if (pool_kept_back == 0) fail("the pool never kept a worn block back");
+    $display("wear: pool rule at delta %0d: %0d blocks opened ahead of a worn one, %0d worn as the last",
+             wear_delta, pool_kept_back, pool_worn_given);
+    check_block_info();
+  endtask
+
   initial begin
     #1 rst_n = 1'b0;
     query_block = '0;
@@ -886,6 +1160,11 @@ module tb_iol_block;
     pwr_pres_valid = 1'b0;
     vc_valid = 1'b0;
     model_reset();
+    if ($test$plusargs("wear")) begin
+      wear_level_test();
+      $display("PASS");
+      $finish;
+    end
     for (int epoch = 0; epoch < EPOCHS; epoch++) begin
       do_reset();
       $display("epoch %0d: reset released, erasing", epoch);

@@ -51,7 +51,17 @@ module iol_block_chk #(
     input logic vic_ok,
     input logic init_busy_q,
     input logic pwr_blk_go,
-    input logic init_skip
+    input logic init_skip,
+    input logic die_wants,
+    // static wear leveling
+    input logic [3:0] t_list,
+    input logic retry_q,
+    input logic take_alloc_pgw,
+    input logic take_alloc_pwr,
+    input logic pool_rotate,
+    input logic [BLK_IDX_W:0] die_free,
+    input logic [NUM_DIES-1:0] wear_need,
+    input logic [NUM_DIES-1:0] blk_gc_need
 );
 
   localparam logic [2:0] ST_OPEN = 3'd1;
@@ -60,6 +70,8 @@ module iol_block_chk #(
   localparam logic [2:0] ST_UNKNOWN = 3'd6;
   localparam logic [3:0] OPC_PRES = 4'd1;
   localparam logic [3:0] OPC_ERASE_DONE = 4'd4;
+  localparam logic [3:0] OPC_VIC_PICK = 4'd5;
+  localparam logic [3:0] LIST_BINS = 4'd8;
 
   // Shadow of which blocks are erased and unused, and which are open
   bit free_shadow [NUM_DIES*BLOCKS];
@@ -99,7 +111,7 @@ module iol_block_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       erase_issue |-> !open_shadow[erase_index] && !free_shadow[erase_index]);
 
-  // Erases: one per die, only of idle closed blocks once started
+  // Erases: one per die, only of idle closed blocks once started, blank blocks while the die wants them
   a_one_erase_per_die :
   assert property (@(posedge clk) disable iff (!rst_n) erase_issue |-> !erasing_q[d1]);
   a_erase_idle_closed :
@@ -109,7 +121,8 @@ module iol_block_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       erase_issue && p1_flag_q |-> t_state == ST_UNKNOWN && pwr_blk_go);
   a_init_skip_used :
-  assert property (@(posedge clk) disable iff (!rst_n) init_skip |-> t_state != ST_UNKNOWN);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_skip && t_state == ST_UNKNOWN |-> !die_wants);
   a_erase_done_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
       p1_valid_q && p1_code_q == OPC_ERASE_DONE |-> erasing_q[d1]);
@@ -118,6 +131,18 @@ module iol_block_chk #(
   a_victim_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
       vic_ok |-> (t_state == ST_CLOSED || t_state == ST_RETIRING) && !t_held);
+
+  // Static wear leveling: cold victims come from a bin, retries go first, rotation needs a spare
+  a_cold_from_bin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p1_valid_q && p1_code_q == OPC_VIC_PICK && p1_flag_q && vic_ok |->
+      t_state == ST_CLOSED && t_list < LIST_BINS && !t_held);
+  a_retry_first :
+  assert property (@(posedge clk) disable iff (!rst_n) take_alloc_pgw || take_alloc_pwr |-> !retry_q);
+  a_rotate_spare :
+  assert property (@(posedge clk) disable iff (!rst_n) pool_rotate |-> die_free > 1);
+  a_due_die_needs_gc :
+  assert property (@(posedge clk) disable iff (!rst_n) blk_ready |-> (wear_need & ~blk_gc_need) == '0);
 
   // A program result leaves an open block only by closing or retiring it
   a_result_step :
@@ -164,6 +189,11 @@ module iol_block_chk #(
       {blk_ready, blk_ers_valid, blk_pgw_alloc_rsp_valid, blk_pwr_alloc_rsp_valid}
   ));
 
+  c_rotated :
+  cover property (@(posedge clk) disable iff (!rst_n) pool_rotate);
+  c_cold_victim :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      p1_valid_q && p1_code_q == OPC_VIC_PICK && p1_flag_q && vic_ok);
   c_refused :
   cover property (@(posedge clk) disable iff (!rst_n) alloc_rsp && !alloc_ok);
   c_erase_failed :

@@ -68,6 +68,7 @@ module iol_block (
     blk_ready,
     reg_query_block,
     blk_query_state,
+    blk_query_ecount,
     // error log
     blk_err_valid,
     blk_err_code,
@@ -77,6 +78,7 @@ module iol_block (
   parameter NUM_DIES = 16;
   parameter BLOCKS = 2048;
   parameter PAGES = 2048;
+  parameter ECOUNT_W = 16;
 
   `include "iol_defs.vh"
   `include "iol_nand.vh"
@@ -148,6 +150,7 @@ module iol_block (
   output blk_ready;
   input [BLOCK_ID_W-1:0] reg_query_block;
   output [3:0] blk_query_state;
+  output [11:0] blk_query_ecount;
 
   output blk_err_valid;
   output [ERR_CODE_W-1:0] blk_err_code;
@@ -191,6 +194,7 @@ module iol_block (
   localparam [LIST_W-1:0] LIST_ERASE = NBINS;
   localparam [LIST_W-1:0] LIST_RETIRE = NBINS + 1;
   localparam [LIST_W-1:0] LIST_NONE = 4'd15;
+  localparam [LIST_W-1:0] LIST_BINS = NBINS;
   localparam STAMP_W = 16;
   localparam STAMP_SHIFT = 10;
 
@@ -201,7 +205,7 @@ module iol_block (
   localparam TW_HELD_BIT = VCOUNT_W + 1;
   localparam TW_LIST_LSB = VCOUNT_W + 2;
   localparam TW_STATE_LSB = TW_LIST_LSB + LIST_W;
-  localparam ECOUNT_W = 16;
+  localparam ENTRY_W = ECOUNT_W + BLK_IDX_W;
 
   // Pipeline operations
   localparam OPC_W = 4;
@@ -236,6 +240,14 @@ module iol_block (
       end else begin
         bin_of = {1'b0, count[PAGE_IDX_W+2:PAGE_IDX_W]};
       end
+    end
+  endfunction
+
+  // Closed blocks in a valid-count bin are the candidates for static wear leveling
+  function in_bin;
+    input [LIST_W-1:0] list;
+    begin
+      in_bin = (list < LIST_BINS);
     end
   endfunction
 
@@ -416,6 +428,8 @@ module iol_block (
   reg [NUM_DIES-1:0] erasing_q;
   reg [BLK_IDX_W-1:0] erasing_blk_q[0:NUM_DIES-1];
   reg [FREE_CNT_W-1:0] init_ptr_q[0:NUM_DIES-1];
+  reg [FREE_CNT_W-1:0] blank_ptr_q[0:NUM_DIES-1];
+  reg [NUM_DIES-1:0] blank_left_q;
   reg [NUM_DIES*NSTREAMS-1:0] open_valid_q;
   reg [BLK_IDX_W-1:0] open_blk_q[0:NUM_DIES*NSTREAMS-1];
   reg [PAGE_IDX_W-1:0] open_page_q[0:NUM_DIES*NSTREAMS-1];
@@ -435,6 +449,8 @@ module iol_block (
   reg [1:0] vic_state_q;
   reg [DIE_W-1:0] vic_die_q;
   reg [LIST_W-1:0] vic_list_q;
+  reg vic_cold_q;
+  reg [BLK_IDX_W-1:0] vic_cold_blk_q;
   wire chooser_done;
   wire [DIE_W-1:0] chooser_die;
   wire [LIST_W-1:0] chooser_list;
@@ -467,12 +483,20 @@ module iol_block (
   reg [STREAM_W-1:0] p1_stream_q;
   reg [VCOUNT_W-1:0] p1_count_q;
   reg [LIST_W-1:0] p1_list_q;
+  reg [FREE_CNT_W-1:0] p1_tries_q;
 
   // Reinjected list insert, which must directly follow its removal
   reg reinsert_q;
   reg [DIE_W-1:0] reinsert_die_q;
   reg [BLK_IDX_W-1:0] reinsert_blk_q;
   reg [LIST_W-1:0] reinsert_list_q;
+
+  // Allocation retried after its worn block went to the back of the pool
+  reg retry_q;
+  reg [DIE_W-1:0] retry_die_q;
+  reg [STREAM_W-1:0] retry_stream_q;
+  reg retry_pwr_q;
+  reg [FREE_CNT_W-1:0] retry_tries_q;
 
   // Same-die operations may follow each other except on one block or on the list heads and free pool
   function conflict;
@@ -507,10 +531,18 @@ module iol_block (
   wire [DIE_W-1:0] alloc_pwr_die = alloc_pwr_data[DIE_W-1:0];
 
   // Blank blocks are erased only once recovery has marked the used ones
+  // Blocks not yet erased are erased only while their die has fewer than GC_HIGH free blocks,
+  // so that a reset does not queue every blank block of the NAND ahead of host reads
   wire erase_from_init = pwr_blk_go && (init_ptr_q[erase_die_q] != ALL_BLOCKS);
+  wire [FREE_CNT_W-1:0] erase_die_free;
+  wire [BLK_W:0] erase_die_free_wide = {{(BLK_W + 1 - FREE_CNT_W) {1'b0}}, erase_die_free};
+  wire erase_die_wants = (erase_die_free_wide < reg_gc_high) || !ready_q;
+  wire erase_from_blank = pwr_blk_go && !erase_from_init && !erase_nonempty &&
+      blank_left_q[erase_die_q] && erase_die_wants;
   wire erase_candidate = !init_busy_q && !erasing_q[erase_die_q] && pwr_blk_go &&
-      (erase_from_init || erase_nonempty);
+      (erase_from_init || erase_from_blank || erase_nonempty);
   wire reserve_needed;
+  wire [NUM_DIES-1:0] water_need;
   wire reserve_candidate = !init_busy_q && reserve_needed;
 
   // A query slot is forced every QUERY_PERIOD cycles, so BLOCK_INFO follows BLOCK_SELECT in time
@@ -538,15 +570,20 @@ module iol_block (
   assign take_mark = slot_after_pres && !take_vdone && mark_q && !conflict(
       mark_die, mark_blk, 1'b0, p1_busy, p1_die_q, p1_blk_q
   );
-  wire take_alloc_pwr = slot_after_pres && !take_vdone && !take_mark && alloc_pwr_valid && !conflict(
+  // A new allocation waits for a retry and for the allocation ahead of it, so answers stay in order
+  wire alloc_in_p1 = p1_valid_q && (p1_code_q == OPC_ALLOC);
+  wire alloc_slot = slot_after_pres && !take_vdone && !take_mark;
+  wire take_retry = alloc_slot && retry_q && !conflict(
+      retry_die_q, p1_blk_q, 1'b1, p1_busy, p1_die_q, p1_blk_q
+  );
+  wire alloc_open_slot = alloc_slot && !retry_q && !alloc_in_p1;
+  wire take_alloc_pwr = alloc_open_slot && alloc_pwr_valid && !conflict(
       alloc_pwr_die, p1_blk_q, 1'b1, p1_busy, p1_die_q, p1_blk_q
   );
-  wire take_alloc_pgw = slot_after_pres && !take_vdone && !take_mark && !take_alloc_pwr && alloc_pgw_valid &&
-      !conflict(
+  wire take_alloc_pgw = alloc_open_slot && !take_alloc_pwr && alloc_pgw_valid && !conflict(
       alloc_pgw_die, p1_blk_q, 1'b1, p1_busy, p1_die_q, p1_blk_q
   );
-  wire slot_after_alloc = slot_after_pres && !take_vdone && !take_mark && !take_alloc_pwr &&
-      !take_alloc_pgw;
+  wire slot_after_alloc = alloc_slot && !take_retry && !take_alloc_pwr && !take_alloc_pgw;
   wire vic_list_valid = (vic_list_q != LIST_NONE);
   wire take_vpick = slot_after_alloc && (vic_state_q == VIC_PICK) && !conflict(
       vic_die_q, p1_blk_q, 1'b1, p1_busy, p1_die_q, p1_blk_q
@@ -589,6 +626,7 @@ module iol_block (
   reg [STREAM_W-1:0] p0_stream;
   reg [VCOUNT_W-1:0] p0_count;
   reg [LIST_W-1:0] p0_list;
+  reg [FREE_CNT_W-1:0] p0_tries;
 
   always @(*) begin
     p0_valid = 1'b1;
@@ -600,6 +638,7 @@ module iol_block (
     p0_stream = alloc_pgw_data[ALLOC_W-1:DIE_W];
     p0_count = vc_data[VCOUNT_W:1];
     p0_list = reinsert_list_q;
+    p0_tries = {FREE_CNT_W{1'b0}};
     if (take_reinsert) begin
       p0_code = OPC_INSERT;
       p0_die  = reinsert_die_q;
@@ -634,6 +673,12 @@ module iol_block (
       p0_die  = mark_die;
       p0_blk  = mark_blk;
       p0_list = {2'b00, mark_kind_q};
+    end else if (take_retry) begin
+      p0_code   = OPC_ALLOC;
+      p0_die    = retry_die_q;
+      p0_flag   = retry_pwr_q;
+      p0_stream = retry_stream_q;
+      p0_tries  = retry_tries_q;
     end else if (take_alloc_pwr) begin
       p0_code   = OPC_ALLOC;
       p0_die    = alloc_pwr_die;
@@ -646,12 +691,26 @@ module iol_block (
       p0_code = OPC_VIC_PICK;
       p0_die  = vic_die_q;
       p0_list = vic_list_q;
-      p0_blk  = vic_list_valid ? pick_head : {BLK_IDX_W{1'b0}};
+      p0_flag = vic_cold_q;
+      if (vic_cold_q) begin
+        p0_blk = vic_cold_blk_q;
+      end else if (vic_list_valid) begin
+        p0_blk = pick_head;
+      end else begin
+        p0_blk = {BLK_IDX_W{1'b0}};
+      end
     end else if (take_erase) begin
       p0_code = OPC_ERASE_START;
       p0_die  = erase_die_q;
-      p0_flag = erase_from_init;
-      p0_blk  = erase_from_init ? init_ptr_q[erase_die_q][BLK_IDX_W-1:0] : erase_head;
+      p0_flag = erase_from_init || erase_from_blank;
+      p0_list = {{(LIST_W - 1) {1'b0}}, erase_from_blank};
+      if (erase_from_init) begin
+        p0_blk = init_ptr_q[erase_die_q][BLK_IDX_W-1:0];
+      end else if (erase_from_blank) begin
+        p0_blk = blank_ptr_q[erase_die_q][BLK_IDX_W-1:0];
+      end else begin
+        p0_blk = erase_head;
+      end
     end else if (take_reserve) begin
       p0_code = OPC_RESERVE;
       p0_die  = reserve_die_q;
@@ -663,8 +722,10 @@ module iol_block (
   // Block storage
   wire [TBL_ADDR_W-1:0] rd_addr = {p0_die[DIE_IDX_W-1:0], p0_blk};
   wire [TW_W-1:0] tbl_rd;
-  wire [BLK_IDX_W-1:0] free_rd;
+  wire [ENTRY_W-1:0] free_rd;
   wire [ECOUNT_W-1:0] ecount_rd;
+  wire [ECOUNT_W-1:0] ecount_next = (&ecount_rd) ? ecount_rd : ecount_rd + 1'b1;
+  wire [31:0] ecount_wide = {{(32 - ECOUNT_W) {1'b0}}, ecount_rd};
 
   reg tbl_we;
   reg [TBL_ADDR_W-1:0] tbl_wa;
@@ -692,12 +753,12 @@ module iol_block (
       .WIDTH(ECOUNT_W)
   ) u_ecount_ram (
       .clk(clk),
-      .rd_en(take_cpl),
+      .rd_en(p0_valid),
       .rd_addr(rd_addr),
       .rd_data(ecount_rd),
       .wr_en(ecount_we || init_busy_q),
       .wr_addr(init_busy_q ? init_addr_q : p1_addr),
-      .wr_data(init_busy_q ? {ECOUNT_W{1'b0}} : ecount_rd + 1'b1)
+      .wr_data(init_busy_q ? {ECOUNT_W{1'b0}} : ecount_next)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -717,6 +778,7 @@ module iol_block (
     p1_stream_q <= p0_stream;
     p1_count_q  <= p0_count;
     p1_list_q   <= p0_list;
+    p1_tries_q  <= p0_tries;
   end
 
   // Stage 1: act on the block
@@ -746,10 +808,13 @@ module iol_block (
   reg alloc_from_reserve;
   reg alloc_from_pool;
   reg alloc_advance;
+  reg pool_rotate;
   reg vic_rsp;
   reg vic_ok;
   reg erase_issue;
   reg init_skip;
+  reg blank_skip;
+  reg blank_found;
   reg erase_done;
   reg erase_fail;
   reg reserve_fill;
@@ -765,10 +830,18 @@ module iol_block (
   wire [PAGE_IDX_W-1:0] open_page = open_page_q[stream_slot];
   wire [FREE_CNT_W-1:0] die_free;
   wire die_reserve_valid;
-  wire [BLK_IDX_W-1:0] die_reserve_blk;
+  wire [ENTRY_W-1:0] die_reserve_entry;
+  wire [BLK_IDX_W-1:0] die_reserve_blk = die_reserve_entry[BLK_IDX_W-1:0];
+  wire [BLK_IDX_W-1:0] free_blk = free_rd[BLK_IDX_W-1:0];
+  wire [ECOUNT_W-1:0] free_count = free_rd[ENTRY_W-1:BLK_IDX_W];
+  wire free_worn;
+  wire [FREE_CNT_W-1:0] next_tries = p1_tries_q + 1'b1;
+  wire pool_spare = next_tries < die_free;
   wire [BLK_W:0] die_free_wide = {{(BLK_W + 1 - FREE_CNT_W) {1'b0}}, die_free};
   wire pool_allowed = (p1_stream == STREAM_HOST) ? (die_free_wide > reg_gc_reserve) :
       (die_free != {FREE_CNT_W{1'b0}});
+  wire die_wants = (die_free_wide < reg_gc_high) || !ready_q;
+  wire blank_pass = p1_list_q[0];
 
   always @(*) begin
     tbl_we = 1'b0;
@@ -789,10 +862,13 @@ module iol_block (
     alloc_from_reserve = 1'b0;
     alloc_from_pool = 1'b0;
     alloc_advance = 1'b0;
+    pool_rotate = 1'b0;
     vic_rsp = 1'b0;
     vic_ok = 1'b0;
     erase_issue = 1'b0;
     init_skip = 1'b0;
+    blank_skip = 1'b0;
+    blank_found = 1'b0;
     erase_done = 1'b0;
     erase_fail = 1'b0;
     reserve_fill = 1'b0;
@@ -852,7 +928,16 @@ module iol_block (
         end
         OPC_VIC_PICK: begin
           vic_rsp = 1'b1;
-          if ((p1_list_q != LIST_NONE) && check_nonempty) begin
+          if (p1_flag_q) begin
+            // Take the cold block out of the middle of its bin
+            if ((t_state == ST_CLOSED) && !t_held && in_bin(t_list)) begin
+              vic_ok = 1'b1;
+              list_remove = 1'b1;
+              list_sel = t_list;
+              tbl_we = 1'b1;
+              tbl_wd = {t_state, LIST_NONE, 1'b1, t_idle, t_vcount};
+            end
+          end else if ((p1_list_q != LIST_NONE) && check_nonempty) begin
             vic_ok   = 1'b1;
             list_pop = 1'b1;
             tbl_we   = 1'b1;
@@ -860,15 +945,18 @@ module iol_block (
           end
         end
         OPC_ERASE_START: begin
-          if (!p1_flag_q || (t_state == ST_UNKNOWN)) begin
+          if (!p1_flag_q || ((t_state == ST_UNKNOWN) && (blank_pass || die_wants))) begin
             erase_issue = 1'b1;
             list_pop = !p1_flag_q;
             list_sel = LIST_ERASE;
             tbl_we = 1'b1;
             tbl_wd = {ST_ERASING, LIST_NONE, 2'b01, {VCOUNT_W{1'b0}}};
+          end else if (blank_pass) begin
+            blank_skip = 1'b1;
           end else begin
             // A block that holds data joins its list instead of being erased
             init_skip = 1'b1;
+            blank_found = (t_state == ST_UNKNOWN);
             if ((t_state == ST_CLOSED) && t_held) begin
               target = list_for(ST_CLOSED, t_idle, t_vcount);
               tbl_we = 1'b1;
@@ -911,11 +999,15 @@ module iol_block (
             alloc_open = 1'b1;
             alloc_from_reserve = 1'b1;
             alloc_blk = die_reserve_blk;
+          end else if (pool_allowed && free_worn && pool_spare) begin
+            // Send a worn block to the back of the pool and try again
+            alloc_rsp   = 1'b0;
+            pool_rotate = 1'b1;
           end else if (pool_allowed) begin
             alloc_ok = 1'b1;
             alloc_open = 1'b1;
             alloc_from_pool = 1'b1;
-            alloc_blk = free_rd;
+            alloc_blk = free_blk;
           end
           if (alloc_open) begin
             alloc_page = {PAGE_IDX_W{1'b0}};
@@ -974,13 +1066,21 @@ module iol_block (
       open_valid_q <= {NUM_DIES * NSTREAMS{1'b0}};
       erasing_q <= {NUM_DIES{1'b0}};
       reinsert_q <= 1'b0;
+      retry_q <= 1'b0;
       erase_die_q <= {DIE_W{1'b0}};
       reserve_die_q <= {DIE_W{1'b0}};
+      blank_left_q <= {NUM_DIES{1'b0}};
       for (die_index = 0; die_index < NUM_DIES; die_index = die_index + 1) begin
-        init_ptr_q[die_index] <= {FREE_CNT_W{1'b0}};
+        init_ptr_q[die_index]  <= {FREE_CNT_W{1'b0}};
+        blank_ptr_q[die_index] <= {FREE_CNT_W{1'b0}};
       end
     end else begin
       reinsert_q <= reinsert_set;
+      if (pool_rotate) begin
+        retry_q <= 1'b1;
+      end else if (take_retry) begin
+        retry_q <= 1'b0;
+      end
       erase_die_q <= (erase_die_q == LAST_DIE) ? {DIE_W{1'b0}} : erase_die_q + 1'b1;
       reserve_die_q <= (reserve_die_q == LAST_DIE) ? {DIE_W{1'b0}} : reserve_die_q + 1'b1;
 
@@ -1004,12 +1104,22 @@ module iol_block (
       // Erases
       if (erase_issue) begin
         erasing_q[d1] <= 1'b1;
-        if (p1_flag_q) begin
-          init_ptr_q[d1] <= init_ptr_q[d1] + 1'b1;
-        end
       end
-      if (init_skip) begin
+      if ((erase_issue && p1_flag_q && !blank_pass) || init_skip) begin
         init_ptr_q[d1] <= init_ptr_q[d1] + 1'b1;
+      end
+      if (blank_found) begin
+        blank_left_q[d1] <= 1'b1;
+      end
+
+      // The blank pass ends once it has passed every block, each blank one by erasing it
+      if ((erase_issue && p1_flag_q && blank_pass) || blank_skip) begin
+        if (blank_ptr_q[d1] == ALL_BLOCKS - 1'b1) begin
+          blank_ptr_q[d1]  <= {FREE_CNT_W{1'b0}};
+          blank_left_q[d1] <= 1'b0;
+        end else begin
+          blank_ptr_q[d1] <= blank_ptr_q[d1] + 1'b1;
+        end
       end
       if (erase_done) begin
         erasing_q[d1] <= 1'b0;
@@ -1018,6 +1128,12 @@ module iol_block (
   end
 
   always @(posedge clk) begin
+    if (pool_rotate) begin
+      retry_die_q    <= d1;
+      retry_stream_q <= p1_stream;
+      retry_pwr_q    <= p1_flag_q;
+      retry_tries_q  <= next_tries;
+    end
     if (reinsert_set) begin
       reinsert_die_q  <= d1;
       reinsert_blk_q  <= b1;
@@ -1065,10 +1181,23 @@ module iol_block (
     end
   end
 
+  // A die due for static wear leveling gets its cold block, unless a retiring block waits
+  wire [NUM_DIES-1:0] wear_need;
+  wire [BLK_IDX_W-1:0] cold_blk;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vic_cold_q <= 1'b0;
+    end else if (chooser_done) begin
+      vic_cold_q <= wear_need[chooser_die] && (chooser_list != LIST_RETIRE);
+    end
+  end
+
   always @(posedge clk) begin
     if (chooser_done) begin
-      vic_die_q  <= chooser_die;
-      vic_list_q <= chooser_list;
+      vic_die_q      <= chooser_die;
+      vic_list_q     <= chooser_list;
+      vic_cold_blk_q <= cold_blk;
     end
   end
 
@@ -1083,6 +1212,7 @@ module iol_block (
   reg err_valid_q;
   reg [ERR_INFO_W-1:0] err_info_q;
   reg [ST_W-1:0] query_state_q;
+  reg [11:0] query_ecount_q;
 
   function [PFA_W-1:0] block_pfa;
     input [DIE_W-1:0] die;
@@ -1107,6 +1237,7 @@ module iol_block (
       vic_rsp_valid_q <= 1'b0;
       err_valid_q <= 1'b0;
       query_state_q <= ST_UNKNOWN;
+      query_ecount_q <= 12'd0;
       alloc_ok_q <= 1'b0;
       vic_ok_q <= 1'b0;
     end else begin
@@ -1119,13 +1250,14 @@ module iol_block (
       if (p1_valid_q && (p1_code_q == OPC_QUERY)) begin
         // A held drain block shows as closed
         query_state_q <= (t_state == ST_DRAIN) ? ST_CLOSED : t_state;
+        query_ecount_q <= (ecount_wide > 32'hfff) ? 12'hfff : ecount_wide[11:0];
       end
     end
   end
 
   always @(posedge clk) begin
     alloc_pfa_q <= block_pfa(d1, alloc_blk, alloc_page);
-    vic_pfa_q   <= block_pfa(d1, sel_head, {PAGE_IDX_W{1'b0}});
+    vic_pfa_q   <= block_pfa(d1, p1_flag_q ? b1 : sel_head, {PAGE_IDX_W{1'b0}});
     err_info_q  <= {{(ERR_INFO_W - PFA_W) {1'b0}}, block_pfa(d1, b1, {PAGE_IDX_W{1'b0}})};
   end
 
@@ -1142,6 +1274,7 @@ module iol_block (
   assign blk_err_code = ERR_ERASE_FAIL;
   assign blk_err_info = err_info_q;
   assign blk_query_state = {1'b0, query_state_q};
+  assign blk_query_ecount = query_ecount_q;
 
   // Erase commands to the scheduler, at most one per die in flight
   wire unused_ers_in_ready;
@@ -1167,10 +1300,8 @@ module iol_block (
   assign blk_ers_pfa = ers_data[ERS_W-1:NTAG_W];
   assign blk_ers_tag = ers_data[NTAG_W-1:0];
 
-  // Static wear leveling is not built, and the queue fields below are not needed
+  // The queue fields below are not needed
   wire unused_inputs = ^{
-    reg_wear_delta,
-    reg_wear_enable,
     pres_pgw_data[PFA_PAGE_LSB:1],
     pres_pwr_data[PFA_PAGE_LSB:1],
     cpl_data[CPL_W-1:DIE_W+1],
@@ -1180,33 +1311,84 @@ module iol_block (
   // Free pools, drain reserves, readiness and GC demand
   iol_block_pool #(
       .NUM_DIES(NUM_DIES),
-      .BLOCKS  (BLOCKS)
+      .BLOCKS  (BLOCKS),
+      .ECOUNT_W(ECOUNT_W)
   ) u_pool (
       .clk(clk),
       .rst_n(rst_n),
       .reg_gc_low(reg_gc_low),
       .reg_gc_high(reg_gc_high),
       .reg_gc_reserve(reg_gc_reserve),
-      .read_en(take_alloc_pgw || take_alloc_pwr || take_reserve),
+      .read_en(take_alloc_pgw || take_alloc_pwr || take_retry || take_reserve),
       .read_die(p0_die),
       .die(d1),
-      .pop(alloc_from_pool || reserve_fill),
-      .push(free_we),
-      .push_blk(b1),
+      .pop(alloc_from_pool || reserve_fill || pool_rotate),
+      .push(free_we || pool_rotate),
+      .push_entry(pool_rotate ? free_rd : {ecount_next, b1}),
       .reserve_fill(reserve_fill),
       .reserve_take(alloc_from_reserve),
-      .pop_blk(free_rd),
+      .pop_entry(free_rd),
       .die_free(die_free),
       .die_reserve_valid(die_reserve_valid),
-      .die_reserve_blk(die_reserve_blk),
+      .die_reserve_entry(die_reserve_entry),
       .candidate_die(reserve_die_q),
+      .erase_die(erase_die_q),
+      .erase_die_free(erase_die_free),
       .candidate_needs_reserve(reserve_needed),
       .blk_free_blocks(blk_free_blocks),
       .blk_reserve_low(blk_reserve_low),
       .blk_ready(ready_q),
-      .blk_gc_need(blk_gc_need)
+      .blk_gc_need(water_need)
   );
 
   assign blk_ready = ready_q;
+  assign blk_gc_need = water_need | (wear_need & {NUM_DIES{ready_q}});
+
+  // Erase-count changes: pool entries and departures, and closed blocks entering or leaving a bin
+  wire old_in_bin = (t_state == ST_CLOSED) && in_bin(t_list);
+  wire new_in_bin = (tbl_wd[TW_STATE_LSB+:ST_W] == ST_CLOSED) && in_bin(tbl_wd[TW_LIST_LSB+:LIST_W]);
+  wire table_same_block = p1_valid_q && tbl_we && (tbl_wa == p1_addr);
+  wire wear_enter = table_same_block && !old_in_bin && new_in_bin;
+  wire wear_leave = table_same_block && old_in_bin && !new_in_bin;
+  wire wear_pop = alloc_from_pool || alloc_from_reserve;
+  reg [ECOUNT_W-1:0] wear_count;
+
+  always @(*) begin
+    if (alloc_from_reserve) begin
+      wear_count = die_reserve_entry[ENTRY_W-1:BLK_IDX_W];
+    end else if (alloc_from_pool) begin
+      wear_count = free_count;
+    end else if (free_we) begin
+      wear_count = ecount_next;
+    end else begin
+      wear_count = ecount_rd;
+    end
+  end
+
+  iol_block_wear #(
+      .NUM_DIES(NUM_DIES),
+      .BLOCKS  (BLOCKS),
+      .ECOUNT_W(ECOUNT_W)
+  ) u_wear (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_wear_delta(reg_wear_delta),
+      .reg_wear_enable(reg_wear_enable),
+      .init_busy(init_busy_q),
+      .init_addr(init_addr_q),
+      .event_die(d1),
+      .event_blk(wear_pop ? alloc_blk : b1),
+      .event_count(wear_count),
+      .event_push(free_we),
+      .event_pop(wear_pop),
+      .event_enter(wear_enter),
+      .event_leave(wear_leave),
+      .worn_die(d1),
+      .worn_count(free_count),
+      .worn(free_worn),
+      .cold_die(chooser_die),
+      .cold_blk(cold_blk),
+      .wear_need(wear_need)
+  );
 
 endmodule

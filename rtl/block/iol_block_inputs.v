@@ -82,6 +82,7 @@ module iol_block_inputs (
   localparam [PAGE_IDX_W-1:0] LAST_PAGE = {PAGE_IDX_W{1'b1}};
   localparam AGE_W = 6;
   localparam [AGE_W-1:0] PRES_HOLD = 6'd32;
+  localparam FAIL_CNT_W = $clog2(PRES_DEPTH + 1);
 
   input clk;
   input rst_n;
@@ -273,8 +274,54 @@ module iol_block_inputs (
       .count(unused_vdone_count)
   );
 
+  // Count the failed results queued per die. An allocation for the die waits for them, because a
+  // failed result is held above while the next page of its block could be asked for.
+  reg [FAIL_CNT_W-1:0] pgw_fail_q[0:NUM_DIES-1];
+  reg [FAIL_CNT_W-1:0] pwr_fail_q[0:NUM_DIES-1];
+  wire [DIE_W-1:0] pgw_fail_in_die = pgw_pres_pfa[PFA_W-1:PFA_DIE_LSB];
+  wire [DIE_W-1:0] pwr_fail_in_die = pwr_pres_pfa[PFA_W-1:PFA_DIE_LSB];
+  wire [DIE_W-1:0] pgw_fail_out_die = pres_pgw_data[PRES_W-1:PRES_W-DIE_W];
+  wire [DIE_W-1:0] pwr_fail_out_die = pres_pwr_data[PRES_W-1:PRES_W-DIE_W];
+  wire pgw_fail_in = pgw_pres_valid && !pgw_pres_pass;
+  wire pwr_fail_in = pwr_pres_valid && !pwr_pres_pass;
+  wire pgw_fail_out = pres_pgw_pop && !pres_pgw_data[0];
+  wire pwr_fail_out = pres_pwr_pop && !pres_pwr_data[0];
+  integer fail_index;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (fail_index = 0; fail_index < NUM_DIES; fail_index = fail_index + 1) begin
+        pgw_fail_q[fail_index] <= {FAIL_CNT_W{1'b0}};
+        pwr_fail_q[fail_index] <= {FAIL_CNT_W{1'b0}};
+      end
+    end else begin
+      for (fail_index = 0; fail_index < NUM_DIES; fail_index = fail_index + 1) begin
+        case ({
+          pgw_fail_in && (pgw_fail_in_die == fail_index[DIE_W-1:0]),
+          pgw_fail_out && (pgw_fail_out_die == fail_index[DIE_W-1:0])
+        })
+          2'b10: pgw_fail_q[fail_index] <= pgw_fail_q[fail_index] + 1'b1;
+          2'b01: pgw_fail_q[fail_index] <= pgw_fail_q[fail_index] - 1'b1;
+          default: begin
+          end
+        endcase
+        case ({
+          pwr_fail_in && (pwr_fail_in_die == fail_index[DIE_W-1:0]),
+          pwr_fail_out && (pwr_fail_out_die == fail_index[DIE_W-1:0])
+        })
+          2'b10: pwr_fail_q[fail_index] <= pwr_fail_q[fail_index] + 1'b1;
+          2'b01: pwr_fail_q[fail_index] <= pwr_fail_q[fail_index] - 1'b1;
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
   // Allocation and victim requests
   wire alloc_pgw_in_ready;
+  wire alloc_pgw_head_valid;
+  wire alloc_pwr_head_valid;
 
   iol_skid #(
       .WIDTH(ALLOC_W)
@@ -284,12 +331,14 @@ module iol_block_inputs (
       .in_valid(pgw_alloc_valid && ready),
       .in_ready(alloc_pgw_in_ready),
       .in_data({pgw_alloc_stream, pgw_alloc_die}),
-      .out_valid(alloc_pgw_valid),
+      .out_valid(alloc_pgw_head_valid),
       .out_ready(alloc_pgw_pop),
       .out_data(alloc_pgw_data)
   );
 
   assign blk_pgw_alloc_ready = alloc_pgw_in_ready && ready;
+  assign alloc_pgw_valid = alloc_pgw_head_valid &&
+      (pgw_fail_q[alloc_pgw_data[DIE_W-1:0]] == {FAIL_CNT_W{1'b0}});
 
   wire alloc_pwr_in_ready;
 
@@ -301,12 +350,14 @@ module iol_block_inputs (
       .in_valid(pwr_alloc_valid && ready),
       .in_ready(alloc_pwr_in_ready),
       .in_data({pwr_alloc_stream, pwr_alloc_die}),
-      .out_valid(alloc_pwr_valid),
+      .out_valid(alloc_pwr_head_valid),
       .out_ready(alloc_pwr_pop),
       .out_data(alloc_pwr_data)
   );
 
   assign blk_pwr_alloc_ready = alloc_pwr_in_ready && ready;
+  assign alloc_pwr_valid = alloc_pwr_head_valid &&
+      (pwr_fail_q[alloc_pwr_data[DIE_W-1:0]] == {FAIL_CNT_W{1'b0}});
 
   wire vic_in_ready;
 

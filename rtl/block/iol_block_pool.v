@@ -14,16 +14,19 @@ module iol_block_pool (
     die,
     pop,
     push,
-    push_blk,
+    push_entry,
     reserve_fill,
     reserve_take,
-    pop_blk,
+    pop_entry,
     die_free,
     die_reserve_valid,
-    die_reserve_blk,
+    die_reserve_entry,
     // drain reserve candidate
     candidate_die,
     candidate_needs_reserve,
+    // erase candidate
+    erase_die,
+    erase_die_free,
     // status
     blk_free_blocks,
     blk_reserve_low,
@@ -33,12 +36,14 @@ module iol_block_pool (
 
   parameter NUM_DIES = 16;
   parameter BLOCKS = 2048;
+  parameter ECOUNT_W = 16;
 
   `include "iol_defs.vh"
 
   localparam BLK_IDX_W = $clog2(BLOCKS);
   localparam DIE_IDX_W = (NUM_DIES > 1) ? $clog2(NUM_DIES) : 1;
   localparam FREE_CNT_W = BLK_IDX_W + 1;
+  localparam ENTRY_W = ECOUNT_W + BLK_IDX_W;
 
   input clk;
   input rst_n;
@@ -53,51 +58,55 @@ module iol_block_pool (
   input [DIE_W-1:0] die;
   input pop;
   input push;
-  input [BLK_IDX_W-1:0] push_blk;
+  input [ENTRY_W-1:0] push_entry;
   input reserve_fill;
   input reserve_take;
-  output [BLK_IDX_W-1:0] pop_blk;
+  output [ENTRY_W-1:0] pop_entry;
   output [FREE_CNT_W-1:0] die_free;
   output die_reserve_valid;
-  output [BLK_IDX_W-1:0] die_reserve_blk;
+  output [ENTRY_W-1:0] die_reserve_entry;
 
   input [DIE_W-1:0] candidate_die;
   output candidate_needs_reserve;
+
+  input [DIE_W-1:0] erase_die;
+  output [FREE_CNT_W-1:0] erase_die_free;
 
   output [BLOCK_ID_W:0] blk_free_blocks;
   output blk_reserve_low;
   output blk_ready;
   output [NUM_DIES-1:0] blk_gc_need;
 
-  // Free FIFO per die, in one RAM
+  // Free FIFO per die in one RAM, each entry with its erase count
   reg [BLK_IDX_W-1:0] head_q[0:NUM_DIES-1];
   reg [BLK_IDX_W-1:0] tail_q[0:NUM_DIES-1];
   reg [FREE_CNT_W-1:0] count_q[0:NUM_DIES-1];
   reg [BLOCK_ID_W:0] total_q;
   reg [NUM_DIES-1:0] reserve_valid_q;
-  reg [BLK_IDX_W-1:0] reserve_blk_q[0:NUM_DIES-1];
+  reg [ENTRY_W-1:0] reserve_entry_q[0:NUM_DIES-1];
 
   iol_ram_1r1w #(
       .DEPTH(NUM_DIES * BLOCKS),
-      .WIDTH(BLK_IDX_W)
+      .WIDTH(ENTRY_W)
   ) u_free_ram (
       .clk(clk),
       .rd_en(read_en),
       .rd_addr({read_die[DIE_IDX_W-1:0], head_q[read_die]}),
-      .rd_data(pop_blk),
+      .rd_data(pop_entry),
       .wr_en(push),
       .wr_addr({die[DIE_IDX_W-1:0], tail_q[die]}),
-      .wr_data(push_blk)
+      .wr_data(push_entry)
   );
 
   assign die_free = count_q[die];
   assign die_reserve_valid = reserve_valid_q[die];
-  assign die_reserve_blk = reserve_blk_q[die];
+  assign die_reserve_entry = reserve_entry_q[die];
   assign candidate_needs_reserve = !reserve_valid_q[candidate_die] &&
       (count_q[candidate_die] != {FREE_CNT_W{1'b0}});
   assign blk_free_blocks = total_q;
+  assign erase_die_free = count_q[erase_die];
 
-  // Pop, push and the drain reserve
+  // Pop, push and the drain reserve, where a pop with a push sends the head to the tail
   integer die_index;
 
   always @(posedge clk or negedge rst_n) begin
@@ -111,12 +120,16 @@ module iol_block_pool (
       end
     end else begin
       if (pop) begin
-        head_q[die]  <= head_q[die] + 1'b1;
+        head_q[die] <= head_q[die] + 1'b1;
+      end
+      if (push) begin
+        tail_q[die] <= tail_q[die] + 1'b1;
+      end
+      if (pop && !push) begin
         count_q[die] <= count_q[die] - 1'b1;
         total_q      <= total_q - 1'b1;
       end
-      if (push) begin
-        tail_q[die]  <= tail_q[die] + 1'b1;
+      if (push && !pop) begin
         count_q[die] <= count_q[die] + 1'b1;
         total_q      <= total_q + 1'b1;
       end
@@ -131,7 +144,7 @@ module iol_block_pool (
 
   always @(posedge clk) begin
     if (reserve_fill) begin
-      reserve_blk_q[die] <= pop_blk;
+      reserve_entry_q[die] <= pop_entry;
     end
   end
 

@@ -47,6 +47,7 @@ module iol_regs (
     reg_query_block,
     map_query_vcount,
     blk_query_state,
+    blk_query_ecount,
     // error log sources
     hst_err_valid,
     hst_err_code,
@@ -147,6 +148,7 @@ module iol_regs (
   output [BLOCK_ID_W-1:0] reg_query_block;
   input [VCOUNT_W-1:0] map_query_vcount;
   input [3:0] blk_query_state;
+  input [11:0] blk_query_ecount;
 
   input hst_err_valid;
   input [ERR_CODE_W-1:0] hst_err_code;
@@ -568,7 +570,9 @@ module iol_regs (
       REG_CACHE_GEOMETRY: read_value = {8'd0, MISS_ENTRIES[7:0], NUM_WAYS[7:0], LOG2_SETS[7:0]};
       REG_BLOCK_SELECT: read_value = block_select_q;
       REG_BLOCK_INFO:
-      read_value = {12'd0, blk_query_state, {(16 - VCOUNT_W) {1'b0}}, map_query_vcount};
+      read_value = {
+        blk_query_ecount, blk_query_state, {(16 - VCOUNT_W) {1'b0}}, map_query_vcount
+      };
       REG_RECOVERY_STATUS: read_value = {{(32 - REC_STATE_W) {1'b0}}, pwr_rec_state};
       REG_RECOVERY_CYCLES: read_value = rec_cycles_q;
       REG_GC_BLOCKS: read_value = gc_blocks_q;
