@@ -257,6 +257,11 @@ module tb_iol_dir;
   int             m_credits;
   int             m_frames;
   int             m_lines;
+  // Lines the operation just ahead may add beyond its true change, which a write's line budget
+  // check counts, because the design counts that operation's change a stage later
+  int             line_slack_ahead;
+  int             line_slack_next;
+  int             line_slack_prev;
 
   // Bench state
   longint         cycle;
@@ -281,6 +286,9 @@ module tb_iol_dir;
   int             resets_done;
   int             reload_tag;
   bit             lines_check;
+  bit             lines_check_next;
+  bit             frames_check;
+  int             lines_expected_next;
   bit             trace;
   int             lines_expected;
   int             frames_expected;
@@ -424,12 +432,14 @@ module tb_iol_dir;
           end
         end else if (!space_ok) begin
           e.code = DRSP_REFUSED;
-        end else if (m_credits == 0) begin
+        end else if (m_credits == 0 || (hit < 0 && spare == 0)) begin
+          // Goes around with no free entry, or with no way to take in a full set
           e.code = DRSP_AROUND;
           e.event_valid = 1;
           e.event_code = MEV_READ_AROUND;
           e.event_way = 0;
-        end else if (hit >= 0 || spare != 0) begin
+          e.demand = (hit < 0) && (spare == 0);
+        end else begin
           int way = hit;
           if (way < 0) begin
             way = plru_victim(m_plru[set], spare);
@@ -442,8 +452,6 @@ module tb_iol_dir;
           e.event_way = way;
           m_credits--;
           m_plru[set] = plru_touch(m_plru[set], way);
-        end else begin
-          e.demand = 1;
         end
       end
 
@@ -456,7 +464,7 @@ module tb_iol_dir;
         bit filling = (hit >= 0) && m_way[set][hit].flags[WFLAG_FILLING];
         bit partial_new = !full && !line_valid;
         logic [15:0] spare = spare_ways(set);
-        bit budget_refuse = (!line_dirty && m_lines >= int'(reg_line_budget)) ||
+        bit budget_refuse = (!line_dirty && m_lines + line_slack_ahead >= int'(reg_line_budget)) ||
             (!frame_dirty && m_frames >= int'(reg_frame_budget));
         e.demand = (hit < 0) && (spare == 0);
         if ((filling && !line_valid) || e.demand || !dwr_ok || (partial_new && !space_ok) ||
@@ -516,6 +524,7 @@ module tb_iol_dir;
         end
         if (op.flags[DFLAG_POISON]) m_way[set][op.way].flags[WFLAG_POISON] = 1;
         m_lines += popcount(op.mask2 & ~old_dirty);
+        line_slack_next = popcount(op.mask2 & old_dirty);
         m_frames += int'(old_dirty == 0 && op.mask2 != 0);
         e.code = DRSP_DONE;
         report(e, set, op.way);
@@ -564,6 +573,7 @@ module tb_iol_dir;
         if (!keep) begin
           logic [63:0] cleaned = w.dmask & w.vmask;
           m_lines -= popcount(cleaned);
+          line_slack_next = popcount(cleaned);
           m_frames -= int'(w.dmask != 0 && (w.dmask & ~w.vmask) == 0);
           w.dmask = w.dmask & ~w.vmask;
         end
@@ -602,6 +612,7 @@ module tb_iol_dir;
         };
         m_way[set][op.way].flags[WFLAG_POISON] = op.flags[DFLAG_POISON];
         m_lines += popcount(op.mask2) - popcount(old_dirty);
+        line_slack_next = popcount(old_dirty);
         m_frames += int'(op.mask2 != 0) - int'(old_dirty != 0);
         e.code = DRSP_DONE;
         report(e, set, op.way);
@@ -633,17 +644,16 @@ module tb_iol_dir;
   task automatic check_outputs();
     expect_t e;
     bit due = (expect_q.size() != 0) && (expect_q[0].due == cycle);
-    if (lines_check && (int'(dir_dirty_lines) != lines_expected ||
-                        int'(dir_dirty_frames) != frames_expected)) begin
-      fail($sformatf(
-           "dirty frames %0d lines %0d, expected %0d %0d",
-           dir_dirty_frames,
-           dir_dirty_lines,
-           frames_expected,
-           lines_expected
-           ));
+    if (frames_check && int'(dir_dirty_frames) != frames_expected) begin
+      fail($sformatf("dirty frames %0d, expected %0d", dir_dirty_frames, frames_expected));
     end
-    lines_check = 0;
+    if (lines_check && int'(dir_dirty_lines) != lines_expected) begin
+      fail($sformatf("dirty lines %0d, expected %0d", dir_dirty_lines, lines_expected));
+    end
+    frames_check = 0;
+    lines_check = lines_check_next;
+    lines_expected = lines_expected_next;
+    lines_check_next = 0;
     if (expect_q.size() != 0 && expect_q[0].due < cycle) begin
       fail($sformatf("result of port %0d op %0d overdue", expect_q[0].port, expect_q[0].op_code));
       void'(expect_q.pop_front());
@@ -770,8 +780,9 @@ module tb_iol_dir;
     end
 
     // Dirty counts after this operation, which settle one cycle later
-    lines_check = 1;
-    lines_expected = e.lines;
+    lines_check_next = 1;
+    lines_expected_next = e.lines;
+    frames_check = 1;
     frames_expected = e.frames;
 
     // Stand-ins react to what they saw
@@ -996,6 +1007,9 @@ module tb_iol_dir;
     last_demand_cycle = -1000;
     last_demand_set = -1;
     lines_check = 0;
+    lines_check_next = 0;
+    frames_check = 0;
+    line_slack_prev = 0;
   endtask
 
   // Clock
@@ -1061,7 +1075,10 @@ module tb_iol_dir;
         op = current[taken_port];
         driving[taken_port] = 0;
         if (expect_q.size() != 0 && expect_q[$].set == set_of(op.lfn)) seen_bypass++;
+        line_slack_ahead = (last_take_cycle == cycle - 1) ? line_slack_prev : 0;
+        line_slack_next = 0;
         e = model(op, drm_drd_ready, drm_dwr_ready, mis_dir_space);
+        line_slack_prev = line_slack_next;
         e.due = cycle + LATENCY;
         if (trace) begin
           $display("cycle %0d: port %0d op %0d lfn %h line %0d -> %0d", cycle, op.port, op.code,

@@ -50,8 +50,9 @@ module iol_dir_chk #(
     input logic [15:0] match_s2,
     input logic credit_take_s2,
     input logic credit_return_q,
+    input logic credit_taken_q,
     input logic [$clog2(MISS_ENTRIES+1)-1:0] credits_q,
-    input logic [7:0] line_delta_s2,
+    input logic [7:0] line_delta_s3,
     input logic [7:0] line_pending_q,
     input logic frame_up_s2,
     input logic frame_down_s2,
@@ -130,7 +131,8 @@ module iol_dir_chk #(
       dir_mis_valid && dir_mis_code == MEV_READ_AROUND);
   a_demand_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dir_evc_demand_valid |-> dir_hst_rsp_valid && dir_hst_rsp_code == DRSP_REFUSED);
+      dir_evc_demand_valid |-> dir_hst_rsp_valid &&
+      (dir_hst_rsp_code == DRSP_REFUSED || dir_hst_rsp_code == DRSP_AROUND));
 
   // A frame sits in at most one way of its set
   a_one_match :
@@ -140,16 +142,19 @@ module iol_dir_chk #(
   a_credit_bound :
   assert property (@(posedge clk) disable iff (!rst_n) credits_q <= MISS_ENTRIES);
   a_credit_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) credit_take_s2 |-> credits_q != 0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      credit_take_s2 |-> int'(credits_q) > int'(credit_taken_q));
   a_credit_returned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      credit_return_q && !credit_take_s2 |-> credits_q < MISS_ENTRIES);
+      credit_return_q |-> int'(credits_q) - int'(credit_taken_q) < MISS_ENTRIES);
 
   // Dirty counts never wrap
   a_lines_floor :
   assert property (@(posedge clk) disable iff (!rst_n)
-      line_delta_s2[7] |-> int'(dirty_lines_q) >= -int'($signed(
-      line_delta_s2
+      line_delta_s3[7] |-> int'(dirty_lines_q) + int'($signed(
+      line_pending_q
+  )) >= -int'($signed(
+      line_delta_s3
   )));
   a_frames_floor :
   assert property (@(posedge clk) disable iff (!rst_n)

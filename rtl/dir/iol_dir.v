@@ -391,7 +391,6 @@ module iol_dir (
   reg  [             WAY_W-1:0] touch_way_s2;
   wire [            PLRU_W-1:0] plru_touched_s2;
   reg  [       LINE_MASK_W-1:0] count_bits_s2;
-  wire [           COUNT_W-1:0] count_s2;
 
   // Decision
   reg  [            DRSP_W-1:0] rsp_code_s2;
@@ -407,7 +406,11 @@ module iol_dir (
   reg  [             MEV_W-1:0] event_code_s2;
   reg                           credit_take_s2;
   reg                           demand_s2;
-  reg  [           DELTA_W-1:0] line_delta_s2;
+  reg                           line_inc_s2;
+  reg                           line_add_s2;
+  reg                           line_sub_s2;
+  reg                           line_reload_s2;
+  reg  [           DELTA_W-1:0] line_bound_s2;
   reg                           frame_up_s2;
   reg                           frame_down_s2;
   wire                          demand_fire_s2;
@@ -437,6 +440,14 @@ module iol_dir (
   reg  [             MEV_W-1:0] s3_event_code_q;
   reg  [       BYTE_MASK_W-1:0] s3_event_bmask_q;
   reg                           s3_demand_q;
+  reg  [       LINE_MASK_W-1:0] s3_count_bits_q;
+  reg                           s3_line_inc_q;
+  reg                           s3_line_add_q;
+  reg                           s3_line_sub_q;
+  reg  [           COUNT_W-1:0] s3_reload_count_q;
+  reg  [           DELTA_W-1:0] s3_line_bound_q;
+  wire [           COUNT_W-1:0] count_s3;
+  wire [           DELTA_W-1:0] line_delta_s3;
 
   // Update held one more cycle for the RAM read that missed it
   reg                           s4_way_we_q;
@@ -449,6 +460,7 @@ module iol_dir (
   // Counters
   reg  [        MISS_CNT_W-1:0] credits_q;
   reg                           credit_return_q;
+  reg                           credit_taken_q;
   reg  [          FRAMES_W-1:0] dirty_frames_q;
   reg  [                   1:0] frame_pending_q;
   reg  [            FRAMES_W:0] frame_room_q;
@@ -721,8 +733,8 @@ module iol_dir (
   end
 
   iol_dir_popcount u_change_count (
-      .bits (count_bits_s2),
-      .count(count_s2)
+      .bits (s3_count_bits_q),
+      .count(count_s3)
   );
 
   // Decide the operation
@@ -739,12 +751,14 @@ module iol_dir (
   wire any_spare = |spare_s2;
   wire full_line = &s2_mask_q;
   wire partial_new = !full_line && !line_valid;
-  wire no_credit = (credits_q == {MISS_CNT_W{1'b0}});
-  wire lines_full = ($signed(line_pending_wide) >= $signed(line_room_q));
+  wire no_credit = (credits_q == {MISS_CNT_W{1'b0}}) ||
+      ((credits_q == {{(MISS_CNT_W - 1) {1'b0}}, 1'b1}) && credit_taken_q);
+  wire [LINES_W:0] line_ahead = line_pending_wide +
+      {{(LINES_W + 1 - DELTA_W) {1'b0}}, s3_line_bound_q};
+  wire lines_full = ($signed(line_ahead) >= $signed(line_room_q));
   wire frames_full = ($signed(frame_pending_wide) >= $signed(frame_room_q));
   wire [WORD_W-1:0] fresh_word = {1'b1, s2_tag_bits, {(WORD_W - 1 - TAG_BITS) {1'b0}}};
   wire keep_dirty = op_flags[WFLAG_REDIRTY] || s2_flags_q[DFLAG_KEEP_DIRTY];
-  wire [DELTA_W-1:0] count_up = {1'b0, count_s2};
   wire [DELTA_W-1:0] count_reload = {1'b0, s2_mask2_count_q};
 
   always @(*) begin
@@ -762,7 +776,11 @@ module iol_dir (
     event_code_s2  = MEV_READ_WAIT;
     credit_take_s2 = 1'b0;
     demand_s2      = 1'b0;
-    line_delta_s2  = {DELTA_W{1'b0}};
+    line_inc_s2    = 1'b0;
+    line_add_s2    = 1'b0;
+    line_sub_s2    = 1'b0;
+    line_reload_s2 = 1'b0;
+    line_bound_s2  = {DELTA_W{1'b0}};
     frame_up_s2    = 1'b0;
     frame_down_s2  = 1'b0;
 
@@ -789,13 +807,15 @@ module iol_dir (
             end
           end else if (!s2_space_ok_q) begin
             rsp_code_s2 = DRSP_REFUSED;
-          end else if (no_credit) begin
-            // Read around the cache
+          end else if (no_credit || !(hit_s2 || any_spare)) begin
+            // Read around the cache when no entry or no way is free, and ask for room in a full
+            // set. Refusing the read would make it wait for a cleaning, longer than the miss bound.
             rsp_code_s2 = DRSP_AROUND;
             way_s2 = {WAY_W{1'b0}};
             event_s2 = 1'b1;
             event_code_s2 = MEV_READ_AROUND;
-          end else if (hit_s2 || any_spare) begin
+            demand_s2 = !hit_s2 && !any_spare;
+          end else begin
             // Start a fill, allocating a way when absent
             rsp_code_s2 = DRSP_MISS;
             way_s2 = hit_s2 ? hit_way_s2 : victim_s2;
@@ -807,8 +827,6 @@ module iol_dir (
             event_code_s2 = MEV_READ_NEW;
             credit_take_s2 = 1'b1;
             plru_we_s2 = 1'b1;
-          end else begin
-            demand_s2 = 1'b1;
           end
         end
 
@@ -848,7 +866,8 @@ module iol_dir (
             dwr_s2 = 1'b1;
             poison_s2 = hit_s2 && hit_flags[WFLAG_POISON];
             plru_we_s2 = 1'b1;
-            line_delta_s2 = {{(DELTA_W - 1) {1'b0}}, !line_dirty};
+            line_inc_s2 = !line_dirty;
+            line_bound_s2 = {{(DELTA_W - 1) {1'b0}}, !line_dirty};
             frame_up_s2 = !hit_dirty;
           end
         end
@@ -874,7 +893,8 @@ module iol_dir (
             word_new_s2[FLAG_LSB+WFLAG_POISON] = 1'b1;
           end
           way_we_s2 = 1'b1;
-          line_delta_s2 = count_up;
+          line_add_s2 = 1'b1;
+          line_bound_s2 = count_reload;
           frame_up_s2 = !op_dirty && (|s2_mask2_q);
         end
 
@@ -918,7 +938,7 @@ module iol_dir (
           if (!keep_dirty) begin
             // Lines still waiting for a fill stay dirty
             word_new_s2[DMASK_LSB+:LINE_MASK_W] = op_dmask & ~op_vmask;
-            line_delta_s2 = {DELTA_W{1'b0}} - count_up;
+            line_sub_s2 = 1'b1;
             frame_down_s2 = op_dirty && !(|(op_dmask & ~op_vmask));
           end
           way_we_s2 = 1'b1;
@@ -954,7 +974,9 @@ module iol_dir (
           word_new_s2[DMASK_LSB+:LINE_MASK_W] = s2_mask2_q;
           word_new_s2[FLAG_LSB+WFLAG_POISON] = s2_flags_q[DFLAG_POISON];
           way_we_s2 = 1'b1;
-          line_delta_s2 = count_reload - count_up;
+          line_sub_s2 = 1'b1;
+          line_reload_s2 = 1'b1;
+          line_bound_s2 = count_reload;
           frame_up_s2 = !op_dirty && (|s2_mask2_q);
           frame_down_s2 = op_dirty && !(|s2_mask2_q);
         end
@@ -982,21 +1004,31 @@ module iol_dir (
     end
   end
 
-  // Keep the miss credits
+  // Keep the miss credits. A credit taken by a decision leaves the count a cycle later, and the
+  // next decision counts it as gone.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credits_q       <= CREDITS_START;
       credit_return_q <= 1'b0;
+      credit_taken_q  <= 1'b0;
     end else begin
       credit_return_q <= mis_dir_credit;
-      credits_q <= credits_q - {{(MISS_CNT_W - 1) {1'b0}}, credit_take_s2} +
+      credit_taken_q <= credit_take_s2;
+      credits_q <= credits_q - {{(MISS_CNT_W - 1) {1'b0}}, credit_taken_q} +
           {{(MISS_CNT_W - 1) {1'b0}}, credit_return_q};
     end
   end
 
+  // Count the changed lines a stage after the decision
+  assign line_delta_s3 = {{(DELTA_W - 1) {1'b0}}, s3_line_inc_q} +
+      (s3_line_add_q ? {1'b0, count_s3} : {DELTA_W{1'b0}}) -
+      (s3_line_sub_q ? {1'b0, count_s3} : {DELTA_W{1'b0}}) + {1'b0, s3_reload_count_q};
+
   // The dirty counts take each change a cycle late, so the decision and the population count
-  // stay out of the adders. A budget check compares the pending change with the room left
-  // under the budget, which gives the same answer as the settled count.
+  // stay out of the adders. A frame budget check compares the pending change with the room left
+  // under the budget, which gives the same answer as the settled count. The line count runs a
+  // stage later still, so its check adds the largest change the operation just ahead can make.
+  // A write can then be refused by the lines that operation cleans, and it is retried.
   assign frame_pending_wide = {{(FRAMES_W - 1) {frame_pending_q[1]}}, frame_pending_q};
   assign frames_next = dirty_frames_q + frame_pending_wide[FRAMES_W-1:0];
   assign frame_room_next = {1'b0, reg_frame_budget} - {1'b0, frames_next};
@@ -1020,7 +1052,7 @@ module iol_dir (
       frame_pending_q <= {frame_down_s2 && !frame_up_s2, frame_up_s2 != frame_down_s2};
       frame_room_q    <= frame_room_next;
       dirty_lines_q   <= lines_next;
-      line_pending_q  <= line_delta_s2;
+      line_pending_q  <= line_delta_s3;
       line_room_q     <= line_room_next;
     end
   end
@@ -1028,25 +1060,35 @@ module iol_dir (
   // Register results and updates
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s3_valid_q   <= 1'b0;
-      s3_way_we_q  <= 1'b0;
-      s3_plru_we_q <= 1'b0;
-      s3_drd_q     <= 1'b0;
-      s3_dwr_q     <= 1'b0;
-      s3_event_q   <= 1'b0;
-      s3_demand_q  <= 1'b0;
-      s4_way_we_q  <= 1'b0;
-      s4_plru_we_q <= 1'b0;
+      s3_valid_q        <= 1'b0;
+      s3_way_we_q       <= 1'b0;
+      s3_plru_we_q      <= 1'b0;
+      s3_drd_q          <= 1'b0;
+      s3_dwr_q          <= 1'b0;
+      s3_event_q        <= 1'b0;
+      s3_demand_q       <= 1'b0;
+      s4_way_we_q       <= 1'b0;
+      s4_plru_we_q      <= 1'b0;
+      s3_line_inc_q     <= 1'b0;
+      s3_line_add_q     <= 1'b0;
+      s3_line_sub_q     <= 1'b0;
+      s3_reload_count_q <= {COUNT_W{1'b0}};
+      s3_line_bound_q   <= {DELTA_W{1'b0}};
     end else begin
-      s3_valid_q   <= s2_valid_q;
-      s3_way_we_q  <= way_we_s2;
-      s3_plru_we_q <= plru_we_s2;
-      s3_drd_q     <= drd_s2;
-      s3_dwr_q     <= dwr_s2;
-      s3_event_q   <= event_s2;
-      s3_demand_q  <= demand_fire_s2;
-      s4_way_we_q  <= s3_way_we_q;
-      s4_plru_we_q <= s3_plru_we_q;
+      s3_valid_q        <= s2_valid_q;
+      s3_way_we_q       <= way_we_s2;
+      s3_plru_we_q      <= plru_we_s2;
+      s3_drd_q          <= drd_s2;
+      s3_dwr_q          <= dwr_s2;
+      s3_event_q        <= event_s2;
+      s3_demand_q       <= demand_fire_s2;
+      s3_line_inc_q     <= line_inc_s2;
+      s3_line_add_q     <= line_add_s2;
+      s3_line_sub_q     <= line_sub_s2;
+      s3_reload_count_q <= line_reload_s2 ? s2_mask2_count_q : {COUNT_W{1'b0}};
+      s3_line_bound_q   <= line_bound_s2;
+      s4_way_we_q       <= s3_way_we_q;
+      s4_plru_we_q      <= s3_plru_we_q;
     end
   end
 
@@ -1063,6 +1105,7 @@ module iol_dir (
     s3_set_q <= s2_set;
     s3_word_q <= word_new_s2;
     s3_plru_q <= plru_touched_s2;
+    s3_count_bits_q <= count_bits_s2;
     s3_poison_q <= poison_s2;
     s3_lfn_q <= s2_lfn_q;
     s3_line_q <= s2_line_q;

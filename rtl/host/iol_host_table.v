@@ -255,19 +255,42 @@ module iol_host_table (
     end
   end
 
-  wire [RLINES-1:0] r_old_req = r_refused_q & r_age_mask;
-  wire [WLINES-1:0] w_old_req = w_refused_q & w_age_mask;
-  wire [RLINES-1:0] r_retry_req = (|r_old_req) ? r_old_req : r_refused_q;
-  wire [WLINES-1:0] w_retry_req = (|w_old_req) ? w_old_req : w_refused_q;
+  // Refusals of this cycle join the flags that the next pick sees
+  wire r_refuse_now = rsp_refused && !rsp_write;
+  wire w_refuse_now = rsp_refused && rsp_write;
+  wire [RLINES-1:0] r_refused_now = r_refused_q |
+      ({{(RLINES - 1) {1'b0}}, r_refuse_now} << dir_hst_rsp_tag[RTAG_W-1:0]);
+  wire [WLINES-1:0] w_refused_now = w_refused_q |
+      ({{(WLINES - 1) {1'b0}}, w_refuse_now} << rsp_widx);
+  wire [RLINES-1:0] r_old_req = r_refused_now & r_age_mask;
+  wire [WLINES-1:0] w_old_req = w_refused_now & w_age_mask;
+  wire [RLINES-1:0] r_retry_req = (|r_old_req) ? r_old_req : r_refused_now;
+  wire [WLINES-1:0] w_retry_req = (|w_old_req) ? w_old_req : w_refused_now;
   wire [RLINES-1:0] r_retry_grant = r_retry_req & (~r_retry_req + {{(RLINES - 1) {1'b0}}, 1'b1});
   wire [WLINES-1:0] w_retry_grant = w_retry_req & (~w_retry_req + {{(WLINES - 1) {1'b0}}, 1'b1});
-  wire r_retry_any = |r_refused_q;
-  wire w_retry_any = |w_refused_q;
 
+  // The oldest refused entry of each kind is picked a cycle ahead of its retry, so that the
+  // priority pick stays off the pick stage. The pick stays right while the allocation pointer
+  // moves on by one, because a line allocated a cycle ago cannot be refused yet, and a retried
+  // entry drops out of the pick long before the retry gap ends.
+  reg [RTAG_W-1:0] r_retry_idx_q;
+  reg [WTAG_W-1:0] w_retry_idx_q;
+  reg r_retry_valid_q;
+  reg w_retry_valid_q;
+  wire r_retry_any = r_retry_valid_q;
+  wire w_retry_any = w_retry_valid_q;
+
+  // The pick stage yields once to every new read line, blocked or not, so that it does not
+  // wait for the read's hazard check. A pick that has yielded goes first in the next cycle, and
+  // a retry never yields, so that retries keep their spacing.
   reg dop_valid_q;
+  reg pick_held_q;
+  reg pick_retry_q;
   wire dop_free = !dop_valid_q || hst_dop_ready;
-  wire fast_go = lop_read && !r_lop_blocked && dop_free;
-  wire pick_go = pick_valid_q && dop_free && !fast_go;
+  wire pick_first = pick_valid_q && (pick_held_q || pick_retry_q);
+  wire pick_yield = lop_read && !pick_held_q && !pick_retry_q;
+  wire fast_go = lop_read && !r_lop_blocked && dop_free && !pick_first;
+  wire pick_go = pick_valid_q && dop_free && !pick_yield;
   wire pick_free = !pick_valid_q || pick_go;
 
   // Refused reads and writes take turns
@@ -329,20 +352,24 @@ module iol_host_table (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pick_valid_q   <= 1'b0;
+      pick_held_q    <= 1'b0;
+      pick_retry_q   <= 1'b0;
       pick_write_q   <= 1'b0;
       pick_idx_q     <= {RTAG_W{1'b0}};
       prefer_write_q <= 1'b0;
       retry_turn_q   <= 1'b0;
       retry_gap_q    <= {GAP_W{1'b0}};
     end else begin
+      pick_held_q <= pick_valid_q && !pick_go && (pick_held_q || lop_read);
       if (pick_free) begin
         pick_valid_q <= take_retry || take_read || take_write;
+        pick_retry_q <= take_retry;
         if (take_retry_write) begin
           pick_write_q <= 1'b1;
-          pick_idx_q   <= {1'b0, w_retry_idx};
+          pick_idx_q   <= {1'b0, w_retry_idx_q};
         end else if (take_retry_read) begin
           pick_write_q <= 1'b0;
-          pick_idx_q   <= r_retry_idx;
+          pick_idx_q   <= r_retry_idx_q;
         end else if (take_read) begin
           pick_write_q <= 1'b0;
           pick_idx_q   <= r_grant_idx;
@@ -363,9 +390,23 @@ module iol_host_table (
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_retry_idx_q   <= {RTAG_W{1'b0}};
+      w_retry_idx_q   <= {WTAG_W{1'b0}};
+      r_retry_valid_q <= 1'b0;
+      w_retry_valid_q <= 1'b0;
+    end else begin
+      r_retry_idx_q   <= r_retry_idx;
+      w_retry_idx_q   <= w_retry_idx;
+      r_retry_valid_q <= |r_refused_now;
+      w_retry_valid_q <= |w_refused_now;
+    end
+  end
+
   // Byte mask of a picked write, read while the pick is registered
   assign hst_bm_rd_en  = take_retry_write || take_write;
-  assign hst_bm_rd_idx = take_retry_write ? w_retry_idx : w_grant_idx;
+  assign hst_bm_rd_idx = take_retry_write ? w_retry_idx_q : w_grant_idx;
 
   // Directory operation register
   reg dop_write_q;
@@ -429,7 +470,7 @@ module iol_host_table (
         end else begin
           if (rsp_refused && !rsp_write && (dir_hst_rsp_tag[RTAG_W-1:0] == i[RTAG_W-1:0])) begin
             r_refused_q[i] <= 1'b1;
-          end else if (take_retry_read && r_retry_grant[i]) begin
+          end else if (take_retry_read && (r_retry_idx_q == i[RTAG_W-1:0])) begin
             r_refused_q[i] <= 1'b0;
           end
           if (hst_rdone_valid && (hst_rdone_idx == i[RTAG_W-1:0])) begin
@@ -493,7 +534,7 @@ module iol_host_table (
           end
           if (rsp_refused && rsp_write && (rsp_widx == i[WTAG_W-1:0])) begin
             w_refused_q[i] <= 1'b1;
-          end else if (take_retry_write && w_retry_grant[i]) begin
+          end else if (take_retry_write && (w_retry_idx_q == i[WTAG_W-1:0])) begin
             w_refused_q[i] <= 1'b0;
           end
           if ((cpl0 && (w_wait_q[i] == rsp_widx)) || (cpl1 && (w_wait_q[i] == drm_hwr_tag))) begin
