@@ -53,7 +53,7 @@ include tools/tools.mk
 include dv/coverage.mk
 include formal/formal.mk
 
-.PHONY: all lint elab test test-long model synth pnr coverage ci mutants sim-build sim-run
+.PHONY: all lint elab test test-long model synth pnr coverage ci ci-step mutants sim-build sim-run
 
 all: ci
 
@@ -116,20 +116,33 @@ model:
 pnr:
 	@echo "pnr: not built yet"; exit 1
 
-# Run the CI steps, go on past a failure, and sum their counts
-CI_STEPS := lint test elab mutants
+# Run one CI step, print its time and keep its counts
+ci-step:
+	@echo "== ci: $(STEP)"; start=$$(date +%s); \
+	$(MAKE) --no-print-directory $(STEP) 2>&1 | tee build/ci_$(STEP).log; \
+	code=$${PIPESTATUS[0]}; seconds=$$(( $$(date +%s) - start )); \
+	counts=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' build/ci_$(STEP).log | tail -n 1); \
+	if [ -z "$$counts" ]; then echo "ci: $(STEP) printed no counts"; counts="0 passed, 1 failed"; fi; \
+	step_passed=$${counts%% passed*}; step_failed=$${counts#*, }; step_failed=$${step_failed%% failed}; \
+	if [ $$code -ne 0 ] && [ $$step_failed -eq 0 ]; then step_failed=1; fi; \
+	echo "ci: $(STEP): $$step_passed passed, $$step_failed failed in $$seconds s"; \
+	echo "$$step_passed $$step_failed" > build/ci_$(STEP).counts
+
+# Run the CI steps, the planted faults alongside the tests, and sum their counts
+CI_STEPS := lint test formal elab mutants
 
 ci:
-	@mkdir -p build; passed=0; failed=0; \
+	@mkdir -p build; rm -f $(foreach step,$(CI_STEPS),build/ci_$(step).counts); \
+	$(MAKE) --no-print-directory ci-step STEP=lint; \
+	$(MAKE) --no-print-directory ci-step STEP=mutants & \
+	$(MAKE) --no-print-directory ci-step STEP=test; \
+	wait; \
+	$(MAKE) --no-print-directory ci-step STEP=formal; \
+	$(MAKE) --no-print-directory ci-step STEP=elab; \
+	passed=0; failed=0; \
 	for step in $(CI_STEPS); do \
-	  echo "== ci: $$step"; start=$$(date +%s); \
-	  $(MAKE) --no-print-directory $$step 2>&1 | tee build/ci_$$step.log; \
-	  code=$${PIPESTATUS[0]}; seconds=$$(( $$(date +%s) - start )); \
-	  counts=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' build/ci_$$step.log | tail -n 1); \
-	  if [ -z "$$counts" ]; then echo "ci: $$step printed no counts"; counts="0 passed, 1 failed"; fi; \
-	  step_passed=$${counts%% passed*}; step_failed=$${counts#*, }; step_failed=$${step_failed%% failed}; \
-	  if [ $$code -ne 0 ] && [ $$step_failed -eq 0 ]; then step_failed=1; fi; \
-	  echo "ci: $$step: $$step_passed passed, $$step_failed failed in $$seconds s"; \
+	  if [ -f build/ci_$$step.counts ]; then read step_passed step_failed < build/ci_$$step.counts; \
+	  else echo "ci: $$step left no counts"; step_passed=0; step_failed=1; fi; \
 	  passed=$$((passed + step_passed)); failed=$$((failed + step_failed)); \
 	done; \
 	echo "$$passed passed, $$failed failed"; test $$failed -eq 0

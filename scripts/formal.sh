@@ -33,12 +33,12 @@ mkdir -p "$BUILD"
 passed=0
 failed=0
 
-for proof in "${PROOFS[@]}"; do
-  read -r name script task <<<"$proof"
-  log="$BUILD/$name.log"
-  echo "formal: $name ($script $task)"
-
-  # Run the proof; a missing tool, an error, a time-out or an unknown result fails
+# Run one proof and write its verdict line; a missing tool, an error, a time-out or an
+# unknown result fails
+run_proof() {
+  local name=$1 script=$2 task=$3
+  local log="$BUILD/$name.log"
+  local start code seconds mode bound depth status
   start=$(date +%s)
   if command -v "$SBY" >/dev/null; then
     (cd formal && timeout --kill-after=10 "$TIME_LIMIT" "$SBY" -f -d "../$BUILD/$name" "$script" "$task") >"$log" 2>&1
@@ -55,14 +55,43 @@ for proof in "${PROOFS[@]}"; do
   if [ "$mode" = prove ]; then depth=full; else depth="depth=${bound:-20}"; fi
 
   if [ $code -eq 0 ] && grep -q 'DONE (PASS, rc=0)' "$log"; then
-    passed=$((passed + 1))
-    echo "PASS $name $depth ${seconds}s"
+    echo "PASS $name $depth ${seconds}s" >"$BUILD/$name.verdict"
   else
-    failed=$((failed + 1))
     status=$(grep -o 'DONE ([A-Z]*' "$log" | tail -n 1 | cut -c7-)
     [ $code -eq 124 ] && status="TIMEOUT"
-    echo "FAIL $name $depth ${seconds}s ${status:-ERROR} (see $log)"
-    grep -E 'Assert failed|summary: .*(failed|returned)' "$log" | sed 's/^/  /' | head -n 8
+    {
+      echo "FAIL $name $depth ${seconds}s ${status:-ERROR} (see $log)"
+      grep -E 'Assert failed|summary: .*(failed|returned)' "$log" | sed 's/^/  /' | head -n 8
+    } >"$BUILD/$name.verdict"
+  fi
+}
+
+# Run the proofs side by side, one engine each and at most one per core
+cores=$(nproc 2>/dev/null || echo 1)
+for proof in "${PROOFS[@]}"; do
+  read -r name script task <<<"$proof"
+  while [ "$(jobs -rp | wc -l)" -ge "$cores" ]; do
+    wait -n
+  done
+  echo "formal: $name ($script $task)"
+  rm -f "$BUILD/$name.verdict"
+  run_proof "$name" "$script" "$task" &
+done
+wait
+
+# Collect the verdicts; a proof without one failed
+for proof in "${PROOFS[@]}"; do
+  read -r name script task <<<"$proof"
+  if [ -f "$BUILD/$name.verdict" ]; then
+    cat "$BUILD/$name.verdict"
+    if head -n 1 "$BUILD/$name.verdict" | grep -q '^PASS'; then
+      passed=$((passed + 1))
+    else
+      failed=$((failed + 1))
+    fi
+  else
+    echo "FAIL $name left no verdict"
+    failed=$((failed + 1))
   fi
 done
 

@@ -200,7 +200,7 @@ def run_one(row):
     copy = WORK / row["id"]
     if copy.exists():
         shutil.rmtree(copy)
-    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns(".git", "build"))
+    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns(".git", "build", "build_*"))
     target = copy / row["file"]
     if not target.exists():
         return "line gone"
@@ -259,8 +259,10 @@ def run(args):
     waivers = sum(1 for row in rows if row["waiver"] and not row["waiver"].startswith("eqy "))
     outcomes = {}
     print(f"mutants: running {len(rows)} rows, {args.jobs} at a time", flush=True)
+    # Start the rows that rebuild the top level first, because they take longest
+    ordered = sorted(rows, key=lambda row: not row["test"].startswith("top_"))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_one, row): row["id"] for row in rows}
+        futures = {pool.submit(run_one, row): row["id"] for row in ordered}
         for future in concurrent.futures.as_completed(futures):
             outcomes[futures[future]] = future.result()
             print(f"mutants: {futures[future]} {outcomes[futures[future]]}", flush=True)

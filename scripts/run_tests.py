@@ -160,6 +160,14 @@ def main():
     for problem in broken:
         print(f"ERROR {problem}", flush=True)
 
+    # Start one test of each harness build first and queue the others of that build last,
+    # so that no worker sits waiting for a long build while unit tests could run
+    leaders = {}
+    for test in tests:
+        if test["harness"]:
+            leaders.setdefault(build_key(test), test["name"])
+    tests.sort(key=lambda test: 0 if test["name"] in leaders.values() else (2 if test["harness"] else 1))
+
     # Run the tests
     passed = failed = known_failed = 0
     results = []
