@@ -13,4 +13,5 @@ dv/top/tests.cpp
 dv/top/tests_gc.cpp
 dv/top/tests_power.cpp
 dv/top/tests_path.cpp
+dv/top/tests_wear.cpp
 dv/top/main.cpp

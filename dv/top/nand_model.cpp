@@ -62,6 +62,7 @@ void NandModel::reset() {
     d = Die();
   }
   for (auto& c : channels_) c = Channel();
+  erases_since_reset_.clear();
 }
 
 NandModel::BlockState& NandModel::block_state(int die, int block) {
@@ -99,6 +100,11 @@ bool NandModel::page_programmed(int die, int block, int page) const {
 int NandModel::erase_count(int die, int block) const {
   const BlockState* b = find_block(die, block);
   return b ? b->erase_count : 0;
+}
+
+int NandModel::erases_since_reset(int die, int block) const {
+  auto it = erases_since_reset_.find(block_key(die, block));
+  return it == erases_since_reset_.end() ? 0 : it->second;
 }
 
 int NandModel::read_fault_level(uint32_t pfa) const {
@@ -363,6 +369,7 @@ void NandModel::finish_active(int die, uint64_t now) {
     bool fail = b.factory_bad || erase_fail_.count(block_key(cmd.die, cmd.block));
     erase_fail_.erase(block_key(cmd.die, cmd.block));
     ++erases;
+    ++erases_since_reset_[block_key(cmd.die, cmd.block)];
     if (fail) {
       ++erase_failures;
       failed_erase_blocks.insert({cmd.die, cmd.block});

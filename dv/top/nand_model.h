@@ -51,6 +51,7 @@ class NandModel {
   const FrameInfo* frame_info(uint32_t pfa) const;
   bool page_programmed(int die, int block, int page) const;
   int erase_count(int die, int block) const;
+  int erases_since_reset(int die, int block) const;
   int read_fault_level(uint32_t pfa) const;
   bool busy() const;
   int suspended_programs() const;
@@ -174,6 +175,9 @@ class NandModel {
   std::unordered_set<uint64_t> program_fail_;
   std::unordered_map<int, int> program_fail_next_;
   std::unordered_set<uint64_t> erase_fail_;
+
+  // Erase commands finished per block since the last reset, passed or failed
+  std::unordered_map<uint64_t, int> erases_since_reset_;
 };
 
 }  // namespace iol

@@ -338,9 +338,13 @@ void RefModel::reset_lost() {
     for (const auto& g : rec.hist) all.insert(all.end(), g.vals.begin(), g.vals.end());
     dedup(all);
     rec.cur = all;
+
+    // Restart the history from the reset, so a later flush keeps the value the line now holds
+    rec.hist.assign(1, Group{0, all, LineDelta()});
     rec.pre_cycle = ~0ull;
     ++rec.writes;
   }
+  history_lines_.clear();
   writes_.clear();
   unacked_.clear();
   pending_cut_.clear();

@@ -849,13 +849,12 @@ void test_gc(Env& env) {
   gc_load(t, 3000, 15000, 0.2);
   t.idle();
   uint32_t free_after = env.apb_read(kRegFreeBlocks);
-  std::printf("free blocks %u before, %u after; NAND erases %llu\n", free_before, free_after,
-              (unsigned long long)env.nand.erases);
+  std::printf("free blocks %u before, %u after; NAND erases %llu, of blocks that held data %llu\n", free_before,
+              free_after, (unsigned long long)env.nand.erases, (unsigned long long)env.nand.reclaim_erases);
   t.verify("under GC");
   env.wait_quiet(5000, 50 * env.config.watchdog);
   env.check_invariants();
-  env.check(env.nand.erases > uint64_t(env.config.nand.dies) * uint64_t(env.config.nand.blocks),
-            "GC never erased a reclaimed block");
+  env.check(env.nand.reclaim_erases > 0, "GC never erased a reclaimed block");
 }
 
 void test_miss_bound(Env& env) {

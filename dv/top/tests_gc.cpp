@@ -567,11 +567,13 @@ uint64_t gc_wait(const Env& env) { return 40 * env.config.watchdog; }
 // that is 128 relocations per die, so the cycle watchdog is raised to this.
 constexpr uint64_t kReserveWatchdog = 1500000;
 
-// Wait until GC has erased at least the given number of blocks since the mark
+// Wait until GC has erased at least the given number of blocks since the mark. Only
+// erases of blocks that held data count, because never-used blocks are erased as the
+// pool needs them.
 void wait_erases(Env& env, uint64_t mark, uint64_t count, uint64_t limit, const char* what) {
-  env.wait_until([&] { return env.nand.erases >= mark + count; }, limit, what);
+  env.wait_until([&] { return env.nand.reclaim_erases >= mark + count; }, limit, what);
   std::printf("cycle %llu: %llu blocks erased since GC was enabled\n", (unsigned long long)env.now(),
-              (unsigned long long)(env.nand.erases - mark));
+              (unsigned long long)(env.nand.reclaim_erases - mark));
 }
 
 void finish(Bench& b, const char* what) {
@@ -639,7 +641,7 @@ void test_dr3_gc_pin(Env& env) {
   b.idle();
 
   // Misses to stale frames replace ways while GC copies the resident ones
-  uint64_t mark = env.nand.erases;
+  uint64_t mark = env.nand.reclaim_erases;
   gc_start(env);
   for (int round = 0; round < 2; ++round)
     for (size_t i = 0; i < f.stale.size(); i += 2) b.read_line(f.stale[i], int(b.rng().below(64)));
@@ -668,7 +670,7 @@ void test_dr8_reserve(Env& env) {
   env.config.watchdog = kReserveWatchdog;
 
   // Random 4 KiB writes over the rewritten frames
-  uint64_t mark = env.nand.erases;
+  uint64_t mark = env.nand.reclaim_erases;
   uint32_t most_dirty = 0;
   uint32_t fewest_free = ~0u;
   bool at_reserve = false;
@@ -682,7 +684,7 @@ void test_dr8_reserve(Env& env) {
       fewest_free = std::min(fewest_free, free_blocks);
       std::printf("cycle %llu: %d writes, DIRTY_FRAMES %u, FREE_BLOCKS %u, erases %llu\n",
                   (unsigned long long)env.now(), i + 1, dirty, free_blocks,
-                  (unsigned long long)(env.nand.erases - mark));
+                  (unsigned long long)(env.nand.reclaim_erases - mark));
       env.check(dirty <= 48, strf("DIRTY_FRAMES %u above FRAME_BUDGET 48", dirty));
     }
   }
@@ -690,7 +692,7 @@ void test_dr8_reserve(Env& env) {
   std::printf("dirty frames peaked at %u of 48, fewest free blocks %u with a reserve of %u per die\n", most_dirty,
               fewest_free, reserve);
   env.check(at_reserve, "IRQ_STATUS never showed a die at the reserve");
-  env.check(env.nand.erases > mark, "no block was reclaimed with the pool at the reserve");
+  env.check(env.nand.reclaim_erases > mark, "no block was reclaimed with the pool at the reserve");
   finish(b, "writes at the reserve with a full dirty budget");
 }
 
@@ -716,7 +718,7 @@ void test_dr14_gc_reprogram(Env& env) {
   };
 
   // Misses replace the ways while the copies program and fail
-  uint64_t mark = env.nand.erases;
+  uint64_t mark = env.nand.reclaim_erases;
   gc_start(env);
   for (int round = 0; round < 2; ++round)
     for (size_t i = 0; i < f.stale.size(); i += 2) b.read_line(f.stale[i], int(b.rng().below(64)));
@@ -759,7 +761,7 @@ void test_dr15_merge_seq(Env& env) {
   // Dirty one line of each, then let GC merge them
   for (uint64_t lfn : merged) b.write_line(lfn, 40);
   b.idle();
-  uint64_t mark = env.nand.erases;
+  uint64_t mark = env.nand.reclaim_erases;
   gc_start(env);
   wait_erases(env, mark, uint64_t(env.config.nand.dies), gc_wait(env), "GC to erase a block on every die");
   b.flush();
@@ -788,7 +790,7 @@ void test_dr16_dirty_victim(Env& env) {
   uint32_t top = uint32_t(env.config.nand.blocks);
   uint32_t reserve = per_die;
   set_gc(env, std::min(top, reserve + 1), std::min(top, reserve + 2), reserve);
-  uint64_t mark = env.nand.erases;
+  uint64_t mark = env.nand.reclaim_erases;
   gc_enable(env, true);
   env.config.watchdog = kReserveWatchdog;
   bool at_reserve = false;
@@ -797,12 +799,12 @@ void test_dr16_dirty_victim(Env& env) {
     at_reserve |= (env.apb_read(kRegIrqStatus) & kIrqReserve) != 0;
     uint32_t dirty = env.apb_read(kRegDirtyFrames);
     std::printf("cycle %llu: round %d, DIRTY_FRAMES %u, FREE_BLOCKS %u, erases %llu\n", (unsigned long long)env.now(),
-                round, dirty, env.apb_read(kRegFreeBlocks), (unsigned long long)(env.nand.erases - mark));
+                round, dirty, env.apb_read(kRegFreeBlocks), (unsigned long long)(env.nand.reclaim_erases - mark));
     env.check(dirty <= 64, strf("DIRTY_FRAMES %u above FRAME_BUDGET 64", dirty));
   }
   b.idle();
   env.check(at_reserve, "IRQ_STATUS never showed a die at the reserve");
-  env.check(env.nand.erases > mark, "no block was reclaimed while its frames were fully dirty");
+  env.check(env.nand.reclaim_erases > mark, "no block was reclaimed while its frames were fully dirty");
   finish(b, "fully dirty victims at the reserve");
 }
 
@@ -835,7 +837,7 @@ void test_dr17_resident_uncorr(Env& env) {
   // Only lines the cache may never have held can read as poisoned
   for (uint64_t lfn : frames) env.ref.mark_suspect_lines(lfn, (~0ull << 32) & ~(1ull << 40));
 
-  uint64_t mark = env.nand.erases;
+  uint64_t mark = env.nand.reclaim_erases;
   gc_start(env);
   wait_erases(env, mark, uint64_t(env.config.nand.dies), gc_wait(env), "GC to erase a block on every die");
   int collected = 0;
@@ -879,10 +881,10 @@ void test_gc_write_race(Env& env) {
       home_of.erase(it);
     }
   };
-  uint64_t mark = env.nand.erases;
+  uint64_t mark = env.nand.reclaim_erases;
   gc_start(env);
   uint64_t start = env.now();
-  while (env.nand.erases < mark + uint64_t(env.config.nand.dies) || !targets.empty()) {
+  while (env.nand.reclaim_erases < mark + uint64_t(env.config.nand.dies) || !targets.empty()) {
     if (env.now() - start > gc_wait(env)) throw TestFailure("GC did not erase a block on every die in time");
     if (targets.empty()) {
       env.step();
@@ -922,7 +924,7 @@ void test_gc_retire(Env& env) {
     erase_dies.insert(die);
     env.nand.fail_erase(die, block);
   };
-  uint64_t mark = env.nand.erases;
+  uint64_t mark = env.nand.reclaim_erases;
   gc_start(env);
   for (int i = 0; i < 1500; ++i) b.write_line(f.keep[b.rng().below(f.keep.size())], int(b.rng().below(64)));
   b.idle();
@@ -958,7 +960,7 @@ void test_gc_uncorr(Env& env) {
   env.check(!lost.empty() && !retried.empty(), "no kept frame has a home in the shadow mapping");
   while (env.apb_read(kRegErrlogStatus) & 0x1f) env.apb_write(kRegErrlogPop, 0);
 
-  uint64_t mark = env.nand.erases;
+  uint64_t mark = env.nand.reclaim_erases;
   gc_start(env);
   wait_erases(env, mark, uint64_t(env.config.nand.dies), gc_wait(env), "GC to erase a block on every die");
   std::printf("uncorrectable NAND reads: %llu\n", (unsigned long long)env.nand.uncorrectable_reads);
@@ -990,7 +992,7 @@ void test_gc_program_fail(Env& env) {
     ++failed_on[p.die];
     env.nand.fail_program(p.die, p.block, p.page);
   };
-  uint64_t mark = env.nand.erases;
+  uint64_t mark = env.nand.reclaim_erases;
   gc_start(env);
   wait_erases(env, mark, uint64_t(env.config.nand.dies), gc_wait(env), "GC to erase a block on every die");
   watch.on_program_issue = nullptr;
@@ -1039,7 +1041,7 @@ void test_miss_gc(Env& env) {
 
   // Measure: two cold reads for every 4 KiB write
   MissCheck check(env, watch);
-  uint64_t erase_mark = env.nand.erases;
+  uint64_t erase_mark = env.nand.reclaim_erases;
   uint64_t last_report = 0;
   while (check.misses < wanted) {
     b.room(48);
@@ -1051,14 +1053,14 @@ void test_miss_gc(Env& env) {
     if (check.misses >= last_report + 500) {
       last_report = check.misses;
       std::printf("cycle %llu: %llu misses seen, %llu blocks erased\n", (unsigned long long)env.now(),
-                  (unsigned long long)check.misses, (unsigned long long)(env.nand.erases - erase_mark));
+                  (unsigned long long)check.misses, (unsigned long long)(env.nand.reclaim_erases - erase_mark));
     }
   }
   b.idle();
   check.finish();
   check.print("miss bound under GC");
-  std::printf("blocks erased during the measurement: %llu\n", (unsigned long long)(env.nand.erases - erase_mark));
-  env.check(env.nand.erases > erase_mark, "GC erased no block during the measurement");
+  std::printf("blocks erased during the measurement: %llu\n", (unsigned long long)(env.nand.reclaim_erases - erase_mark));
+  env.check(env.nand.reclaim_erases > erase_mark, "GC erased no block during the measurement");
   env.check(check.over == 0, strf("%llu reads over the bound, worst %llu cycles against %llu",
                                   (unsigned long long)check.over, (unsigned long long)check.worst,
                                   (unsigned long long)check.worst_bound));
