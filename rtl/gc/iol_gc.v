@@ -587,6 +587,7 @@ module iol_gc (
   reg [COUNT_W-1:0] group_count_q[0:VICTIMS*GROUPS-1];
   reg [COUNT_W-1:0] victim_ready_count[0:VICTIMS-1];
   reg [VICTIMS-1:0] victim_pending;
+  reg [VICTIMS-1:0] victim_full;
   reg [VICTIMS-1:0] victim_eligible;
   integer v;
   integer g;
@@ -636,7 +637,8 @@ module iol_gc (
       end
     end
     for (v = 0; v < VICTIMS; v = v + 1) begin
-      victim_eligible[v] = (victim_ready_count[v] >= FRAMES_PER_PAIR[COUNT_W-1:0]) ||
+      victim_full[v] = victim_ready_count[v] >= FRAMES_PER_PAIR[COUNT_W-1:0];
+      victim_eligible[v] = victim_full[v] ||
           ((victim_ready_count[v] != {COUNT_W{1'b0}}) && (!victim_pending[v] || !frame_free_any));
     end
   end
@@ -655,8 +657,16 @@ module iol_gc (
       (blk_reserve_low || (gap_q == {GAP_W{1'b0}}));
 
   // Serve the lowest victim context first, so that one victim empties and
-  // frees its block before the others instead of all of them finishing late
-  wire [VICTIMS-1:0] burst_pick = victim_eligible & (~victim_eligible + 1'b1);
+  // frees its block before the others instead of all of them finishing late.
+  // A victim with a whole page pair ready goes ahead of partial groups, because
+  // a partial group still costs a page pair program and a pacing gap. The
+  // victim of the previous burst goes last, so that two dies share the reads
+  // and programs of consecutive bursts.
+  wire [VICTIMS-1:0] burst_candidates = (|victim_full) ? victim_full : victim_eligible;
+  wire [VICTIMS-1:0] burst_others = burst_candidates &
+      ~({{(VICTIMS - 1) {1'b0}}, 1'b1} << burst_victim_q);
+  wire [VICTIMS-1:0] burst_choice = (|burst_others) ? burst_others : burst_candidates;
+  wire [VICTIMS-1:0] burst_pick = burst_choice & (~burst_choice + 1'b1);
 
   always @(*) begin
     burst_next = {VICTIM_W{1'b0}};

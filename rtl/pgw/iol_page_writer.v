@@ -357,16 +357,22 @@ module iol_page_writer (
     end
   end
 
-  // Job intake: GC first, then the evictor. Jobs keep coming in after pwr_stop,
-  // because the evictor and the collector picked them before the stop and the
-  // drain waits for every frame they hold.
+  // Job intake. Jobs keep coming in after pwr_stop, because the evictor and the
+  // collector picked them before the stop and the drain waits for every frame
+  // they hold.
   wire frame_job_ready;
   wire gc_fits = gc_open_q && (gc_die_q == gc_job_die) && (dstate_q[gc_desc_q] == D_OPEN) &&
       (dused_q[gc_desc_q] != FRAMES_PER_PAIR[SLOT_COUNT_W-1:0]);
   wire host_fits = host_open_q && (dstate_q[host_desc_q] == D_OPEN) &&
       (dused_q[host_desc_q] != FRAMES_PER_PAIR[SLOT_COUNT_W-1:0]);
-  wire take_gc = gc_job_valid && gc_fits && frame_job_ready;
-  wire take_evc = !take_gc && evc_job_valid && host_fits && frame_job_ready;
+  // Alternate between the streams when both have a job that fits. At the GC
+  // reserve the collector offers jobs without a break, and strict priority
+  // would keep host cleaning out of the frame contexts until it ran dry.
+  reg host_turn_q;
+  wire gc_can = gc_job_valid && gc_fits && frame_job_ready;
+  wire evc_can = evc_job_valid && host_fits && frame_job_ready;
+  wire take_gc = gc_can && !(evc_can && host_turn_q);
+  wire take_evc = !take_gc && evc_can;
   wire take_job = take_gc || take_evc;
   wire [DESC_W-1:0] job_desc = take_gc ? gc_desc_q : host_desc_q;
   wire [SLOT_COUNT_W-1:0] job_used = dused_q[job_desc];
@@ -967,7 +973,9 @@ module iol_page_writer (
     end
   end
 
-  // Mapping port: completion updates, then frame engine lookups
+  // Mapping port: completion updates, then frame engine lookups. A lookup carries
+  // no old address or sequence, so that its offer stays stable while the
+  // completion path loads its next record.
   wire cp_map_want = (cp_state_q == CP_MAP) && !cp_rec_valid_q;
   localparam MAPQ_W = MOP_W + LFN_W + 2 * PFA_W + SEQ_W + TAG_W;
   wire mapq_in_ready;
@@ -977,7 +985,7 @@ module iol_page_writer (
   wire mapq_in_valid = mapq_pick_cp ? cp_map_want : fm_map_valid;
   wire [MAPQ_W-1:0] mapq_in_data = mapq_pick_cp ?
       {(cp_cas ? MOP_CAS : MOP_UPDATE), cp_lfn, cp_pfa, cp_old, cp_seq, {1'b1, {(TAG_W - 1) {1'b0}}}} :
-      {fm_map_code, fm_map_lfn, fm_map_pfa, cp_old, cp_seq, fm_map_tag};
+      {fm_map_code, fm_map_lfn, fm_map_pfa, {PFA_W{1'b0}}, {SEQ_W{1'b0}}, fm_map_tag};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1045,7 +1053,14 @@ module iol_page_writer (
       host_idle_q <= {IDLE_W{1'b0}};
       gc_idle_q <= {IDLE_W{1'b0}};
       seq_q <= {{(SEQ_W - 1) {1'b0}}, 1'b1};
+      host_turn_q <= 1'b0;
     end else begin
+      if (take_gc) begin
+        host_turn_q <= 1'b1;
+      end else if (take_evc) begin
+        host_turn_q <= 1'b0;
+      end
+
       if (pwr_seq_valid) begin
         seq_q <= pwr_seq_value;
       end
@@ -1079,12 +1094,13 @@ module iol_page_writer (
       if (take_job) begin
         dused_q[job_desc] <= job_used + 1'b1;
       end
-      if (take_evc) begin
+      // A job that waits for a frame context keeps its descriptor from timing out
+      if (take_evc || (evc_job_valid && host_fits)) begin
         host_idle_q <= {IDLE_W{1'b0}};
       end else if (host_open_q && host_idle_q != IDLE_LIMIT[IDLE_W-1:0]) begin
         host_idle_q <= host_idle_q + 1'b1;
       end
-      if (take_gc) begin
+      if (take_gc || (gc_job_valid && gc_fits)) begin
         gc_idle_q <= {IDLE_W{1'b0}};
       end else if (gc_open_q && gc_idle_q != IDLE_LIMIT[IDLE_W-1:0]) begin
         gc_idle_q <= gc_idle_q + 1'b1;

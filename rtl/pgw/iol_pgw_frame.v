@@ -71,12 +71,13 @@ module iol_pgw_frame (
   localparam NUM_CTX = 4;
   localparam CTX_W = 2;
   localparam PSLOT_W = 3;
-  localparam WQ_DEPTH = 4;
-  localparam WQ_COUNT_W = 3;
-  localparam WQ_W = DRAM_ADDR_W + CTX_W + 2 * DATA_W;
+  localparam WQ_DEPTH = 8;
+  localparam WQ_COUNT_W = 4;
+  localparam RUN_W = 3;
+  localparam RUN_LINES = 1 << RUN_W;
+  localparam WQ_W = DRAM_ADDR_W + RUN_W + CTX_W + 2 * DATA_W;
   localparam PEND_W = 7;
   localparam PKT_IDX_W = 8;
-  localparam [DLEN_W-1:0] LINE_LEN = 4'd1;
   localparam [LINE_MASK_W-1:0] ALL_LINES = {LINE_MASK_W{1'b1}};
   localparam [31:0] CRC_INIT = 32'hFFFF_FFFF;
 
@@ -160,6 +161,7 @@ module iol_pgw_frame (
   reg [PFA_W-1:0] pfa_q[0:NUM_CTX-1];
   reg zero_holes_q[0:NUM_CTX-1];
   reg retry_q[0:NUM_CTX-1];
+  reg lost_q[0:NUM_CTX-1];
   reg [POISON_W-1:0] poison_q[0:NUM_CTX-1];
   reg [PEND_W-1:0] pending_q[0:NUM_CTX-1];
 
@@ -350,34 +352,45 @@ module iol_pgw_frame (
     end
   endfunction
 
-  // Send queued hole lines to staging, request then two beats
-  reg  dmw_active_q;
-  reg  dmw_beat_q;
-  wire wq_issue = wq_valid && !dmw_active_q && fr_dmq_ready;
+  // Send queued hole lines to staging, one burst for each run of hole lines in
+  // an aligned group of eight. A burst is requested only once all its lines are
+  // queued, because write data that waited for NAND beats would hold the DRAM
+  // write channel, and a fill queued ahead on the channel may need it to drain.
+  reg dmw_active_q;
+  reg dmw_beat_q;
+  reg [RUN_W-1:0] dmw_left_q;
+  wire [RUN_W-1:0] wq_run = wq_data[2*DATA_W+CTX_W+:RUN_W];
+  wire wq_run_queued = wq_count > {1'b0, wq_run};
+  wire wq_issue = wq_valid && wq_run_queued && !dmw_active_q && fr_dmq_ready;
 
-  assign fr_dmq_valid = wq_valid && !dmw_active_q;
+  assign fr_dmq_valid = wq_valid && wq_run_queued && !dmw_active_q;
   assign fr_dmq_write = 1'b1;
   assign fr_dmq_addr = wq_data[WQ_W-1-:DRAM_ADDR_W];
-  assign fr_dmq_len = LINE_LEN;
+  assign fr_dmq_len = {wq_run, 1'b1};
   assign fr_dmq_tag = {1'b0, {(TAG_W - 1 - CTX_W) {1'b0}}, wq_data[2*DATA_W+:CTX_W]};
 
-  assign fr_dmw_valid = dmw_active_q;
+  assign fr_dmw_valid = dmw_active_q && wq_valid;
   assign fr_dmw_data = dmw_beat_q ? wq_data[DATA_W+:DATA_W] : wq_data[DATA_W-1:0];
   assign fr_dmw_strb = {STRB_W{1'b1}};
-  assign fr_dmw_last = dmw_beat_q;
-  assign wq_pop = dmw_active_q && dmw_beat_q && fr_dmw_ready;
+  assign fr_dmw_last = dmw_beat_q && (dmw_left_q == {RUN_W{1'b0}});
+  assign wq_pop = fr_dmw_valid && dmw_beat_q && fr_dmw_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dmw_active_q <= 1'b0;
       dmw_beat_q   <= 1'b0;
+      dmw_left_q   <= {RUN_W{1'b0}};
     end else if (wq_issue) begin
       dmw_active_q <= 1'b1;
       dmw_beat_q   <= 1'b0;
-    end else if (dmw_active_q && fr_dmw_ready) begin
+      dmw_left_q   <= wq_run;
+    end else if (fr_dmw_valid && fr_dmw_ready) begin
       dmw_beat_q <= !dmw_beat_q;
       if (dmw_beat_q) begin
-        dmw_active_q <= 1'b0;
+        dmw_left_q <= dmw_left_q - 1'b1;
+        if (dmw_left_q == {RUN_W{1'b0}}) begin
+          dmw_active_q <= 1'b0;
+        end
       end
     end
   end
@@ -398,10 +411,38 @@ module iol_pgw_frame (
   wire pkt_uncorr_now = pkt_first ? sch_pgw_rd_user[NRD_UNCORR_BIT] : pkt_uncorr_q;
   wire [SP0_LFN_W-1:0] pkt_lfn = sch_pgw_rd_data[SP0_LFN_LSB+:SP0_LFN_W];
   wire [SP0_TYPE_W-1:0] pkt_type = sch_pgw_rd_data[SP0_TYPE_LSB+:SP0_TYPE_W];
+  // Ignore the spare fields of an uncorrectable packet, because they are undefined after the
+  // last retry level. The address is looked up again instead, and a frame still mapped there
+  // is lost, so reading it again would loop without end.
   wire pkt_stale_now = pkt_first ?
-      ((pkt_lfn != {{(SP0_LFN_W - LFN_W) {1'b0}}, lfn_q[pkt_ctx]}) || pkt_type != PTYPE_DATA) :
+      (!sch_pgw_rd_user[NRD_UNCORR_BIT] &&
+      ((pkt_lfn != {{(SP0_LFN_W - LFN_W) {1'b0}}, lfn_q[pkt_ctx]}) || pkt_type != PTYPE_DATA)) :
       pkt_stale_q;
   wire pkt_hole_line = !vmask_q[pkt_ctx][pkt_line];
+
+  // Find the run of hole lines that starts at this line, within its group of eight
+  wire [LINE_W-1:0] group_first = {pkt_line[LINE_W-1:RUN_W], {RUN_W{1'b0}}};
+  wire [RUN_LINES-1:0] group_holes = ~vmask_q[pkt_ctx][group_first+:RUN_LINES];
+  wire [RUN_W-1:0] group_line = pkt_line[RUN_W-1:0];
+  wire pkt_run_head = (group_line == {RUN_W{1'b0}}) || !group_holes[group_line-1'b1];
+  reg [RUN_W-1:0] pkt_run_last;
+  reg run_open;
+  integer r;
+
+  always @(*) begin
+    pkt_run_last = {RUN_W{1'b0}};
+    run_open = 1'b1;
+    for (r = 1; r < RUN_LINES; r = r + 1) begin
+      if (r > group_line) begin
+        if (run_open && group_holes[r]) begin
+          pkt_run_last = pkt_run_last + 1'b1;
+        end else begin
+          run_open = 1'b0;
+        end
+      end
+    end
+  end
+
   wire pkt_keep = pkt_data && pkt_hole_line && !pkt_stale_now && !pkt_uncorr_now;
   wire pkt_needs_push = pkt_keep && pkt_data_beat[0];
 
@@ -415,6 +456,7 @@ module iol_pgw_frame (
   always @(*) begin
     wq_in_data = {
       staging_addr(reg_base_staging, desc_q[pkt_ctx], slot_q[pkt_ctx], pkt_line),
+      pkt_run_last,
       pkt_ctx,
       sch_pgw_rd_data,
       hole_beat_q
@@ -468,11 +510,12 @@ module iol_pgw_frame (
   end
 
   // Count staging writes per context
-  wire [  CTX_W-1:0] wq_in_ctx = wq_in_data[2*DATA_W+:CTX_W];
-  wire [  CTX_W-1:0] dmb_ctx = fr_dmb_tag[CTX_W-1:0];
+  wire [CTX_W-1:0] wq_in_ctx = wq_in_data[2*DATA_W+:CTX_W];
+  wire wq_in_burst = wq_in_valid && pkt_run_head;
+  wire [CTX_W-1:0] dmb_ctx = fr_dmb_tag[CTX_W-1:0];
 
   // Report a finished frame, one per cycle
-  reg  [NUM_CTX-1:0] finish_req;
+  reg [NUM_CTX-1:0] finish_req;
   always @(*) begin
     for (c = 0; c < NUM_CTX; c = c + 1) begin
       finish_req[c] = (state_q[c] == C_DRAIN) && (pending_q[c] == {PEND_W{1'b0}});
@@ -495,10 +538,15 @@ module iol_pgw_frame (
   assign fdone_poison = poison_q[finish_ctx];
   assign fdone_zero   = zero_holes_q[finish_ctx];
 
-  // Uncorrectable hole data is logged
-  assign fr_err_valid = pkt_end && !pkt_stale_q && (pkt_uncorr_q || pkt_crc_bad);
-  assign fr_err_code  = pkt_uncorr_q ? ERR_UNCORRECTABLE : ERR_CRC;
-  assign fr_err_info  = {{(ERR_INFO_W - LFN_W) {1'b0}}, lfn_q[pkt_ctx]};
+  // A lost frame is confirmed by its second lookup
+  wire lost_confirm = rsp_lookup && fm_rsp_mapped && lost_q[rsp_ctx] &&
+      (fm_rsp_pfa == pfa_q[rsp_ctx]);
+
+  // Log hole data that is lost. A CRC error in the same cycle as a confirmed loss is dropped.
+  wire crc_error = pkt_end && !pkt_stale_q && !pkt_uncorr_q && pkt_crc_bad;
+  assign fr_err_valid = lost_confirm || crc_error;
+  assign fr_err_code  = lost_confirm ? ERR_UNCORRECTABLE : ERR_CRC;
+  assign fr_err_info  = {{(ERR_INFO_W - LFN_W) {1'b0}}, lfn_q[lost_confirm?rsp_ctx : pkt_ctx]};
 
   // Context state machines
   always @(posedge clk or negedge rst_n) begin
@@ -508,16 +556,18 @@ module iol_pgw_frame (
         pending_q[c] <= {PEND_W{1'b0}};
         zero_holes_q[c] <= 1'b0;
         retry_q[c] <= 1'b0;
+        lost_q[c] <= 1'b0;
       end
     end else begin
       for (c = 0; c < NUM_CTX; c = c + 1) begin
-        pending_q[c] <= pending_q[c] + {{(PEND_W - 1) {1'b0}}, wq_in_valid && wq_in_ctx == c[CTX_W-1:0]} -
+        pending_q[c] <= pending_q[c] + {{(PEND_W - 1) {1'b0}}, wq_in_burst && wq_in_ctx == c[CTX_W-1:0]} -
             {{(PEND_W - 1) {1'b0}}, fr_dmb_valid && dmb_ctx == c[CTX_W-1:0]};
         case (state_q[c])
           C_IDLE: begin
             if (job_valid && free_ctx == c[CTX_W-1:0]) begin
               zero_holes_q[c] <= 1'b0;
               retry_q[c] <= 1'b0;
+              lost_q[c] <= 1'b0;
               if (job_vmask == ALL_LINES) begin
                 // A relocation hands over a reader count on its source
                 state_q[c] <= job_src_valid ? C_RELEASE : C_DRAIN;
@@ -535,9 +585,15 @@ module iol_pgw_frame (
           end
           C_LOOKUP_WAIT: begin
             if (rsp_lookup && rsp_ctx == c[CTX_W-1:0]) begin
-              if (fm_rsp_mapped) begin
+              if (lost_confirm) begin
+                // Release the new reader count and keep the poisoned holes
+                retry_q[c] <= 1'b0;
+                state_q[c] <= C_RELEASE;
+              end else if (fm_rsp_mapped) begin
+                lost_q[c]  <= 1'b0;
                 state_q[c] <= C_READ;
               end else begin
+                lost_q[c] <= 1'b0;
                 zero_holes_q[c] <= 1'b1;
                 state_q[c] <= C_DRAIN;
               end
@@ -551,7 +607,8 @@ module iol_pgw_frame (
           C_HOLE: begin
             if (pkt_end && pkt_ctx == c[CTX_W-1:0]) begin
               state_q[c] <= C_RELEASE;
-              retry_q[c] <= pkt_stale_q;
+              retry_q[c] <= pkt_stale_q || pkt_uncorr_q;
+              lost_q[c] <= pkt_uncorr_q;
               zero_holes_q[c] <= !pkt_stale_q && pkt_uncorr_q;
             end
           end
@@ -584,6 +641,9 @@ module iol_pgw_frame (
       end
       if (state_q[c] == C_LOOKUP_WAIT && rsp_lookup && rsp_ctx == c[CTX_W-1:0]) begin
         pfa_q[c] <= fm_rsp_pfa;
+        if (!fm_rsp_mapped) begin
+          poison_q[c] <= {POISON_W{1'b0}};
+        end
       end
       if (state_q[c] == C_HOLE && pkt_end && pkt_ctx == c[CTX_W-1:0] && !pkt_stale_q) begin
         // Carry the source's poison and poison every hole beat of a lost frame
