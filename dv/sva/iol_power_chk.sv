@@ -28,8 +28,13 @@ module iol_power_chk (
     input logic drm_pwr_dmq_ready,
     input logic pwr_dmq_write,
     input logic [33:0] pwr_dmq_addr,
+    input logic [3:0] pwr_dmq_len,
     input logic [7:0] pwr_dmq_tag,
     input logic pwr_dmw_valid,
+    input logic drm_pwr_dmw_ready,
+    input logic [255:0] pwr_dmw_data,
+    input logic [31:0] pwr_dmw_strb,
+    input logic pwr_dmw_last,
     input logic [3:0] wr_pending_q,
     input logic dmq_take,
     input logic dmw_take_last,
@@ -54,7 +59,12 @@ module iol_power_chk (
   a_dmq_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       pwr_dmq_valid && !drm_pwr_dmq_ready |=> pwr_dmq_valid && $stable(
-      {pwr_dmq_write, pwr_dmq_addr, pwr_dmq_tag}
+      {pwr_dmq_write, pwr_dmq_addr, pwr_dmq_len, pwr_dmq_tag}
+  ));
+  a_dmw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pwr_dmw_valid && !drm_pwr_dmw_ready |=> pwr_dmw_valid && $stable(
+      {pwr_dmw_data, pwr_dmw_strb, pwr_dmw_last}
   ));
   a_mark_held :
   assert property (@(posedge clk) disable iff (!rst_n)

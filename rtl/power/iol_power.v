@@ -289,6 +289,12 @@ module iol_power (
   wire img_release_valid;
   wire [BLOCK_ID_W-1:0] img_release_block;
 
+  // Drain blocks found by the scan, for the reload
+  wire scn_mark_valid;
+  wire scn_mark_ready;
+  wire [BLOCK_ID_W-1:0] scn_mark_block;
+  wire scn_mark_drain;
+
   wire img_dmq_valid;
   wire pwr_img_dmq_ready;
   wire img_dmq_write;
@@ -327,6 +333,8 @@ module iol_power (
       .pwr_img_tail_done(img_tail_req),
       .img_drain_done(img_drain_done),
       .pwr_img_rcv_start(img_rcv_start_q),
+      .pwr_img_drain_valid(scn_mark_ready && scn_mark_drain),
+      .pwr_img_drain_block(scn_mark_block),
       .img_rcv_done(img_rcv_done),
       .img_rcv_error(img_rcv_error),
       .img_seq_max(img_seq_max),
@@ -553,10 +561,6 @@ module iol_power (
   wire [FRAMES_PER_PAIR-1:0] scn_nrd_fmask;
   wire [NTAG_W-1:0] scn_nrd_tag;
   wire scn_rd_ready;
-  wire scn_mark_valid;
-  wire scn_mark_ready;
-  wire [BLOCK_ID_W-1:0] scn_mark_block;
-  wire scn_mark_drain;
 
   iol_power_scan #(
       .NUM_DIES(NUM_DIES),

@@ -12,6 +12,8 @@ module iol_power_image (
     pwr_img_tail_done,
     img_drain_done,
     pwr_img_rcv_start,
+    pwr_img_drain_valid,
+    pwr_img_drain_block,
     img_rcv_done,
     img_rcv_error,
     img_seq_max,
@@ -127,6 +129,8 @@ module iol_power_image (
   input pwr_img_tail_done;
   output img_drain_done;
   input pwr_img_rcv_start;
+  input pwr_img_drain_valid;
+  input [BLOCK_ID_W-1:0] pwr_img_drain_block;
   output img_rcv_done;
   output img_rcv_error;
   output [SEQ_W-1:0] img_seq_max;
@@ -413,6 +417,8 @@ module iol_power_image (
       .rst_n(rst_n),
       .rcv_start(pwr_img_rcv_start && !recovered_q),
       .rcv_abort(pwr_stop),
+      .list_valid(pwr_img_drain_valid),
+      .list_block(pwr_img_drain_block),
       .reg_base_cache(reg_base_cache),
       .reg_base_poison(reg_base_poison),
       .reg_base_seq(reg_base_seq),

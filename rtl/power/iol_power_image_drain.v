@@ -534,8 +534,8 @@ module iol_power_image_drain (
 
   reg slot_free_any;
   reg [RSLOT_W-1:0] slot_free;
-  reg dmq_hold_q;
-  reg [RSLOT_W-1:0] dmq_hold_slot_q;
+  reg req_hold_q;
+  reg [RSLOT_W-1:0] req_hold_slot_q;
   wire [RSLOT_W-1:0] req_slot;
   always @(*) begin
     slot_free_any = 1'b0;
@@ -602,13 +602,30 @@ module iol_power_image_drain (
   wire skip_frame = (est_q == EST_LINES) && no_lines && clean_room;
   wire issue_lines = line_ready && slot_free_any && (!last_run || clean_room);
   wire issue_poison = (est_q == EST_POISON_REQ) && slot_free_any;
-  assign dmq_valid = issue_lines || issue_poison;
-  assign dmq_addr = issue_poison ? cur_poison_addr :
+  wire req_valid = issue_lines || issue_poison;
+  wire req_ready;
+  wire [DRAM_ADDR_W-1:0] req_addr = issue_poison ? cur_poison_addr :
       cur_frame_addr + {{(DRAM_ADDR_W - LINE_W - 6) {1'b0}}, run_line, 6'd0};
-  assign dmq_len = issue_poison ? {DLEN_W{1'b0}} : {run_len[2:0] - 3'd1, 1'b1};
-  assign dmq_tag = {1'b1, {(TAG_W - 1 - RSLOT_W) {1'b0}}, req_slot};
-  wire dmq_fire = dmq_valid && dmq_ready;
-  wire lines_fire = dmq_fire && issue_lines;
+  wire [DLEN_W-1:0] req_len = issue_poison ? {DLEN_W{1'b0}} : {run_len[2:0] - 3'd1, 1'b1};
+  wire [TAG_W-1:0] req_tag = {1'b1, {(TAG_W - 1 - RSLOT_W) {1'b0}}, req_slot};
+  wire req_fire = req_valid && req_ready;
+  wire lines_fire = req_fire && issue_lines;
+
+  // Register the request, because the mask search and the address adder
+  // leave too little of the cycle for the DRAM port's queue
+  iol_skid #(
+      .WIDTH(DRAM_ADDR_W + DLEN_W + TAG_W)
+  ) u_dmq_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(req_valid),
+      .in_ready(req_ready),
+      .in_data({req_addr, req_len, req_tag}),
+      .out_valid(dmq_valid),
+      .out_ready(dmq_ready),
+      .out_data({dmq_addr, dmq_len, dmq_tag})
+  );
+
   wire [POS_W-1:0] pack_pos = buf_count_q[pack_buf_q];
   wire [BEAT_IDX_W-1:0] line_dest = cur_whole_q ? {run_line, 1'b0} : {pack_pos, 1'b0};
   wire pack_full = !cur_whole_q && (pack_pos == PACK_LINES[POS_W-1:0] - 1'b1);
@@ -666,7 +683,7 @@ module iol_power_image_drain (
           end
         end
         EST_POISON_REQ: begin
-          if (dmq_fire) begin
+          if (req_fire) begin
             est_q <= EST_POISON_WAIT;
           end
         end
@@ -706,15 +723,15 @@ module iol_power_image_drain (
   assign ram_wr_data = dmr_data;
 
   // Keep the slot of a request that waits for ready
-  assign req_slot = dmq_hold_q ? dmq_hold_slot_q : slot_free;
+  assign req_slot = req_hold_q ? req_hold_slot_q : slot_free;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dmq_hold_q <= 1'b0;
-      dmq_hold_slot_q <= {RSLOT_W{1'b0}};
+      req_hold_q <= 1'b0;
+      req_hold_slot_q <= {RSLOT_W{1'b0}};
     end else begin
-      dmq_hold_q <= dmq_valid && !dmq_ready;
-      dmq_hold_slot_q <= req_slot;
+      req_hold_q <= req_valid && !req_ready;
+      req_hold_slot_q <= req_slot;
     end
   end
 
@@ -734,7 +751,7 @@ module iol_power_image_drain (
           slot_busy_q[back_slot] <= 1'b0;
         end
       end
-      if (dmq_fire) begin
+      if (req_fire) begin
         slot_busy_q[req_slot] <= 1'b1;
         slot_poison_q[req_slot] <= issue_poison;
         slot_buf_q[req_slot] <= line_buf;

@@ -5,6 +5,8 @@ module iol_power_image_reload (
     rst_n,
     rcv_start,
     rcv_abort,
+    list_valid,
+    list_block,
     reg_base_cache,
     reg_base_poison,
     reg_base_seq,
@@ -89,10 +91,8 @@ module iol_power_image_reload (
   localparam RAM_ADDR_W = FRAME_IDX_W + BEAT_IDX_W;
   localparam POS_W = 6;
   localparam HDR_FIRST_BEAT = 112;
-  localparam integer LAST_BLOCK_I = BLOCKS - 1;
   localparam integer LAST_PAGE_I = PAGES - 1;
   localparam integer LAST_DIE_I = NUM_DIES - 1;
-  localparam [BLK_IDX_W-1:0] LAST_BLOCK = LAST_BLOCK_I[BLK_IDX_W-1:0];
   localparam [PAGE_IDX_W-1:0] LAST_PAGE = LAST_PAGE_I[PAGE_IDX_W-1:0];
   localparam [DIE_IDX_W-1:0] LAST_DIE = LAST_DIE_I[DIE_IDX_W-1:0];
 
@@ -101,7 +101,6 @@ module iol_power_image_reload (
   localparam LIST_W = 6;
 
   // Scan states per die
-  localparam [1:0] WALK_PROBE = 2'd0;
   localparam [1:0] WALK_BLOCK = 2'd1;
   localparam [1:0] WALK_DONE = 2'd2;
 
@@ -140,6 +139,8 @@ module iol_power_image_reload (
   input rst_n;
   input rcv_start;
   input rcv_abort;
+  input list_valid;
+  input [BLOCK_ID_W-1:0] list_block;
   input [BASE_W-1:0] reg_base_cache;
   input [BASE_W-1:0] reg_base_poison;
   input [BASE_W-1:0] reg_base_seq;
@@ -277,7 +278,7 @@ module iol_power_image_reload (
   end
 
   // ---------------------------------------------------------------------------
-  // Scan every die for drain blocks and the newest commit record
+  // Walk the drain blocks named by the recovery scan for the newest commit record
 
   reg [1:0] walk_state_q[0:NUM_DIES-1];
   reg [BLK_IDX_W-1:0] walk_block_q[0:NUM_DIES-1];
@@ -285,6 +286,8 @@ module iol_power_image_reload (
   reg walk_busy_q[0:NUM_DIES-1];
   reg [DIE_IDX_W-1:0] walk_turn_q;
   reg [LIST_W:0] list_count_q;
+  reg list_over_q;
+  reg [LIST_W:0] cursor_q;
   reg [BLOCK_ID_W-1:0] list_block_q[0:LIST_MAX-1];
   reg list_keep_q[0:LIST_MAX-1];
   reg commit_found_q;
@@ -293,6 +296,13 @@ module iol_power_image_reload (
   reg [SP0_LFN_W-1:0] image_frames_q;
   reg [BLOCK_ID_W-1:0] commit_block_q;
 
+  // Hand the next listed block to its die once that die is free
+  wire [BLOCK_ID_W-1:0] cursor_block = list_block_q[cursor_q[LIST_W-1:0]];
+  wire [DIE_IDX_W-1:0] cursor_die = cursor_block[BLK_W+:DIE_IDX_W];
+  wire list_left = (cursor_q != list_count_q);
+  wire walk_assign = (st_q == ST_SCAN) && list_left && (walk_state_q[cursor_die] == WALK_DONE) &&
+      !walk_busy_q[cursor_die];
+
   // Pick the next die that can take a scan read
   reg walk_any;
   reg [DIE_IDX_W-1:0] walk_die;
@@ -300,7 +310,7 @@ module iol_power_image_reload (
   always @(*) begin
     walk_any = 1'b0;
     walk_die = walk_turn_q;
-    walk_all_done = 1'b1;
+    walk_all_done = !list_left;
     for (i = 0; i < NUM_DIES; i = i + 1) begin
       if (walk_state_q[i] != WALK_DONE) begin
         walk_all_done = 1'b0;
@@ -361,20 +371,21 @@ module iol_power_image_reload (
     back_block_id[BLK_W+:DIE_IDX_W] = back_die;
     back_block_id[BLK_IDX_W-1:0] = back_block;
   end
-  wire new_drain_block = scan_back && (walk_state_q[back_die] == WALK_PROBE) && scan_drain_q;
   wire list_full = (list_count_q == LIST_MAX[LIST_W:0]);
   wire scan_commit = scan_back && scan_drain_q && (scan_type_q == PTYPE_COMMIT);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 0; i < NUM_DIES; i = i + 1) begin
-        walk_state_q[i] <= WALK_PROBE;
+        walk_state_q[i] <= WALK_DONE;
         walk_block_q[i] <= {BLK_IDX_W{1'b0}};
         walk_page_q[i]  <= {PAGE_IDX_W{1'b0}};
         walk_busy_q[i]  <= 1'b0;
       end
       walk_turn_q  <= {DIE_IDX_W{1'b0}};
       list_count_q <= {(LIST_W + 1) {1'b0}};
+      list_over_q  <= 1'b0;
+      cursor_q     <= {(LIST_W + 1) {1'b0}};
       for (i = 0; i < LIST_MAX; i = i + 1) begin
         list_block_q[i] <= {BLOCK_ID_W{1'b0}};
       end
@@ -384,35 +395,39 @@ module iol_power_image_reload (
       image_frames_q <= {SP0_LFN_W{1'b0}};
       commit_block_q <= {BLOCK_ID_W{1'b0}};
     end else begin
-      if ((st_q == ST_IDLE) && rcv_start) begin
-        for (i = 0; i < NUM_DIES; i = i + 1) begin
-          walk_state_q[i] <= WALK_PROBE;
-          walk_block_q[i] <= {BLK_IDX_W{1'b0}};
-          walk_page_q[i]  <= {PAGE_IDX_W{1'b0}};
-          walk_busy_q[i]  <= 1'b0;
+      // List the drain blocks as the recovery scan finds them
+      if (list_valid) begin
+        if (list_full) begin
+          list_over_q <= 1'b1;
+        end else begin
+          list_block_q[list_count_q[LIST_W-1:0]] <= list_block;
+          list_count_q <= list_count_q + 1'b1;
         end
-        list_count_q   <= {(LIST_W + 1) {1'b0}};
+      end
+      if ((st_q == ST_IDLE) && rcv_start) begin
+        cursor_q <= {(LIST_W + 1) {1'b0}};
         commit_found_q <= 1'b0;
+      end
+
+      // Start a die on its next drain block at page 0
+      if (walk_assign) begin
+        walk_state_q[cursor_die] <= WALK_BLOCK;
+        walk_block_q[cursor_die] <= cursor_block[BLK_IDX_W-1:0];
+        walk_page_q[cursor_die] <= {PAGE_IDX_W{1'b0}};
+        cursor_q <= cursor_q + 1'b1;
       end
       if (scan_issue && nrd_ready) begin
         walk_busy_q[scan_die] <= 1'b1;
         walk_turn_q <= (scan_die == LAST_DIE) ? {DIE_IDX_W{1'b0}} : scan_die + 1'b1;
       end
 
-      // Step the die whose packet ended
+      // Step the die whose packet ended, and stop at a page that holds neither image nor commit record
       if (scan_back) begin
         walk_busy_q[back_die] <= 1'b0;
-        if (new_drain_block && !list_full) begin
-          list_block_q[list_count_q[LIST_W-1:0]] <= back_block_id;
-          list_count_q <= list_count_q + 1'b1;
-        end
         if (scan_drain_q && (back_page != LAST_PAGE)) begin
-          walk_state_q[back_die] <= WALK_BLOCK;
-          walk_page_q[back_die]  <= back_page + 1'b1;
+          walk_page_q[back_die] <= back_page + 1'b1;
         end else begin
-          walk_state_q[back_die] <= (back_block == LAST_BLOCK) ? WALK_DONE : WALK_PROBE;
-          walk_block_q[back_die] <= back_block + 1'b1;
-          walk_page_q[back_die]  <= {PAGE_IDX_W{1'b0}};
+          walk_state_q[back_die] <= WALK_DONE;
         end
         if (scan_commit && (!commit_found_q || (scan_seq_q > commit_seq_q))) begin
           commit_found_q <= 1'b1;
@@ -673,7 +688,7 @@ module iol_power_image_reload (
               page_q <= {PAGE_IDX_W{1'b0}};
               st_q <= commit_found_q ? ST_PAIR_REQ : ST_RELEASE;
               release_index_q <= {(LIST_W + 1) {1'b0}};
-              if (list_full) begin
+              if (list_over_q) begin
                 error_q <= 1'b1;
               end
             end

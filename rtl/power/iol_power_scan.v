@@ -248,7 +248,11 @@ module iol_power_scan (
   wire page_all_bad = pkt_uncorr_q && (first_packet || die_all_bad_q[pkt_die]);
   wire page_any_bad = pkt_uncorr_q || (!first_packet && die_any_bad_q[pkt_die]);
   wire block_cut = page_all_bad && die_prev_bad_q[pkt_die];
-  wire block_end = read_end && !die_probe_q[pkt_die] && (page_erased || block_last_page || block_cut);
+
+  // Stop at the first frame of a drain block, because the image reload reads its pages itself
+  wire drain_probe = read_end && die_probe_q[pkt_die] && pkt_good && pkt_drain;
+  wire block_end = (read_end && !die_probe_q[pkt_die] && (page_erased || block_last_page || block_cut)) ||
+      drain_probe;
   wire block_skip = read_end && die_probe_q[pkt_die] && page_erased;
   wire next_block = block_end || block_skip;
 
@@ -336,7 +340,7 @@ module iol_power_scan (
       if (block_end) begin
         mark_valid_q <= 1'b1;
         mark_block_q <= {pkt_die, {(BLK_W - BLK_IDX_W) {1'b0}}, die_blk_q[pkt_die]};
-        mark_drain_q <= die_drain_q[pkt_die];
+        mark_drain_q <= drain_probe || die_drain_q[pkt_die];
         used_q <= 1'b1;
       end
       // Frames lost on a page that was otherwise read are a media error
