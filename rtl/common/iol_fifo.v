@@ -22,7 +22,12 @@ module iol_fifo #(
   localparam [COUNT_WIDTH-1:0] FULL_COUNT = DEPTH[COUNT_WIDTH-1:0];
   localparam [COUNT_WIDTH-1:0] ONE = 1;
 
-  reg  [      WIDTH-1:0] storage                      [0:DEPTH-1];
+  // Storage is kept in column slices of at most 4,096 bits, the largest flop array that
+  // synthesis takes as one memory
+  localparam SLICE_BITS = 4096;
+  localparam SLICE_W = (WIDTH * DEPTH <= SLICE_BITS) ? WIDTH : SLICE_BITS / DEPTH;
+  localparam SLICES = (WIDTH + SLICE_W - 1) / SLICE_W;
+
   reg  [  PTR_WIDTH-1:0] wr_ptr_q;
   reg  [  PTR_WIDTH-1:0] rd_ptr_q;
   reg  [COUNT_WIDTH-1:0] count_q;
@@ -64,16 +69,27 @@ module iol_fifo #(
     end
   end
 
-  // Write storage
-  always @(posedge clk) begin
-    if (push) begin
-      storage[wr_ptr_q] <= in_data;
+  // Write and read storage, slice by slice
+  genvar slice;
+  generate
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
+      localparam LSB = slice * SLICE_W;
+      localparam W = (WIDTH - LSB < SLICE_W) ? WIDTH - LSB : SLICE_W;
+
+      reg [W-1:0] storage[0:DEPTH-1];
+
+      always @(posedge clk) begin
+        if (push) begin
+          storage[wr_ptr_q] <= in_data[LSB+:W];
+        end
+      end
+
+      assign out_data[LSB+:W] = storage[rd_ptr_q];
     end
-  end
+  endgenerate
 
   assign in_ready  = !full_q;
   assign out_valid = !empty_q;
-  assign out_data  = storage[rd_ptr_q];
   assign count     = count_q;
 
 endmodule
