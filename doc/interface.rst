@@ -38,7 +38,8 @@ Sizes are top-level parameters. The defaults are the product size.
 ================== =========== ==================================================
 Parameter          Default     Meaning
 ================== =========== ==================================================
-``NUM_DIES``       16          NAND dies, spread over the channels
+``NUM_DIES``       16          NAND dies, spread over the channels, at least two
+                               per channel
 ``NUM_CH``         4           NAND channels; die ``d`` is on channel ``d % NUM_CH``
 ``BLOCKS``         2048        blocks per plane
 ``PAGES``          2048        pages per block
@@ -360,8 +361,8 @@ NAND timings of the test geometry.
 ============================== ================ ===========================================
 Case                           Cycles           Make target
 ============================== ================ ===========================================
-blank NAND                     163,311          ``make test TESTS=top_flush`` (first reset)
-1,140 frames after a flush     348,925          ``make test TESTS=top_flush`` (second reset)
+blank NAND                     96,035           ``make test TESTS=top_flush`` (first reset)
+1,140 frames after a flush     281,253          ``make test TESTS=top_flush`` (second reset)
 ============================== ================ ===========================================
 
 At the product size a full NAND holds 67,108,864 page pairs, so a recovery

@@ -85,7 +85,12 @@ A read line that is not blocked goes straight to the directory. Other lines are
 picked round robin, reads and writes in turn. A refused operation is flagged in
 its entry. Because both buffers are allocated in circular order, the oldest
 flagged entry of a kind is the first one at or after the allocation pointer,
-and a priority pick from that pointer finds it. Retries alternate between the
+and a priority pick from that pointer finds it. The pick is made a cycle
+before the retry, and a retry waits one cycle after a new refusal of its kind,
+so that a late refusal of an older entry is not passed over. A picked line
+waits for one cycle when a new read line arrives, and then goes ahead of the
+next one, so that the pick stage never waits for the read's hazard check.
+Retries alternate between the
 kinds, and 8 cycles pass between retries so that retries do not take directory
 slots from new operations and the background ports.
 
@@ -151,9 +156,9 @@ Code                From     Action and response
 ``DOP_HREAD``       host     present and line valid: DRAM read issued, ``DRSP_HIT``. Present, line
                              invalid, ``FILLQ`` set: waiter recorded, ``DRSP_MISS``. Absent or no
                              ``FILLQ``, miss credit available: way allocated if absent (tag set, masks
-                             clear, ``FILLQ`` set), new miss entry, ``DRSP_MISS``. No credit: read-around
-                             event, ``DRSP_AROUND``. Absent and no replaceable way: ``DRSP_REFUSED`` and a
-                             demand event for the set.
+                             clear, ``FILLQ`` set), new miss entry, ``DRSP_MISS``. No credit, or absent
+                             with no replaceable way: read-around event, ``DRSP_AROUND``, and for a full
+                             set also a demand event for the set.
 ``DOP_HWRITE``      host     ``mask`` is the 64 byte strobes of the line. Refused if the line is being
                              filled or a budget is full. Full line: way found or allocated, DRAM write
                              issued, line valid and dirty, ``REDIRTY`` if ``CLEANING``, ``DRSP_HIT``.
@@ -197,8 +202,12 @@ The following details complete the table.
   around even when its set is full, and its event carries way 0.
 * A credit pulse counts for operations taken in the same cycle or later. A
   demand for one set is raised at most once every 32 cycles.
-* The dirty counters settle one cycle after the response. Budget checks are
-  exact, because they compare the pending change with a registered margin.
+* The frame count settles one cycle after the response and the line count two
+  cycles after, because the changed lines are counted a stage after the
+  decision. The frame budget check is exact. The line budget check adds the
+  largest change that the operation just ahead can make (its ``mask2`` count
+  for a fill close or a reload, none for a cleaning), so a write right behind a
+  cleaning can be refused once and is retried.
 * Every response comes exactly three cycles after its handshake. After reset
   the directory clears its ways over ``NUM_SETS`` cycles with every ready low.
 
@@ -315,13 +324,17 @@ staging slot. The host stream may hold at most 12 of them, so the GC and
 system streams always find one. A descriptor is opened only after the block
 manager has granted its destination page, so staging is never held by a page
 pair that has nowhere to go. Frames fill the open descriptor's eight slots in
-arrival order. A descriptor is closed when it is full, after 2,048 cycles
-without a new frame, or at once after ``pwr_stop`` when no job waits for it,
+arrival order. A descriptor is closed when it is full, after 2,048 cycles in
+which no job waited for it, or at once after ``pwr_stop`` when no job waits
+for it,
 and its unused slots are then programmed as empty slots. Jobs that the evictor
 or the collector picked before ``pwr_stop`` are still taken and programmed,
 because the drain waits for every frame that is ``CLEANING``.
 
-Only the holes of a frame go to staging. For each frame the page writer looks
+Only the holes of a frame go to staging. Hole lines are written to staging in
+bursts, one for each run of hole lines within an aligned group of eight lines,
+so a frame read whole from NAND takes eight 16-beat writes rather than 64
+two-beat writes. For each frame the page writer looks
 up the old copy (``MOP_LOOKUP_READ``), reads it from NAND and writes the lines
 that are not valid in the cache to the frame's staging slot. An unmapped
 frame's holes are zeros and are not written.
@@ -352,6 +365,12 @@ that was uncorrectable or failed its CRC is poisoned. For a job whose way has
 ``POISON``, the stream first reads the frame's poison map entry and adds the
 poisoned beats of the valid lines. The entry is read only for such jobs,
 because the map of a frame without ``POISON`` holds stale bits.
+
+A hole read that is uncorrectable after every retry level has undefined spare
+fields, so its LFN is not checked. The page writer looks the LFN up again. If
+it still maps to the address just read, the frame is lost: the holes are
+poisoned and written as zeros, and the loss is logged with code 1 from source
+4 and the LFN. If the frame has moved, the new address is read.
 
 A cleaned frame's sequence number is the descriptor's, taken from a 64-bit
 counter when the descriptor opens. A relocated frame keeps the sequence number
@@ -396,13 +415,108 @@ release (2)  a drain block becomes closed and joins the list its counts give
 
 No block is erased while ``pwr_blk_go`` is low. Once it rises, a walker
 visits every block of every die in order.
-It erases a block that is still not yet erased, releases a held closed block
-into its valid-count bin (or the erase list when both counts are zero), and
-skips every other block. The drain reserve is one erased block per die, taken
-from the free pool and refilled after use.
+It releases a held closed block into its valid-count bin (or the erase list
+when both counts are zero) and skips every block that holds data. A block that
+is still not yet erased is erased only while its die has fewer than GC_HIGH
+free blocks, or before the block manager is ready. Otherwise the walker passes
+it and leaves it not yet erased, because erasing every blank block of the NAND
+at once would queue them ahead of host reads. A second pass over the die runs
+once the walker is done and some blocks were passed. It moves only while the
+die has fewer than GC_HIGH free blocks and its erase list is empty, erases each
+block that is not yet erased and ends after the last block. The drain reserve
+is one erased block per die, taken from the free pool and refilled after use.
 
 ``blk_reserve_low`` is high while the free pool of any die is at or below
 GC_RESERVE, from the time the block manager is ready.
+
+A program result that closes or retires a block waits in its input queue for
+at least 32 cycles and until the count queue is empty, so that count events of
+the last page reach the block first. The block manager counts the failed
+results still queued for each die and source (page writer or power-loss
+unit), and takes no allocation from that source for the die while one is
+queued. Otherwise a request sent just after a failure would get the next page
+of the failed block.
+
+Static wear leveling
+~~~~~~~~~~~~~~~~~~~~
+
+Each block has a 16-bit erase count in ``u_ecount_ram``. It is cleared with
+the block table after reset and raised by one, saturating, when an erase
+completes, whether the erase passed or failed. Stage 0 reads it for every
+operation, so a query returns it with the block state and BLOCK_INFO shows it
+within the same 16 cycles.
+
+``iol_block_wear`` keeps three figures per die without searching a RAM. These
+are the lowest and highest erase counts of the free blocks, and the lowest
+erase count of the closed blocks that sit in a valid-count bin, with that
+block's number. Free blocks are the pool and the drain reserve. Closed blocks
+that are held, idle in the erase list or retiring are not candidates. Stage 1
+reports four kinds of change, which are registered once before use:
+
+================ ===========================================================
+Change           Effect on the figures
+================ ===========================================================
+pool entry       an erase passed, the count is folded into the free extremes
+free departure   a block left the pool or reserve for a stream, and the die
+                 becomes stale if its count equals either free extreme
+bin entry        a closed block joined a bin, its count is folded into the
+                 closed minimum
+bin departure    a closed block left its bin, and the die becomes stale if it
+                 is the block named as coldest
+================ ===========================================================
+
+A departure can take away an extreme that no register can replace, so a
+background walker recomputes the figures of a stale die. Every change is also
+written to a shadow RAM with one word per block (free flag, bin flag and erase
+count). The walker takes one stale die at a time and reads one block per
+cycle, so a die of 2,048 blocks is refreshed in 2,048 cycles. Changes to blocks
+it has already read are folded into its running figures, and a departure that
+removes one of its running extremes starts the die again. A read of a block
+written in the same cycle takes the written word. At the end of the walk the
+figures replace the die's own and the stale mark is cleared.
+
+A stale die forces no victim, because its figures are then only bounds. The
+free minimum can only be too low while stale, so the pool rule described below
+errs toward holding blocks back.
+
+While CTRL bit 2 is set, a die is due when its highest free count exceeds its
+lowest closed count by more than WEAR_DELTA. The due bits are registered and
+ORed into ``blk_gc_need``, so the collector asks for a victim even at GC_HIGH
+free blocks or more. The victim choice is then as follows:
+
+#. A retiring block with data is taken first.
+#. On a due die, the coldest block is taken. Stage 0 reads its links, and
+   stage 1 unlinks it from the middle of its bin as a count change would, once
+   the table shows it closed, not held and in a bin. Otherwise the answer is no
+   victim and the collector backs off.
+#. Otherwise the policy picks a bin head.
+
+Free-pool entries carry the block's erase count. When an allocation takes a
+block from the pool whose count exceeds the die's lowest free count by more
+than WEAR_DELTA, and the pool holds another block, the block goes to the tail
+of the pool and the allocation is tried again in the next free slot. After
+one pass over the pool (one fewer rotations than the pool has blocks), the head
+is handed out whatever its count. No other allocation is taken while a retry
+waits, and no allocation enters stage 0 while another is in stage 1, so
+answers keep their order. The rule applies whether or not CTRL bit 2 is set.
+The drain reserve is refilled from the pool head without the rule, and a
+drain allocation takes the reserve whatever its count, to avoid delaying the
+drain.
+
+Note these limits of the design:
+
+- While a die's free minimum is stale and every pool block looks worn against
+  it, the allocation takes the head after one pass, which can be a worn block
+  while a fresher one waits.
+- Each block passed over costs the allocation one pipeline slot.
+- A die whose blocks keep removing the walker's running extreme is refreshed
+  late. Each such departure needs an allocation or a state change.
+- Erase counts start again at every reset.
+
+The unit test ``block_wear`` runs traffic that leaves pinned data in cold
+blocks, then checks that nothing is forced with CTRL bit 2 clear, that exactly
+the dies over WEAR_DELTA are due, that every forced victim is a coldest block,
+and the pool rule on every block a host stream opens.
 
 Garbage collector
 -----------------
@@ -429,9 +543,7 @@ whose ``blk_gc_need`` bit is set and that has no victim in progress. A request
 that finds no victim holds back the next one for 64 cycles. The victim is
 released with ``gc_vic_done`` once every page pair has been scanned and no
 page pair or frame context holds one of its frames. The block manager keeps the
-victim out of its bins and its erase list until then. Page pairs and job
-bursts go to the lowest victim context that can use them, so that one victim
-empties and frees its block first rather than all of them late.
+victim out of its bins and its erase list until then. Page pairs go to the lowest victim context that can use them, so that one victim empties and frees its block first rather than all of them late. A job burst goes to a victim with eight frames ready ahead of one with fewer, and to the lowest such victim other than the one that had the previous burst, so that the reads and programs of consecutive bursts fall on two dies.
 
 Page pairs
 ~~~~~~~~~~
@@ -487,8 +599,7 @@ are ready, or fewer when no more of its frames are coming or every frame
 context is taken. A new burst starts at least 4,096 cycles after the previous
 one unless ``blk_reserve_low`` shows a die at the GC reserve, so that
 collection between the watermarks leaves most of the program stream to host
-cleaning. The page writer serves GC jobs ahead of evictor jobs, so this gap is
-the only thing that shares the program stream between the two.
+cleaning. When GC and evictor jobs both wait, the page writer takes them in turn, so that host cleaning still gets frame contexts while the collector sends bursts without a gap at the GC reserve.
 
 Rules
 ~~~~~
@@ -528,6 +639,8 @@ Limitations
 * The collector reads every valid frame of a page pair once from NAND for its
   spare beats, and the page writer reads the holes again, so a relocated frame
   costs two NAND reads.
+* A CRC error of a hole packet in the same cycle as a confirmed uncorrectable
+  loss of another frame is not logged.
 
 Power-loss unit
 ---------------
@@ -611,10 +724,7 @@ Image reload
 The reload runs once per recovery, after the mapping and block state are
 restored (``pwr_img_rcv_start``).
 
-1. Frame 0 of page 0 of every block is read, all dies in parallel. A block
-   whose first page holds an image or a commit record is a drain block and is
-   read on, page by page, until a page holds neither. Up to 64 drain blocks are
-   remembered. The commit record with the largest sequence number names the
+1. The recovery scan passes on every drain block it marks, and up to 64 are remembered. Each is read from page 0, frame 0 of each page, until a page holds neither an image frame nor a commit record. The dies work in parallel, each on one drain block at a time. The commit record with the largest sequence number names the
    image to reload. Without a commit record nothing is reloaded.
 2. Each drain block is read again a page pair at a time into the frame buffers.
    Every frame of image ``S`` is taken apart into units: a whole frame is one
@@ -657,7 +767,7 @@ Recovery
 Recovery starts when the block manager has cleared its table, and the apply
 engine takes frames once the mapping has formatted L2P (every entry unmapped).
 The scan reads frame 0 of page 0 of every block, one read per die at a time
-over all dies. An erased frame (page type FFh) means the block is blank.
+over all dies. An erased frame (page type FFh) means the block is blank. A frame with a good CRC and page type 02h, 06h or 07h marks a drain block, and the scan moves on to the next block, because the image reload reads the pages of drain blocks itself.
 Otherwise the scan reads every page pair of the block, all eight frames,
 until the first page whose frame 0 is erased or until the last page. Pages
 are programmed in order, so no programmed page follows an erased one.

@@ -248,6 +248,69 @@ erase_fail         one factory bad block and one erase failure per die,       Fa
                    data intact, failed blocks shown as bad
 ================== ========================================================== =================== ===================================
 
+Wear leveling
+~~~~~~~~~~~~~
+
+The wear tests need hot blocks that cycle many times, which the shared test
+geometry cannot do in minutes. They run on a geometry of their own: 8 dies on
+4 channels, 16 blocks of 8 pages (64 frames a block), 64 sets and
+``LOGICAL_FRAMES`` of 4,352, at the fast NAND timings. The test row gives the
+geometry to the design as parameters and to the models as plusargs (``+dies``,
+``+blocks``, ``+pages`` and ``+logical_frames``), and the test compares GEOMETRY
+and LOGICAL_FRAMES with the models before any traffic. Four dies do not
+elaborate, so the geometry has eight.
+
+Every logical frame past the hot range (LFN 256 to 4,351, about nine blocks of
+each die) is written once as a whole frame. The test then rewrites the hot
+range (LFN 0 to 255) in order, pass after pass, with WEAR_DELTA 2, GC_RESERVE
+2, GC_LOW 3, GC_HIGH 5 and FRAME_HIGH 16. The NAND model counts the erases of
+every block since the last reset on its own. After every erase the harness
+takes the spread of each die: the count of its most-erased good block less the
+count of its least-erased good block that holds programmed pages. Erased blocks
+that sit unused, such as the drain reserve, are left out of the low end,
+because the rule compares free blocks only with closed data blocks.
+
+With leveling on, the test checks the rule at rest. Once the bridge is quiet,
+the highest erase count of a free block of each die is at most WEAR_DELTA above
+the lowest count of a closed block, with the states read from BLOCK_INFO and
+the counts taken from the NAND model. During the traffic the spread can stay
+above WEAR_DELTA + 1 for as long as the forced moves take, because every cold
+block at the lowest count must move before that count rises, at one group per
+4,096 cycles. The peak is printed against WEAR_DELTA + 2 and is not a pass
+criterion.
+
+================ =========================================================== ======================
+Test             Checks                                                      Specification section
+================ =========================================================== ======================
+wear_level       CTRL 5: at least one cold block is erased again, and in the Static wear leveling,
+                 full run the rule holds at rest. At rest after the fill and Registers
+                 at the end, the erase count of BLOCK_INFO equals the NAND
+                 model's for every block. Every byte of every logical frame
+                 reads back, and the mapping invariants hold.
+wear_level_off   CTRL 1, the same traffic: no cold block is erased, every    Static wear leveling,
+                 die passes WEAR_DELTA, and in the full run the worst die    Registers
+                 passes WEAR_DELTA + 2, so the traffic shows the leveling.
+                 BLOCK_INFO, data and invariants as above.
+recovery_time    90 % of ``LOGICAL_FRAMES`` written one line each, a flush   Counters, Reset
+                 and a reset without power failure. RECOVERY_STATUS reads
+                 2, RECOVERY_CYCLES agrees within 16 cycles with the cycles
+                 in which polls read RECOVERY_STATUS 1, and every written
+                 line reads back (and every 64th frame whole). Prints
+                 RECOVERY_CYCLES and the cycles from reset release to the
+                 open port. The specification sets no bound.
+================ =========================================================== ======================
+
+In CI both wear tests run 56 passes, and wear_level turns CTRL bit 2 off once
+the traffic ends. Collection paces the forced moves at one group per 4,096
+cycles, so leveling every cold block at rest takes over two million cycles.
+The full runs (``make test-long TESTS="top_wear_level_full
+top_wear_level_off_full"``) take their passes from the slowest case, in which
+the free pool hands out the other blocks of a die in turn. Each of them must
+then be erased WEAR_DELTA + 3 times, which gives 100 passes. The full
+wear_level keeps leveling on until the bridge is quiet, and the full
+wear_level_off stops once every die has passed the bound. recovery_time runs
+only in the long list (``make test-long TESTS=top_recovery_time``).
+
 Persistence and power
 ~~~~~~~~~~~~~~~~~~~~~
 
