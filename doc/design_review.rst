@@ -33,7 +33,7 @@ garbage collector and power-loss rules added DR-13 to DR-17.
      - A frame with a pending byte mask counts as dirty and its lines count against
        the line budget at once. The closing operation marks those lines dirty, and
        the flush sweep waits for the fill before it cleans the frame.
-     - ``dir_sets4_seed1`` and ``miss_e8_s1``; ``top_dr2_partial_flush`` fails as a known issue because recovery is not built
+     - ``dir_sets4_seed1`` and ``miss_e8_s1``; ``top_dr2_partial_flush`` in ``make test-long`` (not run on this RTL)
    * - DR-3
      - GC decides to copy a clean frame from the cache, and a miss replaces the way
        before the copy reads it. A hit's DRAM read can also race the replacement's
@@ -58,7 +58,7 @@ garbage collector and power-loss rules added DR-13 to DR-17.
      - high
      - The channel contract has cache reads, so each read ahead costs exactly tR. The
        minimum resumed run defaults to 3,000 cycles.
-     - ``sched_seed1``; ``top_miss_bound`` fails as a known issue (9,632 cycles against 8,900)
+     - ``sched_seed1``; ``top_miss_bound`` fails as a known issue (8,912 cycles against 8,900)
    * - DR-6
      - After recovery the host rewrites F and it is cleaned. A later drain with no
        dirty frames leaves the old image as the newest, and the next recovery
@@ -67,7 +67,7 @@ garbage collector and power-loss rules added DR-13 to DR-17.
      - Every drain writes a commit record, even when empty, and recovery reloads an
        image frame only when the frame is unmapped or the image is newer than the
        frame's current home.
-     - ``top_dr6_image_replay`` in ``make test-long``, listed as a known issue (the port did not open in time after the second, empty drain)
+     - ``top_dr6_image_replay`` in ``make test-long`` (passes)
    * - DR-7
      - An uncorrectable fill poisons every invalid line, including one that holds
        the bytes of an acknowledged partial write.
@@ -84,7 +84,7 @@ garbage collector and power-loss rules added DR-13 to DR-17.
      - Staging is reserved per stream (the host stream holds at most 12 of 16 page
        pairs), a page pair takes staging only after its page is granted, and the
        drain bypasses staging.
-     - ``pgw_seed1`` checks that relocations are programmed while the host stream holds its 12 page pairs (passes); ``top_dr8_reserve`` in ``make test-long`` does not hang but writes crawl at the reserve (known issue)
+     - ``pgw_seed1`` checks that relocations are programmed while the host stream holds its 12 page pairs (passes); ``top_dr8_reserve`` in ``make test-long`` did not hang but writes crawled at the reserve before the last page writer changes, and it was not run since (known issue)
    * - DR-9
      - 4,096 fully dirty frames need 524,288 cycles of DRAM reads against a bound of
        413,000 cycles at the CI timings.
@@ -93,14 +93,14 @@ garbage collector and power-loss rules added DR-13 to DR-17.
        line budget register caps dirty lines, and the specification gives the
        largest value that fits the bound. The drain streams from the cache with
        cache program, and the journal tail goes out alongside the last image pages.
-     - ``top_drain_256`` (47,929 cycles against 53,000, passes); the other drain tests run in ``make test-long``, and ``top_drain_1024`` missed its bound on an earlier state of the drain
+     - ``top_drain_256`` (47,929 cycles against 53,000, passes); the other drain tests run in ``make test-long``, and ``top_drain_1024`` passes there (111,506 cycles against 125,000)
    * - DR-10
      - With all 32 miss entries busy, a 33rd miss waits for an entry before its own
        NAND read and exceeds the miss bound.
      - high
      - A miss that finds no free entry becomes a read-around that uses its host
        request slot as context and returns its line straight from the channel.
-     - ``top_dr10_read_around`` fails as a known issue (9,388 cycles against 8,900); ``dir_sets4_seed1`` and ``miss_e8_s1``
+     - ``top_dr10_read_around`` fails as a known issue (9,593 cycles against 8,900); ``dir_sets4_seed1`` and ``miss_e8_s1``
    * - DR-11
      - Fairness counted in grants lets 16-beat background bursts take most of the
        read data channel, and a hit that loses one arbitration misses its budget.
@@ -108,7 +108,7 @@ garbage collector and power-loss rules added DR-13 to DR-17.
      - The DRAM port counts read-data beats. While host reads wait, the others get
        at most one beat in ten, in bursts of at most 16 beats. Host operations win
        directory and AR slots whenever they are ready.
-     - ``top_hit_bandwidth`` (96.4 %); ``top_dr11_hit_fairness`` fails as a known issue
+     - ``top_hit_bandwidth`` (96.4 %); ``top_dr11_hit_fairness`` in ``make test-long`` (passes, 8 cycles at worst)
    * - DR-12
      - Two reads of one cached line from different IDs are serialized, adding a
        DRAM round trip to the second.
@@ -185,7 +185,7 @@ garbage collector and power-loss rules added DR-13 to DR-17.
      - high
      - A way copied by GC stays pinned until its program has succeeded and its
        CAS is done, so a reissue never reads a replaced way.
-     - ``make model`` (``host_line_cx_unpin`` shows the fault without the rule); ``top_dr14_gc_reprogram`` in ``make test-long`` fails (reads stop after GC program failures)
+     - ``make model`` (``host_line_cx_unpin`` shows the fault without the rule); ``top_dr14_gc_reprogram`` in ``make test-long`` (passes, 16 program failures)
    * - DR-15
      - A merge writes a partly dirty frame's new data under its source's
        sequence number. An older drain image of the frame carries a larger
@@ -205,7 +205,7 @@ garbage collector and power-loss rules added DR-13 to DR-17.
      - GC cleans a fully dirty frame itself on the GC stream (CLEANING set,
        fresh sequence number, CAS on the victim address after a second check),
        so the GC reserve serves it. The old NAND copy is still not read.
-     - ``make model`` (host_line: the GC cleans the frame); ``top_dr16_dirty_victim`` in ``make test-long`` reclaims blocks but host writes crawl at the reserve (known issue)
+     - ``make model`` (host_line: the GC cleans the frame); ``top_dr16_dirty_victim`` in ``make test-long`` reclaimed blocks but host writes crawled at the reserve, and it was not run on the last page writer (known issue)
    * - DR-17
      - A resident frame has clean valid lines and one dirty line, and its NAND
        source is uncorrectable at every level. The merge poisons every beat but
@@ -213,4 +213,4 @@ garbage collector and power-loss rules added DR-13 to DR-17.
      - medium
      - For a resident frame every valid cache line wins over the NAND data, and
        only beats that no valid line covers are poisoned, as in a fill.
-     - ``top_dr17_resident_uncorr`` in ``make test-long`` fails (a source uncorrectable at every level is read again without end)
+     - ``top_dr17_resident_uncorr`` in ``make test-long`` fails (the collector now moves the sources, but a line that the test expects the cache to have held clean reads SLVERR after the frame is displaced; known issue)

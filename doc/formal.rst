@@ -15,10 +15,12 @@ sections below name it.
 Running the proofs
 ------------------
 
-``make formal`` runs ``scripts/formal.sh``. The script runs every proof with
-``sby -f`` in its own folder under ``build/formal/`` and a 300-second limit
-(``FORMAL_TIME_LIMIT``), and prints one line per proof with its result, its
-depth (``full`` for an unbounded proof) and its run time. It ends with
+``make formal`` runs ``scripts/formal.sh``, and ``make ci`` runs it after the
+tests and planted faults, when the machine is otherwise idle. The script runs
+every proof with ``sby -f`` in its own folder under ``build/formal/`` and a
+300-second limit (``FORMAL_TIME_LIMIT``), side by side with at most one proof
+per core, and prints one line per proof with its result, its depth (``full``
+for an unbounded proof) and its run time. It ends with
 ``N passed, N failed`` and exits non-zero if any proof failed. A failed
 assertion, a tool error, a missing tool, a time-out or an undecided proof all
 count as failures. You can name proofs on the command line to run only those,
@@ -80,8 +82,9 @@ It asserts, in every cycle after reset:
 * The two allocation response ports never answer in the same cycle.
 
 The neighbours are modelled as follows. Allocation and victim requests hold
-their valid and payload until ready. The watermark registers are constant.
-Queued events (valid counts, program results, erase completions, victim
+their valid and payload until ready. The watermark registers are constant,
+and so are the wear-leveling registers. Erase counts are two bits wide in the
+harness. Queued events (valid counts, program results, erase completions, victim
 completions) are sent only when their queue has room. A valid count is idle
 only when it is zero, and counts stay below 16. An erase completes only after
 the scheduler has taken it, once. A program result names a page that was

@@ -664,6 +664,11 @@ retired once its valid data has moved. Clearing CTRL bit 0 stops new victims,
 and victims already taken are finished. A die at GC_RESERVE programs nothing
 for the host until collection has freed one of its blocks.
 
+After a reset, a block that has never held data is erased only while its die
+has fewer than GC_HIGH free blocks. FREE_BLOCKS and the watermarks count erased
+blocks only, and the blocks not yet erased stay in reserve until a die needs
+them, so collection that starts below GC_LOW can stop once those are erased.
+
 Static wear leveling
 ~~~~~~~~~~~~~~~~~~~~
 

@@ -767,10 +767,13 @@ Recovery
 Recovery starts when the block manager has cleared its table, and the apply
 engine takes frames once the mapping has formatted L2P (every entry unmapped).
 The scan reads frame 0 of page 0 of every block, one read per die at a time
-over all dies. An erased frame (page type FFh) means the block is blank. A frame with a good CRC and page type 02h, 06h or 07h marks a drain block, and the scan moves on to the next block, because the image reload reads the pages of drain blocks itself.
-Otherwise the scan reads every page pair of the block, all eight frames,
-until the first page whose frame 0 is erased or until the last page. Pages
-are programmed in order, so no programmed page follows an erased one.
+over all dies. An erased frame (page type FFh) means the block is blank. A
+frame with a good CRC and page type 02h, 06h or 07h marks a drain block, and
+the scan moves on to the next block, because the image reload reads the pages
+of drain blocks itself. Otherwise the scan reads every page pair of the block,
+all eight frames, until the first page whose frame 0 is erased or until the
+last page. Pages are programmed in order, so no programmed page follows an
+erased one.
 
 A program or an erase cut by a reset leaves pages that are uncorrectable at
 every retry level. A page whose eight frames are all uncorrectable is taken

@@ -555,102 +555,8 @@ DR-17  dr17_resident_uncorr       Lines 0 to 31 of 288 kept frames are read, the
 Status
 ------
 
-The table gives the result of each top-level test on seed 1 in ``make test``.
-A test that fails stays in the list and is tracked in ``dv/known_issues.list``
-until it passes. The power and register rows come from the first version of
-the power-loss unit, run with ``make test TESTS=name`` and the runner's step
-time-out raised to 3,600 s, because the top-level build alone took longer
-than 900 s on a loaded machine. A recovery of a blank NAND took 208,521 cycles
-at the fast timings and 1,421,304 cycles at the CI timings (``make test
-TESTS=top_smoke`` and ``TESTS=top_drain_256``).
+The runner prints the result of every test. A test that fails stays in its
+list and is named in ``dv/known_issues.list`` with the reason and the figures
+of its latest run, until it passes. The README gives the measured figures with
+the make target of each.
 
-=========================== ==========================================================================
-Test                        Result
-=========================== ==========================================================================
-smoke, regs, hits, misses,  pass
-partial, cross_frame,
-same_line, order_bp,
-errors, eviction,
-random_long, media_retry,
-media_poison, program_fail,
-erase_fail, dr1_fill_race,
-dr7_partial_uncorr,
-dr12_same_line_ids,
-r2_5_sequence
-hit_latency                 passes: 8 cycles beyond the DRAM latency, worst and mean over 400 hits
-hit_bandwidth               passes: 96.4 % of the port
-miss_bound,                 fail: 9,632 and 9,388 cycles against the bound of 8,900
-dr10_read_around
-dr11_hit_fairness           fails: a hit waits behind full-frame write bursts, 17,643 cycles at worst
-reset_traffic               fails: the first reset in mid-traffic passes (recovery 257,031 cycles, 780
-                            frames read back), and after the second, which follows a flush, the host
-                            port did not open within 400,000 cycles, the limit before it was raised
-flush                       passes: the recovery after the flush and a plain reset took 440,423 cycles,
-                            and 1,140 frames read back
-power_fail                  fails: after a drain of 32,455 of 45,800 cycles (fast timings) the host
-                            port does not open within 2,000,000 cycles
-dr2_partial_flush           passes: the partial bytes survive the flush and reset (recovery 606,303
-                            cycles)
-r2_1_partial_clean,         not run to the end on the power-loss unit; listed as known issues
-r2_2_merge_cas,
-r2_6_gc_durable
-drain_256, drain_1024       fail: the drain took 56,474 cycles against 53,000 (D 256, 16,069 dirty
-                            lines) and 127,140 cycles against 125,000 (D 1,024, 46,951 lines)
-drain_sparse_256            the drain meets its bound, 26,715 of 53,000 cycles (768 dirty lines), and
-                            then fails: recovery after the drain stops on an assertion in the power
-                            unit (``a_dmq_held``)
-power_cut_random,           fail: the drains meet their bounds (11,533 of 17,000 and 3,841 of 45,800
-recovery_regs,              cycles at the fast timings), and the recovery that follows stops on the
-power_fail_after_reset      same assertion. The first round of ``power_fail_after_reset`` passes,
-                            with ``drain_done`` 7 cycles after ``power_fail`` at reset release and
-                            every frame read back. ``recovery_regs`` shows RECOVERY_STATUS 3 and
-                            RECOVERY_CYCLES 207,999 after the first reset, within the 208,521 cycles
-                            measured at the ports.
-irq_sources                 fails: bit 3 was not set by 16 program failures. Every other source, the
-                            enables and ``irq`` behave as specified, and after a drain whose image
-                            frame was made unreadable, recovery ends with RECOVERY_STATUS 4 and the
-                            port opens after 660,214 cycles.
-hist_latency                passes: every bin and maximum of the four paths matches the harness
-recovery,                   not run on the power-loss unit; listed as known issues
-dr6_image_replay,
-r2_3_no_stale_copy,
-r2_4_drain_uneven,
-drain_4096, drain_mixed,
-drain_2048, other drain
-tests, power_fail\_
-in_recovery, power\_
-suspended_relocation,
-power_reserve_budget,
-accept_power,
-dr13_journal_gate,
-dr15_image_vs_merge
-gc                          fails: the garbage collector is not built, so no block is reclaimed
-host_w_withheld,            pass; in ``host_w_withheld`` the 48 later reads of each round return
-poison_clean, stale_bound   within 8,238 cycles while the W data is held back, in ``poison_clean``
-                            every broken frame reads exactly 107 poisoned beats, and in
-                            ``stale_bound`` each read gives up after four NAND reads
-program_rate                passes: 1,054 to 1,120 cycles from the first to the last beat of a page
-                            pair (mean 1,060), 3 cycles from the program command to the first beat
-dr3_gc_pin, gc_write_race   pass: GC erases 16 blocks within 1.6 million cycles, every kept frame
-                            reads back from NAND and no mapping fault is found; in
-                            ``gc_write_race`` 1,479 writes land as GC starts reading their frames
-gc_uncorr                   fails: GC reads a source that is uncorrectable at every level again and
-                            again and never programs or erases
-dr17_resident_uncorr        fails: full-line writes to the resident frames stall behind endless
-                            uncorrectable NAND reads of their sources, with GC still disabled
-dr8_reserve                 not finished: at the reserve the writes slow to about one 4 KiB write
-                            per 38,000 cycles, and the run was stopped at 7.4 million cycles
-dr14_gc_reprogram           fails: after four GC program failures no host read completes for
-                            100,000 cycles
-gc_program_fail             fails: 15 of 16 erases in the 1.5 million cycles then allowed, with 30
-                            program failures injected; the wait is now 4 million cycles, not rerun
-dr15_merge_seq,             not yet run to the end with the garbage collector; see the known-issues
-dr16_dirty_victim,          list
-gc_retire, miss_gc,
-write_amp
-=========================== ==========================================================================
-
-The rows from ``host_w_withheld`` down were run with the garbage collector in
-the design. ``program_rate`` and ``stale_bound`` ran through ``make test``, and
-the others as the same binary started directly with the plusargs of their rows
-in ``dv/tests.list``.
