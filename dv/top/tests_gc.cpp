@@ -549,10 +549,11 @@ Field build_field(Bench& b, uint64_t base, int count = 4608, int keep_every = 2)
 }
 
 // Start GC just above the free blocks left on each die
+// Keep collection running on every die: blocks that never held data are erased only as a die
+// needs free blocks, so watermarks just above FREE_BLOCKS would stop it once those are erased
 void gc_start(Env& env) {
-  uint32_t per_die = env.apb_read(kRegFreeBlocks) / uint32_t(env.config.nand.dies);
   uint32_t top = uint32_t(env.config.nand.blocks);
-  set_gc(env, std::min(top, per_die + 2), std::min(top, per_die + 3), 4);
+  set_gc(env, top, top, 4);
   gc_enable(env, true);
 }
 
