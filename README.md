@@ -48,15 +48,15 @@ DRAM port and the mapping. The lines are left out of the drawing.
 | Miss handler, 32 frame entries, per-line fills, read-around, poison per beat, bounded stale re-lookup | built |
 | DRAM port with host-first arbitration, beat-counted fairness, line hazards, poison map | built |
 | Evictor with frame and line budgets, demand cleaning and persistence-flush sweep | built |
-| Page writer with staged page pairs, CRC computed while a frame buffer fills, poison in the spare beats, reprogram on failure | built |
+| Page writer with staged page pairs, hole lines staged in bursts, CRC computed while a frame buffer fills, poison in the spare beats, reprogram on failure | built |
 | Mapping with L2P cache, compare-and-swap, valid and reader counts, journal ring in DRAM, P2L | built |
-| Block manager with free pools, open blocks per stream, erase, bad blocks, victim bins, drain reserve | built |
+| Block manager with free pools, open blocks per stream, erase, bad blocks, victim bins, drain reserve, erase counts | built; erase counts restart at every reset |
 | Die scheduler with per-die queues, read retry, suspend and resume | built |
 | Garbage collector, greedy and cost-benefit victims, cache-aware relocation, merges, GC-stream cleaning of dirty frames | built; several top-level tests still fail (Known issues) |
 | Power-fail drain with whole and packed image frames, commit record, image reload | built |
-| Recovery after every reset | built as a scan of every used block; journal pages and checkpoints in NAND are not built |
+| Recovery after every reset | built as a scan of every used block, drain blocks read once by the image reload; journal pages and checkpoints in NAND are not built |
 | APB4 registers, error log, interrupts, recovery status, GC counters, latency histograms | built |
-| Static wear leveling | not built (WEAR_DELTA and CTRL bit 2 have no effect) |
+| Static wear leveling (forced victims, worn blocks handed out last, erase count in BLOCK_INFO) | built |
 
 The interface, register map and NAND channel contract are specified in
 `doc/interface.rst`. The unit channels are described in
@@ -72,56 +72,64 @@ The test command is:
 make ci
 ```
 
-It runs `lint`, `test`, `elab` and `mutants`, prints each step's progress and
-time, and ends with a line `N passed, N failed`. `.ci/run` installs what the
-flow needs and calls it. Each step can be run alone. `make test` runs the list
-in `dv/tests.list`, the unit tests and the top-level tests that take minutes.
-`make test-long` runs `dv/tests_long.list`: the top-level tests that run for
-millions of cycles (most garbage collection, drain and recovery tests, the
-read-miss bound at the CI timings) and the full acceptance runs
-(`top_accept_power_full`, `top_miss_gc_full`, `top_write_amp_full`), which
-take hours. `make model` runs the protocol models, `make formal` the proofs and
-`make coverage` the coverage measurement; these are not part of CI. `make synth`
-synthesizes the product size. Which tool runs each step is listed in
-`tools/README.rst`.
+It runs `lint`, then `test` and `mutants` side by side, then `formal` and
+`elab`, prints each step's progress and time, and ends with a line
+`N passed, N failed`. `.ci/run` installs what the flow needs and calls it.
+Each step can be run alone. `make test` runs the list in `dv/tests.list`, the
+unit tests and the top-level tests that take minutes. `make test-long` runs
+`dv/tests_long.list`: the top-level tests that run for millions of cycles
+(most garbage collection, drain and recovery tests, the read-miss bound at the
+CI timings, the full wear-leveling runs and the recovery time at 90 % fill) and
+the full acceptance runs (`top_accept_power_full`, `top_miss_gc_full`,
+`top_write_amp_full`), which take hours. `make formal` runs the proofs,
+`make model` the protocol models and `make coverage` the coverage
+measurement; the last two are not part of CI. `make synth` synthesizes the
+product size. Which tool runs each step is listed in `tools/README.rst`.
 
 ## Measured results
 
 Figures measured at the test geometry (16 dies, 32 blocks of 32 pages, 64 sets)
 with the fast NAND timings of the harness (tR 200, tPROG 1,200) unless the row
-says otherwise. A figure measured on an earlier state of the RTL than the
-committed one says so.
+says otherwise. Rows measured with `make test` come from the CI run of the
+committed RTL. Rows measured with `make test-long` were run while the RTL of
+this version was being finished, and the row says so where later changes to
+other units followed.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Read hit latency beyond the DRAM latency | at most 8 cycles | 8 cycles worst and mean over 400 hits | `make test` (`top_hit_latency`) |
 | Random 64-byte hit bandwidth | at least 90 % of the port | 95.2 % | `make test` (`top_hit_bandwidth`) |
-| Read miss with the host reads ahead as the harness counts them, CI timings | at most 8,900 cycles | 9,162 cycles (missed; RTL before the last page writer and scheduler changes) | `make test-long` (`top_miss_bound`) |
-| Read-around under the same bound | at most 8,900 cycles | 15,728 cycles (missed; same RTL) | `make test-long` (`top_dr10_read_around`) |
-| Hits while full-frame write bursts wait for cleaning | at most 8 cycles | 100 cycles worst, measured before the harness was corrected to take the host read's own DRAM read; not run since | `make test-long` (`top_dr11_hit_fairness`) |
+| Hits while full-frame write bursts wait for cleaning | at most 8 cycles | 8 cycles worst over 300 hits (before the last collector, page writer and power changes) | `make test-long` (`top_dr11_hit_fairness`) |
+| Read miss with the host reads ahead, CI timings | at most 8,900 cycles | 8,912 cycles (missed; before the last collector, page writer and power changes) | `make test-long` (`top_miss_bound`) |
+| Read-around under the same bound | at most 8,900 cycles | 9,593 cycles (missed; same RTL) | `make test-long` (`top_dr10_read_around`) |
 | Program stream, first to last beat of a page pair | 1,144 cycles (specification) | 1,060 mean, 1,121 worst | `make test` (`top_program_rate`) |
 | Fill close after the packet's last beat | 150 cycles | 87 cycles worst (unit testbench, DRAM always ready) | `make test` (`miss_e8_s1`, `miss_e8_s2`, `miss_e32_rel`) |
-| Drain at D = 256, CI timings | 53,000 cycles | 47,929 cycles | `make test` (`top_drain_256`) |
-| Drain at D = 4,096, fast timings | 45,800 cycles | 27,143 cycles | `make test` (`top_power_fail`) |
-| Drain at D = 1,024, CI timings | 125,000 cycles | 127,140 cycles (missed; RTL before the drain's program-tag fix; not run since) | `make test-long` (`top_drain_1024`) |
-| Recovery of a blank NAND | none given | 163,311 cycles (fast timings), 421,723 cycles (CI timings) | `make test` (`top_flush`, `top_drain_256`) |
-| Recovery after a flush of 1,140 frames | none given | 348,925 cycles | `make test` (`top_flush`) |
-| Synthesis at the product size, slow corner | 2.5 ns | met by the estimate before placement with 67 ps to spare; 832,408 cells, 180,270 flops, 2,498 register-file macros | `make synth` |
-| Protocol models | no error | 15 configurations as expected, 4 min 55 s | `make model` |
+| Drain at D = 256, CI timings | 53,000 cycles | 47,650 cycles | `make test` (`top_drain_256`) |
+| Drain at D = 4,096, fast timings | 45,800 cycles | 20,777 cycles | `make test` (`top_power_fail`) |
+| Drain at D = 1,024, CI timings | 125,000 cycles | 111,506 cycles (before the recovery changes of this version) | `make test-long` (`top_drain_1024`) |
+| Drain at D = 2,048, CI timings | 221,000 cycles | 196,521 cycles | `make test-long` (`top_drain_2048`) |
+| Drain at D = 4,096, CI timings | 413,000 cycles | 366,474 cycles | `make test-long` (`top_drain_4096`) |
+| Recovery of a blank NAND | none given | 96,035 cycles (fast timings), 351,345 cycles (CI timings) | `make test` (`top_flush`, `top_drain_256`) |
+| Recovery after a flush of 1,140 frames | none given | 283,739 cycles | `make test` (`top_flush`) |
+| Recovery after a drain of 256 frames, CI timings | none given | 802,356 cycles | `make test` (`top_drain_256`) |
+| Recovery after a drain at D = 4,096, CI timings | none given | 3,283,967 cycles | `make test-long` (`top_drain_4096`) |
+| Erase count spread with wear leveling, WEAR_DELTA 2, 8 dies of 16 blocks of 8 pages | the rule of the specification | peak spread 3 on every die during the hot traffic of 56 passes; the full run of 100 passes moved all 72 cold blocks with a peak spread of 5 and has not been run with its final check at rest (Known issues) | `make test` (`top_wear_level`), `make test-long` (`top_wear_level_full`) |
+| Synthesis at the product size, slow corner | 2.5 ns | met by the estimate before placement with 70 ps to spare; 849,986 cells, 184,521 flops, 2,754 register-file macros | `make synth` |
+| Proofs | every proof passes within 300 s | block manager to depth 37 in 240 s, miss replay (unbounded) in 295 s, die scheduler read bound (unbounded) in 208 s, run side by side | `make formal` |
+| Protocol models | no error | not run on this version; the models did not change, and their last run gave 15 configurations as expected | `make model` |
 | Write amplification at 90 % fill with 12 % spare area | none given | not measured | `make test-long` (`top_write_amp_full`) |
 
-The synthesis figure is an estimate before placement. Four paths have less
-than 100 ps of slack in it: the drain's DRAM request address (67 ps), the host
-read splitter into the line table (69 ps), the directory's forward into its
-line-pending flags (73 ps) and the host AR inputs into the read splitter's
-conflict flags (96 ps). They are not pipelined yet and stand in the known
-issues. Place and route, the equivalence check of the routed netlist and the
-gate-level test (`make pnr`) are not built. Coverage was not measured on this
-RTL. Of the three SymbiYosys proofs (`make formal`), the block manager's
-bounded proof (37 cycles) and the miss replay proof pass, and the die
-scheduler's read-issue bound did not finish within its 300-second limit after
-the scheduler began to count a program's minimum run from the channel taking
-the command. `doc/formal.rst` describes the proofs.
+The synthesis figure is an estimate before placement. Four groups of paths
+have less than 100 ps of slack in it: the block manager's stage-1 die into the
+wear-leveling change register (70 ps), the host read engine's burst state into
+its ready flags (70 to 72 ps), the host AW inputs into the write splitter's
+conflict flags (84 to 91 ps), and DRAM read data into the image reload's state
+(89 ps). The host AR path into the read splitter's conflict flags, at 96 to
+98 ps, is not pipelined, because a stage there would add a cycle to every hit,
+and hits already take the 8 cycles that the specification allows. The other
+paths are not pipelined yet and stand in the known issues. Place and route,
+the equivalence check of the routed netlist and the gate-level test
+(`make pnr`) are not built. Coverage was not measured on this RTL.
 
 ## Known issues
 
@@ -131,13 +139,13 @@ In short:
 
 | Issue | Effect |
 | --- | --- |
-| Journal pages and checkpoints in NAND are not built | recovery scans every used block, so its time grows with the data in NAND (about three minutes for a full NAND at the product size, by arithmetic); the erase gate of the journal is not needed by this recovery and is not built |
-| Data lost after a flush and reset in mid-traffic | `top_reset_traffic`: lines of a cached frame read back as zeros after the second reset; the cache frame in DRAM already held zeros when it was cleaned, so another DRAM writer overwrote it; the writer is not found yet |
-| Reads stall after recovery from a drain | `top_power_fail`: the drain meets its bound and the port opens, then host reads stop completing with 64 outstanding |
-| Garbage collector top-level tests | `top_gc` does not finish; `top_dr14_gc_reprogram`, `top_dr17_resident_uncorr`, `top_gc_uncorr` and `top_gc_program_fail` fail (a hole read of a source that is uncorrectable at every level is retried without end; reads stop after GC program failures); host writes crawl at the GC reserve (`top_dr8_reserve`, `top_dr16_dirty_victim`); several GC and power tests have not been run on the final RTL |
-| Read-miss bound at the CI timings | missed by 262 cycles; read-arounds by far more |
-| Static wear leveling | not built |
-| Four paths with less than 100 ps of slack before placement | not pipelined yet |
-| The die scheduler's formal bound | undecided within 300 seconds |
-| CI time | `.ci/run` passed with 133 passed and 0 failed in about 42 minutes on 8 cores (lint 39 s, test 1,399 s, elab 3 s, planted faults 1,066 s), against the 20 minutes aimed at; the longest single test (`top_dr3_gc_pin`, 5.3 million cycles) and the rebuilds of the top level for planted faults dominate |
-| Area | the directory's and mapping's two-port RAMs map to 2,498 small register-file macros at the product size |
+| Journal pages and checkpoints in NAND are not built | recovery scans every used block, so its time grows with the data in NAND (about three minutes for a full NAND at the product size, by arithmetic); flush_ack does not wait for a journal page, and the erase gate of the journal is not needed by this recovery and is not built |
+| Garbage collector top-level tests | `top_gc` stops with host writes outstanding after 12 reclaimed blocks; `top_dr17_resident_uncorr` reads SLVERR on a line that the cache held clean; `top_miss_gc` misses the read bound while GC runs; host writes crawl at the GC reserve (`top_dr8_reserve`, `top_dr16_dirty_victim`); `top_r2_2_merge_cas`, `top_r2_6_gc_durable`, `top_dr15_merge_seq` and `top_write_amp` have not been run to an end on this RTL |
+| Power-loss tests not run to an end on this RTL | `top_power_suspended_relocation`, `top_accept_power`, `top_r2_3_no_stale_copy`, `top_dr15_image_vs_merge`, `top_dr13_journal_gate`, three drain-bound variants; `top_power_reserve_budget` stops before its drain because the free pool never reaches the reserve with GC off |
+| Drain bound with cleaning in flight | at the fast timings a drain that starts while the page writer holds about ten staged page pairs waits for their streams: `top_power_fail_in_recovery` took 21,276 and 26,393 cycles against 17,000, and `top_power_cut_random` missed the same way on an earlier state of the RTL; the CI timings leave room for it |
+| Read-miss bound at the CI timings | missed by 12 cycles; read-arounds by 693 cycles, because the mapping serves the miss handler's lookups one at a time |
+| Wear leveling while hot traffic runs | forced moves are paced like any collection (one group per 4,096 cycles), so the erase count spread stays above WEAR_DELTA until every cold block at the lowest count has moved |
+| Four groups of paths with less than 100 ps of slack before placement | not pipelined yet (Measured results) |
+| Block manager count events | the block manager takes count events for one block at most every other cycle, and its 16-entry count queue has no back-pressure, so a burst of events for a single block at the mapping's full rate could overflow it; seen only in a unit test with its own traffic |
+| Area | the directory's and mapping's two-port RAMs and the wear-leveling shadow table map to 2,754 small register-file macros at the product size |
+| CI time | `.ci/run` on a fresh clone took about 42 minutes on 8 cores (lint 37 s, test 2,206 s with the planted faults beside it in 1,238 s, proofs 295 s, elab 4 s) against the 20 minutes aimed at; the CI wear-leveling tests (1,652 s and 791 s) and `top_dr3_gc_pin` (1,939 s) ran longest, under a load of two runners at once |
