@@ -124,10 +124,11 @@ have less than 100 ps of slack in it: the block manager's stage-1 die into the
 wear-leveling change register (70 ps), the host read engine's burst state into
 its ready flags (70 to 72 ps), the host AW inputs into the write splitter's
 conflict flags (84 to 91 ps), and DRAM read data into the image reload's state
-(89 ps). The host AR path into the read splitter's conflict flags, at 96 to
-98 ps, is not pipelined, because a stage there would add a cycle to every hit,
-and hits already take the 8 cycles that the specification allows. The other
-paths are not pipelined yet and stand in the known issues. Place and route,
+(89 ps). None of them is pipelined yet, and they stand in the known issues.
+A synthesis of the host interface alone showed its AR inputs into the read
+splitter's conflict flags with 96 to 98 ps. That path is not pipelined,
+because a stage there would add a cycle to every hit, and hits already take
+the 8 cycles that the specification allows. Place and route,
 the equivalence check of the routed netlist and the gate-level test
 (`make pnr`) are not built. Coverage was not measured on this RTL.
 
