@@ -115,7 +115,7 @@ other units followed.
 | Recovery after a drain at D = 4,096, CI timings | none given | 3,283,967 cycles | `make test-long` (`top_drain_4096`) |
 | Erase count spread with wear leveling, WEAR_DELTA 2, 8 dies of 16 blocks of 8 pages | the rule of the specification | peak spread 3 on every die during the hot traffic of 56 passes; the full run of 100 passes moved all 72 cold blocks with a peak spread of 5 and has not been run with its final check at rest (Known issues) | `make test` (`top_wear_level`), `make test-long` (`top_wear_level_full`) |
 | Synthesis at the product size, slow corner | 2.5 ns | met by the estimate before placement with 70 ps to spare; 849,986 cells, 184,521 flops, 2,754 register-file macros | `make synth` |
-| Proofs | every proof passes within 300 s | block manager to depth 37 in 240 s, miss replay (unbounded) in 295 s, die scheduler read bound (unbounded) in 208 s, run side by side | `make formal` |
+| Proofs | every proof passes within 300 s | block manager to depth 37 in 197 s, miss replay (unbounded) in 245 s, die scheduler read bound (unbounded) in 127 s, run side by side in CI | `make formal` |
 | Protocol models | no error | not run on this version; the models did not change, and their last run gave 15 configurations as expected | `make model` |
 | Write amplification at 90 % fill with 12 % spare area | none given | not measured | `make test-long` (`top_write_amp_full`) |
 
@@ -149,4 +149,4 @@ In short:
 | Four groups of paths with less than 100 ps of slack before placement | not pipelined yet (Measured results) |
 | Block manager count events | the block manager takes count events for one block at most every other cycle, and its 16-entry count queue has no back-pressure, so a burst of events for a single block at the mapping's full rate could overflow it; seen only in a unit test with its own traffic |
 | Area | the directory's and mapping's two-port RAMs and the wear-leveling shadow table map to 2,754 small register-file macros at the product size |
-| CI time | `.ci/run` on a fresh clone took about 42 minutes on 8 cores (lint 37 s, test 2,206 s with the planted faults beside it in 1,238 s, proofs 295 s, elab 4 s) against the 20 minutes aimed at; the CI wear-leveling tests (1,652 s and 791 s) and `top_dr3_gc_pin` (1,939 s) ran longest, under a load of two runners at once |
+| CI time | `.ci/run` on a fresh clone passed with 142 passed and 0 failed in about 41 minutes on 8 cores (lint 60 s, test 2,166 s with the planted faults beside it in 1,368 s, proofs 245 s, elab 4 s) against the 20 minutes aimed at; `top_dr3_gc_pin` (1,755 s) and the CI wear-leveling tests (1,738 s and 588 s) ran longest, under a load of two runners at once and close to the runner's 1,800-second step limit |
