@@ -48,18 +48,15 @@ core. The times vary with the load and with small changes to a harness (the
 scheduler proof has taken from 94 s to 215 s), so a run near the limit is a
 sign to look at the engine, not to raise the limit.
 
-The scheduler proof passed in 94 s before the die scheduler began to count a
-program's first minimum run from the channel taking the program command
-(``program_seen``). With the harness driving that input from the command it
-takes, the proof ran into its 300-second limit without a result, so the bound
-is undecided on the current RTL and the run counts as failed.
+The table gives the run of ``make ci`` on the landed RTL, with the three
+proofs side by side after the tests.
 
 ======== ======================== ====================================== ========= ====== ========
 Proof    Unit under proof         Sizes                                  Depth     Result Run time
 ======== ======================== ====================================== ========= ====== ========
-block    ``iol_block``            2 dies, 4 blocks, 4 pages              37 cycles pass   132 s
-miss     ``iol_miss_replay``      2 entries, 128 read tags               full      pass   214 s
-sched    ``iol_sched_die``        1 host read ahead, MIN_RUN of 8 cycles full      fail   300 s
+block    ``iol_block``            2 dies, 4 blocks, 4 pages              37 cycles pass   197 s
+miss     ``iol_miss_replay``      2 entries, 128 read tags               full      pass   245 s
+sched    ``iol_sched_die``        1 host read ahead, MIN_RUN of 8 cycles full      pass   127 s
 ======== ======================== ====================================== ========= ====== ========
 
 Block manager
