@@ -227,7 +227,8 @@ module iol_host (
   iol_host_split #(
       .LOGICAL_FRAMES(LOGICAL_FRAMES),
       .BUF_LINES     (RLINES),
-      .BUF_IDX_W     (RTAG_W)
+      .BUF_IDX_W     (RTAG_W),
+      .ACCEPT_PROBE  (1)
   ) u_rsplit (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -274,7 +275,8 @@ module iol_host (
   iol_host_split #(
       .LOGICAL_FRAMES(LOGICAL_FRAMES),
       .BUF_LINES     (WLINES),
-      .BUF_IDX_W     (WTAG_W)
+      .BUF_IDX_W     (WTAG_W),
+      .ACCEPT_PROBE  (0)
   ) u_wsplit (
       .clk                (clk),
       .rst_n              (rst_n),

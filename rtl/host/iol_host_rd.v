@@ -119,6 +119,7 @@ module iol_host_rd (
   reg [BURSTS-1:0] b_wrap_odd_q;
   reg [BURSTS-1:0] b_rdy_q;
   reg [BURSTS-1:0] b_hold_q;
+  reg [BURSTS-1:0] b_ndone_q;
   reg [1:0] b_resp_q[0:BURSTS-1];
   reg [HOST_ID_W-1:0] b_id_q[0:BURSTS-1];
   reg [BURST_IDX_W-1:0] b_pred_q[0:BURSTS-1];
@@ -276,16 +277,51 @@ module iol_host_rd (
   wire p_free = pick && p_last;
   wire y_free = bypass && y_last;
 
+  // Next line of the owner burst completing now
+  wire y_next_done = s1_line_done && ({1'b0, y_k_next} < b_alloc_q[byp_idx]) &&
+      (s1_tag_q == y_line_next);
+
   // Readiness of the next line after an advance
-  // A burst is ready when its current line is its own and holds both beats. Only a burst
-  // that moves to a new line needs a lookup, so two lookups serve all bursts.
-  wire p_rdy_next = !p_leave || (({1'b0, p_k_next} < b_alloc_q[pick_idx]) &&
-                                 (l_done_q[p_line_next] ||
-                                  (s1_line_done && (s1_tag_q == p_line_next))));
-  wire y_rdy_next = y_leave ? (({1'b0, y_k_next} < b_alloc_q[byp_idx]) &&
-                               (l_done_q[y_line_next] ||
-                                (s1_line_done && (s1_tag_q == y_line_next)))) :
-      (l_done_q[s1_tag_q] || s1_line_done);
+  // A burst is ready when its current line is its own and holds both beats. The flag
+  // b_ndone_q tells whether the line after the current one is ready, so the pick needs no
+  // buffer lookup behind the arbiter. It is looked up again in the cycle after a burst moves
+  // on, which is early enough because the burst then sends beat 0 before it can move again.
+  // A line that completes in the very cycle its burst moves onto it is found by the same
+  // lookup a cycle later, at the cost of one idle cycle for that burst.
+  wire y_rdy_next = y_leave ? b_ndone_q[byp_idx] : (l_done_q[s1_tag_q] || s1_line_done);
+
+  // Next-line lookups for the bursts that moved on in the last cycle
+  reg refresh_p_valid_q;
+  reg [BURST_IDX_W-1:0] refresh_p_idx_q;
+  reg refresh_y_valid_q;
+  reg [BURST_IDX_W-1:0] refresh_y_idx_q;
+
+  wire [7:0] rp_k_next = (b_k_q[refresh_p_idx_q] + 1'b1) & b_kmask_q[refresh_p_idx_q];
+  wire [RTAG_W-1:0] rp_line = b_base_q[refresh_p_idx_q] + rp_k_next[RTAG_W-1:0];
+  wire rp_done = ({1'b0, rp_k_next} < b_alloc_q[refresh_p_idx_q]) &&
+      (l_done_q[rp_line] || (s1_line_done && (s1_tag_q == rp_line)));
+  wire rp_cur = ({1'b0, b_k_q[refresh_p_idx_q]} < b_alloc_q[refresh_p_idx_q]) &&
+      l_done_q[b_line_q[refresh_p_idx_q]];
+  wire [7:0] ry_k_next = (b_k_q[refresh_y_idx_q] + 1'b1) & b_kmask_q[refresh_y_idx_q];
+  wire [RTAG_W-1:0] ry_line = b_base_q[refresh_y_idx_q] + ry_k_next[RTAG_W-1:0];
+  wire ry_done = ({1'b0, ry_k_next} < b_alloc_q[refresh_y_idx_q]) &&
+      (l_done_q[ry_line] || (s1_line_done && (s1_tag_q == ry_line)));
+  wire ry_cur = ({1'b0, b_k_q[refresh_y_idx_q]} < b_alloc_q[refresh_y_idx_q]) &&
+      l_done_q[b_line_q[refresh_y_idx_q]];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refresh_p_valid_q <= 1'b0;
+      refresh_p_idx_q   <= {BURST_IDX_W{1'b0}};
+      refresh_y_valid_q <= 1'b0;
+      refresh_y_idx_q   <= {BURST_IDX_W{1'b0}};
+    end else begin
+      refresh_p_valid_q <= pick && p_leave;
+      refresh_p_idx_q   <= pick_idx;
+      refresh_y_valid_q <= bypass && y_leave;
+      refresh_y_idx_q   <= byp_idx;
+    end
+  end
 
   // Buffer RAM, one beat per row
   wire [DATA_W-1:0] ram_rd_data;
@@ -507,6 +543,7 @@ module iol_host_rd (
       b_first_q    <= {BURSTS{1'b0}};
       b_wrap_odd_q <= {BURSTS{1'b0}};
       b_rdy_q      <= {BURSTS{1'b0}};
+      b_ndone_q    <= {BURSTS{1'b0}};
       for (i = 0; i < BURSTS; i = i + 1) begin
         b_resp_q[i]  <= RESP_OKAY;
         b_id_q[i]    <= {HOST_ID_W{1'b0}};
@@ -525,6 +562,7 @@ module iol_host_rd (
           b_info_q[i]  <= 1'b0;
           b_head_q[i]  <= !pred_live;
           b_rdy_q[i]   <= 1'b0;
+          b_ndone_q[i] <= 1'b0;
           b_tail_q[i]  <= 1'b1;
           b_id_q[i]    <= s_axi_arid;
           b_pred_q[i]  <= pred_idx;
@@ -537,7 +575,23 @@ module iol_host_rd (
                                (y_free && (byp_idx == b_pred_q[i])))) begin
             b_head_q[i] <= 1'b1;
           end
+          // Track the next line, cleared when the burst moves on until its lookup
+          if (refresh_p_valid_q && (refresh_p_idx_q == i[BURST_IDX_W-1:0])) begin
+            b_ndone_q[i] <= rp_done;
+          end
+          if (refresh_y_valid_q && (refresh_y_idx_q == i[BURST_IDX_W-1:0])) begin
+            b_ndone_q[i] <= ry_done;
+          end
+          if (y_next_done && (byp_idx == i[BURST_IDX_W-1:0])) begin
+            b_ndone_q[i] <= 1'b1;
+          end
+          if ((pick && grant[i] && b_beat_q[i]) ||
+              (bypass && y_leave && (byp_idx == i[BURST_IDX_W-1:0]))) begin
+            b_ndone_q[i] <= 1'b0;
+          end
+
           if (hst_info_valid && (hst_info_idx == i[BURST_IDX_W-1:0])) begin
+            b_ndone_q[i]    <= 1'b0;
             b_info_q[i]     <= 1'b1;
             b_resp_q[i]     <= hst_info_resp;
             b_beat_q[i]     <= hst_info_beat;
@@ -555,15 +609,16 @@ module iol_host_rd (
               b_line_q[i] <= hst_ralloc_line;
             end
           end
-          if (pick && (pick_idx == i[BURST_IDX_W-1:0])) begin
-            b_rdy_q[i]   <= p_rdy_next;
+          // The grant selects the picked burst, so its own flags need no multiplexer
+          if (pick && grant[i]) begin
+            b_rdy_q[i]   <= !b_beat_q[i] || b_ndone_q[i];
             b_beat_q[i]  <= !b_beat_q[i];
             b_first_q[i] <= 1'b0;
             b_left_q[i]  <= b_left_q[i] - 1'b1;
-            if (p_last) begin
+            if (b_left_q[i] == 8'd0) begin
               b_valid_q[i] <= 1'b0;
             end
-            if (p_leave) begin
+            if (b_beat_q[i]) begin
               b_k_q[i]    <= p_k_next;
               b_line_q[i] <= p_line_next;
             end
@@ -579,8 +634,10 @@ module iol_host_rd (
               b_k_q[i]    <= y_k_next;
               b_line_q[i] <= y_line_next;
             end
-          end else if (s1_line_done && (byp_idx == i[BURST_IDX_W-1:0]) &&
-                       (b_line_q[i] == s1_tag_q)) begin
+          end else if ((s1_line_done && (byp_idx == i[BURST_IDX_W-1:0]) &&
+                        (b_line_q[i] == s1_tag_q)) ||
+                       (refresh_p_valid_q && rp_cur && (refresh_p_idx_q == i[BURST_IDX_W-1:0])) ||
+                       (refresh_y_valid_q && ry_cur && (refresh_y_idx_q == i[BURST_IDX_W-1:0]))) begin
             b_rdy_q[i] <= 1'b1;
           end
         end

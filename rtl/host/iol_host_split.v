@@ -46,6 +46,7 @@ module iol_host_split (
   parameter LOGICAL_FRAMES = 472446402;
   parameter BUF_LINES = 128;
   parameter BUF_IDX_W = 7;
+  parameter ACCEPT_PROBE = 1;
 
   `include "iol_defs.vh"
 
@@ -181,10 +182,11 @@ module iol_host_split (
   // Overlap with older peer bursts
   // A bypassed burst is compared at acceptance, when every pending peer burst is older. A queued
   // burst that had older peer bursts is compared one cycle after loading, against the peer
-  // positions below its snapshot.
+  // positions below its snapshot. Without ACCEPT_PROBE a bypassed burst is compared like a
+  // queued one, a cycle later, which keeps the address inputs out of the compare.
   wire probe = cur_valid_q && (cur_phase_q == PHASE_CHECK) && cur_probe_q;
-  wire [LADDR_W-1:0] probe_first = probe ? cur_first_q : ax_first;
-  wire [LADDR_W-1:0] probe_last = probe ? cur_last_q : ax_last;
+  wire [LADDR_W-1:0] probe_first = (probe || (ACCEPT_PROBE == 0)) ? cur_first_q : ax_first;
+  wire [LADDR_W-1:0] probe_last = (probe || (ACCEPT_PROBE == 0)) ? cur_last_q : ax_last;
   wire [POS_W-1:0] older_count = cur_snap_q - hst_peer_done_ptr;
   reg [BURSTS-1:0] overlap;
   reg [BURSTS-1:0] older_mask;
@@ -321,10 +323,15 @@ module iol_host_split (
         cur_phase_q <= PHASE_CHECK;
         cur_k_q <= 8'd0;
         cur_valid_q <= load;
-        if (bypass) begin
+        if (bypass && (ACCEPT_PROBE != 0)) begin
           cur_idx_q      <= hst_free_idx;
           cur_probe_q    <= 1'b0;
           cur_conflict_q <= conflict_new;
+        end else if (bypass) begin
+          cur_idx_q      <= hst_free_idx;
+          cur_probe_q    <= peer_older;
+          cur_snap_q     <= hst_peer_acc_ptr;
+          cur_conflict_q <= {BURSTS{1'b0}};
         end else if (load_head) begin
           cur_idx_q      <= slot_idx_q[head_slot];
           cur_probe_q    <= head_older;

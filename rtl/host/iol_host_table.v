@@ -288,8 +288,10 @@ module iol_host_table (
   reg pick_retry_q;
   wire dop_free = !dop_valid_q || hst_dop_ready;
   wire pick_first = pick_valid_q && (pick_held_q || pick_retry_q);
-  wire pick_yield = lop_read && !pick_held_q && !pick_retry_q;
-  wire fast_go = lop_read && !r_lop_blocked && dop_free && !pick_first;
+  wire pick_yield = lop_read && !pick_held_q && !pick_retry_q && !r_any;
+  // A new read goes straight only while no older read waits for a pick, so that reads reach
+  // the directory in acceptance order and a younger miss cannot take a die's read slot first.
+  wire fast_go = lop_read && !r_lop_blocked && dop_free && !pick_first && !r_any;
   wire pick_go = pick_valid_q && dop_free && !pick_yield;
   wire pick_free = !pick_valid_q || pick_go;
 

@@ -1,0 +1,7 @@
++incdir+rtl/include
+-f rtl/common/common.f
+rtl/host/iol_host_split.v
+rtl/host/iol_host_table.v
+rtl/host/iol_host_rd.v
+rtl/host/iol_host_wr.v
+rtl/host/iol_host.v
