@@ -90,7 +90,11 @@ module iol_miss_chk #(
     input logic                            fill_arrived,
     input logic                            fill_free,
     input logic                            fill_free_buf,
-    input logic [                     1:0] rx_buf_busy
+    input logic [                     1:0] rx_buf_busy,
+    input logic [        MISS_ENTRIES-1:0] ent_lookup_vec,
+    input logic [        MISS_ENTRIES-1:0] ent_nrd_vec,
+    input logic [        MISS_ENTRIES-1:0] lookup_oldest,
+    input logic [        MISS_ENTRIES-1:0] nrd_oldest
 
 );
 
@@ -127,6 +131,13 @@ module iol_miss_chk #(
       $stable(
       {mis_nrd_pfa, mis_nrd_fmask, mis_nrd_tag}
   ));
+  // Entry ages form one order, so exactly one waiting entry is the oldest
+  a_lookup_oldest_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|ent_lookup_vec) |-> $onehot(lookup_oldest));
+  a_nrd_oldest_one :
+  assert property (@(posedge clk) disable iff (!rst_n) (|ent_nrd_vec) |-> $onehot(nrd_oldest));
+
   a_dmq_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       mis_dmq_valid && !drm_mis_dmq_ready |=> mis_dmq_valid &&

@@ -368,47 +368,108 @@ module iol_miss (
       .mis_dir_credit      (mis_dir_credit)
   );
 
-  // Mapping requests: entries and read-arounds take turns
+  // Entry age, set when an entry opens
+  // Bit b of ent_older_q[a] is set when entry b opened before entry a. Lookups and NAND
+  // reads go out oldest first, so that a younger miss never takes a die's read slot ahead
+  // of an older one and adds a whole tR to its latency.
+  reg [MISS_ENTRIES-1:0] ent_older_q[0:MISS_ENTRIES-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (e = 0; e < MISS_ENTRIES; e = e + 1) begin
+        ent_older_q[e] <= {MISS_ENTRIES{1'b0}};
+      end
+    end else if (s0_open) begin
+      for (e = 0; e < MISS_ENTRIES; e = e + 1) begin
+        if (s0_free_id == e[EID_W-1:0]) begin
+          ent_older_q[e] <= ~ent_free_vec;
+        end else begin
+          ent_older_q[e][s0_free_id] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Event ages over entries and read-arounds, which decide between the two on the ports
+  localparam AGE_W = 12;
+  reg [AGE_W-1:0] age_next_q;
+  reg [AGE_W-1:0] ent_age_q  [0:MISS_ENTRIES-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_next_q <= {AGE_W{1'b0}};
+    end else if (s0_open || aro_open) begin
+      age_next_q <= age_next_q + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s0_open) begin
+      ent_age_q[s0_free_id] <= age_next_q;
+    end
+  end
+
+  // Mapping requests: the older of an entry and a read-around goes first
   reg  [MISS_ENTRIES-1:0] ent_map_vec;
+  reg  [MISS_ENTRIES-1:0] ent_lookup_vec;
+  reg  [MISS_ENTRIES-1:0] ent_release_vec;
   reg  [MISS_ENTRIES-1:0] ent_nrd_vec;
   reg  [MISS_ENTRIES-1:0] ent_job_vec;
-  wire [MISS_ENTRIES-1:0] map_grant;
-  wire [MISS_ENTRIES-1:0] nrd_grant;
+  reg  [MISS_ENTRIES-1:0] lookup_oldest;
+  reg  [MISS_ENTRIES-1:0] nrd_oldest;
+  wire [MISS_ENTRIES-1:0] release_grant;
   wire [MISS_ENTRIES-1:0] job_grant;
 
   always @(*) begin
     for (e = 0; e < MISS_ENTRIES; e = e + 1) begin
-      ent_map_vec[e] = ent_state_q[e] == ES_LOOKUP || ent_state_q[e] == ES_RELEASE ||
-          ent_state_q[e] == ES_STALE || ent_release_q[e];
+      ent_lookup_vec[e] = ent_state_q[e] == ES_LOOKUP && !ent_release_q[e];
+      ent_release_vec[e] = ent_state_q[e] == ES_RELEASE || ent_state_q[e] == ES_STALE ||
+          ent_release_q[e];
+      ent_map_vec[e] = ent_lookup_vec[e] || ent_release_vec[e];
       ent_nrd_vec[e] = ent_state_q[e] == ES_READ;
       ent_job_vec[e] = ent_state_q[e] == ES_JOB;
     end
   end
 
-  wire               aro_map_valid;
-  wire               aro_map_take;
-  wire [  MOP_W-1:0] aro_map_code;
-  wire [  LFN_W-1:0] aro_map_lfn;
-  wire [  PFA_W-1:0] aro_map_pfa;
-  wire [  TAG_W-1:0] aro_map_tag;
-  wire               aro_nrd_valid;
-  wire               aro_nrd_take;
-  wire [  PFA_W-1:0] aro_nrd_pfa;
-  wire [ NTAG_W-1:0] aro_nrd_tag;
+  // Pick the oldest entry waiting for a lookup and for a NAND read
+  always @(*) begin
+    for (e = 0; e < MISS_ENTRIES; e = e + 1) begin
+      lookup_oldest[e] = ent_lookup_vec[e] && !(|(ent_lookup_vec & ent_older_q[e]));
+      nrd_oldest[e] = ent_nrd_vec[e] && !(|(ent_nrd_vec & ent_older_q[e]));
+    end
+  end
 
-  reg                map_valid_q;
-  reg                map_turn_q;
-  reg  [  MOP_W-1:0] map_code_q;
-  reg  [  LFN_W-1:0] map_lfn_q;
-  reg  [  PFA_W-1:0] map_pfa_q;
-  reg  [  TAG_W-1:0] map_tag_q;
+  wire aro_map_valid;
+  wire aro_map_take;
+  wire [MOP_W-1:0] aro_map_code;
+  wire [LFN_W-1:0] aro_map_lfn;
+  wire [PFA_W-1:0] aro_map_pfa;
+  wire [TAG_W-1:0] aro_map_tag;
+  wire aro_nrd_valid;
+  wire aro_nrd_take;
+  wire [PFA_W-1:0] aro_nrd_pfa;
+  wire [NTAG_W-1:0] aro_nrd_tag;
 
-  wire               map_free = !map_valid_q || map_mis_ready;
-  wire               map_ent_req = |ent_map_vec;
-  wire               map_pick_aro = aro_map_valid && (!map_ent_req || map_turn_q);
-  wire               map_take_ent = map_free && map_ent_req && !map_pick_aro;
-  wire [  EID_W-1:0] map_id = lowest_entry(map_grant);
-  wire [   ES_W-1:0] map_id_state = ent_state_q[map_id];
+  wire [AGE_W-1:0] aro_map_age;
+  wire [AGE_W-1:0] aro_nrd_age;
+
+  reg map_valid_q;
+  reg [MOP_W-1:0] map_code_q;
+  reg [LFN_W-1:0] map_lfn_q;
+  reg [PFA_W-1:0] map_pfa_q;
+  reg [TAG_W-1:0] map_tag_q;
+
+  // Releases go first, because a finished read waits for its release before its fill
+  wire map_free = !map_valid_q || map_mis_ready;
+  wire map_ent_req = |ent_map_vec;
+  wire map_release = |ent_release_vec;
+  wire [EID_W-1:0] lookup_id = lowest_entry(lookup_oldest);
+  wire [AGE_W-1:0] map_age_gap = ent_age_q[lookup_id] - aro_map_age;
+  wire map_aro_older = !map_age_gap[AGE_W-1] && (map_age_gap != {AGE_W{1'b0}});
+  wire map_pick_aro = aro_map_valid && (!map_ent_req || (!map_release && map_aro_older));
+  wire map_take_ent = map_free && map_ent_req && !map_pick_aro;
+  wire [EID_W-1:0] map_id = lowest_entry(map_release ? release_grant : lookup_oldest);
+  wire [ES_W-1:0] map_id_state = ent_state_q[map_id];
   wire [INDEX_W-1:0] map_index = {{(INDEX_W - EID_W) {1'b0}}, map_id};
 
   assign aro_map_take = map_free && map_pick_aro;
@@ -418,19 +479,17 @@ module iol_miss (
   ) u_map_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (ent_map_vec),
-      .advance(map_take_ent),
-      .grant  (map_grant)
+      .req    (ent_release_vec),
+      .advance(map_take_ent && map_release),
+      .grant  (release_grant)
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       map_valid_q <= 1'b0;
-      map_turn_q  <= 1'b0;
     end else begin
       if (map_take_ent || aro_map_take) begin
         map_valid_q <= 1'b1;
-        map_turn_q  <= map_take_ent;
       end else if (map_mis_ready) begin
         map_valid_q <= 1'b0;
       end
@@ -452,39 +511,28 @@ module iol_miss (
     end
   end
 
-  // NAND read requests: entries and read-arounds take turns
+  // NAND read requests: the older of an entry and a read-around goes first
   reg                nrd_valid_q;
-  reg                nrd_turn_q;
   reg  [  PFA_W-1:0] nrd_pfa_q;
   reg  [ NTAG_W-1:0] nrd_tag_q;
 
   wire               nrd_free = !nrd_valid_q || sch_mis_nrd_ready;
   wire               nrd_ent_req = |ent_nrd_vec;
-  wire               nrd_pick_aro = aro_nrd_valid && (!nrd_ent_req || nrd_turn_q);
+  wire [  EID_W-1:0] nrd_id = lowest_entry(nrd_oldest);
+  wire [  AGE_W-1:0] nrd_age_gap = ent_age_q[nrd_id] - aro_nrd_age;
+  wire               nrd_aro_older = !nrd_age_gap[AGE_W-1] && (nrd_age_gap != {AGE_W{1'b0}});
+  wire               nrd_pick_aro = aro_nrd_valid && (!nrd_ent_req || nrd_aro_older);
   wire               nrd_take_ent = nrd_free && nrd_ent_req && !nrd_pick_aro;
-  wire [  EID_W-1:0] nrd_id = lowest_entry(nrd_grant);
   wire [INDEX_W-1:0] nrd_index = {{(INDEX_W - EID_W) {1'b0}}, nrd_id};
 
   assign aro_nrd_take = nrd_free && nrd_pick_aro;
 
-  iol_rr_arb #(
-      .N(MISS_ENTRIES)
-  ) u_nrd_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (ent_nrd_vec),
-      .advance(nrd_take_ent),
-      .grant  (nrd_grant)
-  );
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nrd_valid_q <= 1'b0;
-      nrd_turn_q  <= 1'b0;
     end else begin
       if (nrd_take_ent || aro_nrd_take) begin
         nrd_valid_q <= 1'b1;
-        nrd_turn_q  <= nrd_take_ent;
       end else if (sch_mis_nrd_ready) begin
         nrd_valid_q <= 1'b0;
       end
@@ -723,7 +771,8 @@ module iol_miss (
 
   // Read-arounds
   iol_miss_around #(
-      .STALE_TRIES(STALE_TRIES)
+      .STALE_TRIES(STALE_TRIES),
+      .AGE_W      (AGE_W)
   ) u_around (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -731,6 +780,7 @@ module iol_miss (
       .aro_open_lfn   (arq_lfn),
       .aro_open_line  (arq_line),
       .aro_open_rtag  (arq_rtag),
+      .aro_open_age   (age_next_q),
       .aro_free_valid (aro_free_valid),
       .aro_map_valid  (aro_map_valid),
       .aro_map_take   (aro_map_take),
@@ -738,6 +788,7 @@ module iol_miss (
       .aro_map_lfn    (aro_map_lfn),
       .aro_map_pfa    (aro_map_pfa),
       .aro_map_tag    (aro_map_tag),
+      .aro_map_age    (aro_map_age),
       .aro_rsp_valid  (map_mis_rsp_valid && rsp_client == NCLIENT_AROUND),
       .aro_rsp_index  (rsp_index),
       .aro_rsp_mapped (map_mis_rsp_mapped),
@@ -746,6 +797,7 @@ module iol_miss (
       .aro_nrd_take   (aro_nrd_take),
       .aro_nrd_pfa    (aro_nrd_pfa),
       .aro_nrd_tag    (aro_nrd_tag),
+      .aro_nrd_age    (aro_nrd_age),
       .rx_index       (rx_index),
       .aro_rx_lfn     (aro_rx_lfn),
       .aro_rx_line    (aro_rx_line),

@@ -8,6 +8,7 @@ module iol_miss_around (
     aro_open_lfn,
     aro_open_line,
     aro_open_rtag,
+    aro_open_age,
     aro_free_valid,
     // mapping requests and responses
     aro_map_valid,
@@ -16,6 +17,7 @@ module iol_miss_around (
     aro_map_lfn,
     aro_map_pfa,
     aro_map_tag,
+    aro_map_age,
     aro_rsp_valid,
     aro_rsp_index,
     aro_rsp_mapped,
@@ -25,6 +27,7 @@ module iol_miss_around (
     aro_nrd_take,
     aro_nrd_pfa,
     aro_nrd_tag,
+    aro_nrd_age,
     // packet receiver
     rx_index,
     aro_rx_lfn,
@@ -47,6 +50,7 @@ module iol_miss_around (
 );
 
   parameter STALE_TRIES = 4;
+  parameter AGE_W = 12;
 
   `include "iol_defs.vh"
   `include "iol_nand.vh"
@@ -87,6 +91,7 @@ module iol_miss_around (
   input [LFN_W-1:0] aro_open_lfn;
   input [LINE_W-1:0] aro_open_line;
   input [RTAG_W-1:0] aro_open_rtag;
+  input [AGE_W-1:0] aro_open_age;
   output aro_free_valid;
 
   output aro_map_valid;
@@ -95,6 +100,7 @@ module iol_miss_around (
   output [LFN_W-1:0] aro_map_lfn;
   output [PFA_W-1:0] aro_map_pfa;
   output [TAG_W-1:0] aro_map_tag;
+  output [AGE_W-1:0] aro_map_age;
   input aro_rsp_valid;
   input [INDEX_W-1:0] aro_rsp_index;
   input aro_rsp_mapped;
@@ -104,6 +110,7 @@ module iol_miss_around (
   input aro_nrd_take;
   output [PFA_W-1:0] aro_nrd_pfa;
   output [NTAG_W-1:0] aro_nrd_tag;
+  output [AGE_W-1:0] aro_nrd_age;
 
   input [INDEX_W-1:0] rx_index;
   output [LFN_W-1:0] aro_rx_lfn;
@@ -128,6 +135,7 @@ module iol_miss_around (
   reg [ LFN_W-1:0] as_lfn_q         [0:SLOTS-1];
   reg [LINE_W-1:0] as_line_q        [0:SLOTS-1];
   reg [RTAG_W-1:0] as_rtag_q        [0:SLOTS-1];
+  reg [ AGE_W-1:0] as_age_q         [0:SLOTS-1];
   reg [ PFA_W-1:0] as_pfa_q         [0:SLOTS-1];
   reg [ TRY_W-1:0] as_tries_q       [0:SLOTS-1];
 
@@ -241,6 +249,7 @@ module iol_miss_around (
       as_lfn_q[as_free_slot]   <= aro_open_lfn;
       as_line_q[as_free_slot]  <= aro_open_line;
       as_rtag_q[as_free_slot]  <= aro_open_rtag;
+      as_age_q[as_free_slot]   <= aro_open_age;
       as_tries_q[as_free_slot] <= {TRY_W{1'b0}};
     end
     if (rx_done_valid && as_state_q[as_done_slot] == AS_NAND_WAIT && rx_done_kind == RXK_STALE) begin
@@ -318,6 +327,8 @@ module iol_miss_around (
   assign aro_nrd_valid = |as_nrd_vec;
   assign aro_nrd_pfa = as_pfa_q[as_nrd_slot];
   assign aro_nrd_tag = {NCLIENT_AROUND, as_nrd_slot};
+  assign aro_map_age = as_age_q[as_map_slot];
+  assign aro_nrd_age = as_age_q[as_nrd_slot];
 
   assign aro_rx_lfn = as_lfn_q[rx_index[ASLOT_W-1:0]];
   assign aro_rx_line = as_line_q[rx_index[ASLOT_W-1:0]];
