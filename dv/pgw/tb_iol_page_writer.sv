@@ -153,6 +153,7 @@ module tb_iol_page_writer;
   logic [TAG_W-1:0] drm_pgw_dmb_tag;
   logic pwr_seq_valid;
   logic [SEQ_W-1:0] pwr_seq_value;
+  logic [SEQ_W-1:0] pwr_seq_limit;
   logic [SEQ_W-1:0] pgw_seq_next;
   logic pwr_stop;
   logic pgw_err_valid;
@@ -280,6 +281,7 @@ module tb_iol_page_writer;
       .drm_pgw_dmb_tag(drm_pgw_dmb_tag),
       .pwr_seq_valid(pwr_seq_valid),
       .pwr_seq_value(pwr_seq_value),
+      .pwr_seq_limit(pwr_seq_limit),
       .pgw_seq_next(pgw_seq_next),
       .pwr_stop(pwr_stop),
       .pgw_err_valid(pgw_err_valid),
@@ -1789,6 +1791,7 @@ module tb_iol_page_writer;
     gc_job_poison = 0;
     pwr_seq_valid = 0;
     pwr_seq_value = '0;
+    pwr_seq_limit = '1;
     pwr_stop = 0;
     evc_job_valid = 0;
     gc_job_valid = 0;

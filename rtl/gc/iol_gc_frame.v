@@ -117,7 +117,6 @@ module iol_gc_frame (
 
   localparam [WFLAG_W-1:0] PIN_ONLY = {{(WFLAG_W - 1) {1'b0}}, 1'b1} << WFLAG_PINNED;
   localparam [WFLAG_W-1:0] BUSY_FLAGS = ~({{(WFLAG_W - 1) {1'b0}}, 1'b1} << WFLAG_POISON);
-  localparam [LINE_MASK_W-1:0] ALL_LINES = {LINE_MASK_W{1'b1}};
 
   reg [3:0] state_q;
   reg [VICTIM_W-1:0] victim_q;
@@ -284,9 +283,11 @@ module iol_gc_frame (
       vmask_q <= {LINE_MASK_W{1'b0}};
       poison_q <= 1'b0;
     end
+    // Copy the pinned way's valid lines, so that a clean line the cache holds
+    // never takes the poison of an uncorrectable source
     if ((state_q == FS_PROBE_WAIT) && dop_rsp_valid && probe_pinned) begin
       way_q   <= dop_rsp_way;
-      vmask_q <= ALL_LINES;
+      vmask_q <= dop_rsp_vmask;
     end
     if ((state_q == FS_CLEAN_WAIT) && dop_rsp_valid && (dop_rsp_code == DRSP_DONE)) begin
       way_q <= dop_rsp_way;

@@ -128,6 +128,7 @@ module iol_page_writer (
     // sequence numbers and power fail
     pwr_seq_valid,
     pwr_seq_value,
+    pwr_seq_limit,
     pgw_seq_next,
     pwr_stop,
     // error log
@@ -271,6 +272,7 @@ module iol_page_writer (
 
   input pwr_seq_valid;
   input [SEQ_W-1:0] pwr_seq_value;
+  input [SEQ_W-1:0] pwr_seq_limit;
   output [SEQ_W-1:0] pgw_seq_next;
   input pwr_stop;
 
@@ -410,22 +412,39 @@ module iol_page_writer (
   reg [DIE_W-1:0] al_die_q;
   reg [DIE_W-1:0] host_die_q;
 
-  reg realloc_any;
-  reg [DESC_W-1:0] realloc_desc;
+  reg realloc_host_any;
+  reg [DESC_W-1:0] realloc_host_desc;
+  reg realloc_gc_any;
+  reg [DESC_W-1:0] realloc_gc_desc;
   always @(*) begin
-    realloc_any  = 1'b0;
-    realloc_desc = {DESC_W{1'b0}};
+    realloc_host_any  = 1'b0;
+    realloc_host_desc = {DESC_W{1'b0}};
+    realloc_gc_any    = 1'b0;
+    realloc_gc_desc   = {DESC_W{1'b0}};
     for (d = NUM_DESC - 1; d >= 0; d = d - 1) begin
       if (dstate_q[d] == D_REALLOC) begin
-        realloc_any  = 1'b1;
-        realloc_desc = d[DESC_W-1:0];
+        if (dstream_q[d] == STREAM_HOST) begin
+          realloc_host_any  = 1'b1;
+          realloc_host_desc = d[DESC_W-1:0];
+        end else begin
+          realloc_gc_any  = 1'b1;
+          realloc_gc_desc = d[DESC_W-1:0];
+        end
       end
     end
   end
 
-  wire want_host = evc_job_valid && !host_open_q && free_any &&
+  // A new descriptor takes a fresh sequence number, so none opens while the
+  // counter is at the power-loss unit's limit. A reallocation keeps its number.
+  wire seq_room = seq_q < pwr_seq_limit;
+  wire want_host = evc_job_valid && !host_open_q && free_any && seq_room &&
       (host_busy < HOST_DESC_MAX[DESC_W:0]);
-  wire want_gc = gc_job_valid && !gc_open_q && free_any;
+  wire want_gc = gc_job_valid && !gc_open_q && free_any && seq_room;
+  // Serve the GC stream ahead of the host stream. A host page pair that must be
+  // reprogrammed at the GC reserve is refused until collection frees a block, so
+  // it must not hold the allocator from the GC page pairs that free one.
+  wire realloc_any = realloc_gc_any || (!want_gc && realloc_host_any);
+  wire [DESC_W-1:0] realloc_desc = realloc_gc_any ? realloc_gc_desc : realloc_host_desc;
   wire al_start = (al_state_q == AL_IDLE) && (realloc_any || want_gc || want_host);
   wire al_ok = (al_state_q == AL_WAIT) && blk_pgw_alloc_rsp_valid && blk_pgw_alloc_rsp_ok;
   wire al_fail = (al_state_q == AL_WAIT) && blk_pgw_alloc_rsp_valid && !blk_pgw_alloc_rsp_ok;
