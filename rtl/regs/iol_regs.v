@@ -75,7 +75,6 @@ module iol_regs (
     // counters
     gc_vic_done_valid,
     pgw_gc_done_valid,
-    pgw_gc_done_ok,
     pgw_evc_done_valid,
     pgw_evc_done_ok,
     // latency events
@@ -176,7 +175,6 @@ module iol_regs (
 
   input gc_vic_done_valid;
   input pgw_gc_done_valid;
-  input pgw_gc_done_ok;
   input pgw_evc_done_valid;
   input pgw_evc_done_ok;
 
@@ -495,7 +493,7 @@ module iol_regs (
       if (gc_vic_done_valid) begin
         gc_blocks_q <= gc_blocks_q + 1'b1;
       end
-      if (pgw_gc_done_valid && pgw_gc_done_ok) begin
+      if (pgw_gc_done_valid) begin
         gc_frames_q <= gc_frames_q + 1'b1;
       end
       if (pgw_evc_done_valid && pgw_evc_done_ok) begin
