@@ -11,8 +11,11 @@ namespace {
 constexpr uint32_t kCtrlGcEnable = 1;
 constexpr uint32_t kRegGcFrames = 0x0c4;
 constexpr uint32_t kRegHostFrames = 0x0c8;
+constexpr int kBlockStateFree = 0;
+constexpr int kBlockStateErasing = 3;
 constexpr int kBlockStateRetiring = 4;
 constexpr int kBlockStateBad = 5;
+constexpr int kBlockStateNotErased = 6;
 constexpr uint32_t kIrqBlockRetired = 1u << 3;
 constexpr uint32_t kIrqReserve = 1u << 5;
 constexpr uint32_t kIrqUncorrectable = 1u << 6;
@@ -615,6 +618,41 @@ void check_failed_blocks(Env& env, bool expect_retired) {
   }
 }
 
+// Fewest blocks without data on any die: free, being erased or not yet erased.
+// FREE_BLOCKS counts erased blocks only, and blocks not yet erased refill a die's
+// pool up to GC_HIGH, so a reserve taken from FREE_BLOCKS is never reached.
+uint32_t fewest_empty_blocks(Env& env) {
+  uint32_t fewest = ~0u;
+  for (int die = 0; die < env.config.nand.dies; ++die) {
+    uint32_t empty = 0;
+    for (int block = 0; block < env.config.nand.blocks; ++block) {
+      env.apb_write(kRegBlockSelect, (uint32_t(die) << 11) | uint32_t(block));
+      env.run(16);
+      int state = int((env.apb_read(kRegBlockInfo) >> 16) & 0xf);
+      if (state == kBlockStateFree || state == kBlockStateErasing || state == kBlockStateNotErased) ++empty;
+    }
+    fewest = std::min(fewest, empty);
+  }
+  std::printf("cycle %llu: fewest blocks without data on a die: %u\n", (unsigned long long)env.now(), fewest);
+  return fewest;
+}
+
+// A reserve that the fullest die reaches after two more host blocks. Each die
+// holds about one block of valid data in the GC field, and collection needs its
+// own open block beside a host one, so a reserve at every block without data
+// would leave a die no block for the host at all.
+uint32_t reserve_below_empty(Env& env) {
+  uint32_t fewest = fewest_empty_blocks(env);
+  return fewest > 2 ? fewest - 2 : 1;
+}
+
+uint64_t plusarg_number(const Env& env, const char* name, uint64_t fallback) {
+  auto it = env.config.plusargs.find(name);
+  return it == env.config.plusargs.end() ? fallback : std::strtoull(it->second.c_str(), nullptr, 0);
+}
+
+bool plusarg_flag(const Env& env, const char* name) { return env.config.plusargs.count(name) != 0; }
+
 // Pop the error log and count entries by code
 std::map<int, int> drain_error_log(Env& env) {
   std::map<int, int> codes;
@@ -647,7 +685,8 @@ void test_dr3_gc_pin(Env& env) {
   for (int round = 0; round < 2; ++round)
     for (size_t i = 0; i < f.stale.size(); i += 2) b.read_line(f.stale[i], int(b.rng().below(64)));
   b.idle();
-  wait_erases(env, mark, uint64_t(env.config.nand.dies), gc_wait(env), "GC to erase a block on every die");
+  uint64_t erases = plusarg_number(env, "erases", uint64_t(env.config.nand.dies));
+  wait_erases(env, mark, erases, gc_wait(env), "GC to erase blocks that held data");
   b.displace(f.stale);
   finish(b, "frames GC copied from the cache");
 }
@@ -658,12 +697,12 @@ void test_dr8_reserve(Env& env) {
   bring_up(env);
   Field f = build_field(b, 49000);
 
-  // Put the reserve at the free pool, so only GC can take blocks, and shrink the budget
+  // Put the reserve just below the empty blocks of the fullest die, so that the dies
+  // reach it and then only GC takes blocks, and shrink the budget
   env.apb_write(kRegFrameBudget, 48);
   env.apb_write(kRegFrameHigh, 32);
-  uint32_t per_die = env.apb_read(kRegFreeBlocks) / uint32_t(env.config.nand.dies);
   uint32_t top = uint32_t(env.config.nand.blocks);
-  uint32_t reserve = per_die;
+  uint32_t reserve = reserve_below_empty(env);
   set_gc(env, std::min(top, reserve + 1), std::min(top, reserve + 2), reserve);
   gc_enable(env, true);
 
@@ -784,12 +823,12 @@ void test_dr16_dirty_victim(Env& env) {
   bring_up(env);
   Field f = build_field(b, 43000);
 
-  // Put the reserve at the free pool and fill the dirty budget with whole frames
+  // Put the reserve just below the empty blocks of the fullest die and fill the dirty
+  // budget with whole frames
   env.apb_write(kRegFrameBudget, 64);
   env.apb_write(kRegFrameHigh, 48);
-  uint32_t per_die = env.apb_read(kRegFreeBlocks) / uint32_t(env.config.nand.dies);
   uint32_t top = uint32_t(env.config.nand.blocks);
-  uint32_t reserve = per_die;
+  uint32_t reserve = reserve_below_empty(env);
   set_gc(env, std::min(top, reserve + 1), std::min(top, reserve + 2), reserve);
   uint64_t mark = env.nand.reclaim_erases;
   gc_enable(env, true);
@@ -814,10 +853,15 @@ void test_dr17_resident_uncorr(Env& env) {
   Bench b(env);
   bring_up(env);
   Field f = build_field(b, 44000);
-  std::vector<uint64_t> frames;
-  for (size_t i = 0; i < f.keep.size(); i += 8) frames.push_back(f.keep[i]);
 
-  // Lines 0 to 31 valid and clean, the NAND source broken, line 40 dirty
+  // Take consecutive kept frames, so that they spread over the sets at nine to a
+  // set of sixteen ways and stay resident. Every eighth kept frame would put 72
+  // frames in each of four sets, and most of them would be replaced before line
+  // 40 is written.
+  std::vector<uint64_t> frames(f.keep.begin(), f.keep.begin() + std::min<size_t>(288, f.keep.size()));
+
+  // Read lines 0 to 31, so that the fills leave the frame valid and clean, then
+  // break the NAND source and dirty line 40
   for (uint64_t lfn : frames)
     for (int line = 0; line < 32; ++line) b.read_line(lfn, line);
   b.idle();
@@ -1005,13 +1049,6 @@ void test_gc_program_fail(Env& env) {
 }
 
 // Acceptance runs ----------------------------------------------------------------
-
-uint64_t plusarg_number(const Env& env, const char* name, uint64_t fallback) {
-  auto it = env.config.plusargs.find(name);
-  return it == env.config.plusargs.end() ? fallback : std::strtoull(it->second.c_str(), nullptr, 0);
-}
-
-bool plusarg_flag(const Env& env, const char* name) { return env.config.plusargs.count(name) != 0; }
 
 // Read misses under random 4 KiB writes that keep GC busy, CI timings
 void test_miss_gc(Env& env) {
