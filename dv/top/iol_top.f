@@ -14,4 +14,5 @@ dv/top/tests_gc.cpp
 dv/top/tests_power.cpp
 dv/top/tests_path.cpp
 dv/top/tests_wear.cpp
+dv/top/tests_journal.cpp
 dv/top/main.cpp

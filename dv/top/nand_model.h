@@ -49,6 +49,11 @@ class NandModel {
 
   // Backdoor views
   const FrameInfo* frame_info(uint32_t pfa) const;
+  // Stored packet of a programmed frame, spare beats first, or null
+  const std::vector<Beat>* frame_packet(uint32_t pfa) const {
+    auto it = frames_.find(pfa);
+    return it == frames_.end() ? nullptr : it->second.get();
+  }
   bool page_programmed(int die, int block, int page) const;
   int erase_count(int die, int block) const;
   int erases_since_reset(int die, int block) const;
