@@ -53,7 +53,7 @@ include tools/tools.mk
 include dv/coverage.mk
 include formal/formal.mk
 
-.PHONY: all lint elab test test-long model synth pnr coverage ci ci-step mutants sim-build sim-run
+.PHONY: all lint elab test test-long model synth pnr ci ci-step mutants sim-build sim-run
 
 all: ci
 
@@ -106,7 +106,7 @@ sim-run-verilator:
 
 # Planted faults, applied to copies
 mutants:
-	@$(PYTHON) scripts/mutants.py run -j $(JOBS)
+	@$(MUTANTS_NICE) $(PYTHON) scripts/mutants.py run -j $(JOBS)
 
 model:
 	@if [ -f model/run.sh ]; then bash model/run.sh; \
@@ -119,7 +119,7 @@ pnr:
 # Run one CI step, print its time and keep its counts
 ci-step:
 	@echo "== ci: $(STEP)"; start=$$(date +%s); \
-	$(MAKE) --no-print-directory $(STEP) 2>&1 | tee build/ci_$(STEP).log; \
+	$(MAKE) --no-print-directory $(STEP) $(STEP_VARIABLES) 2>&1 | tee build/ci_$(STEP).log; \
 	code=$${PIPESTATUS[0]}; seconds=$$(( $$(date +%s) - start )); \
 	counts=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' build/ci_$(STEP).log | tail -n 1); \
 	if [ -z "$$counts" ]; then echo "ci: $(STEP) printed no counts"; counts="0 passed, 1 failed"; fi; \
@@ -129,14 +129,18 @@ ci-step:
 	echo "$$step_passed $$step_failed" > build/ci_$(STEP).counts
 
 # Run the CI steps, the planted faults alongside the tests, and sum their counts
-CI_STEPS := lint test formal elab mutants
+# The tests are built with coverage, so the coverage step only merges and judges their data.
+# The planted faults run at a lower priority, so they take the cores that the tests leave idle
+# and the longest tests keep well inside the runner's step limit.
+CI_STEPS := lint test coverage-report formal elab mutants
 
 ci:
 	@mkdir -p build; rm -f $(foreach step,$(CI_STEPS),build/ci_$(step).counts); \
 	$(MAKE) --no-print-directory ci-step STEP=lint; \
-	$(MAKE) --no-print-directory ci-step STEP=mutants & \
-	$(MAKE) --no-print-directory ci-step STEP=test; \
+	$(MAKE) --no-print-directory ci-step STEP=mutants MUTANTS_NICE="nice -n 10" & \
+	$(MAKE) --no-print-directory ci-step STEP=test STEP_VARIABLES=COVERAGE=1; \
 	wait; \
+	$(MAKE) --no-print-directory ci-step STEP=coverage-report STEP_VARIABLES="COVERAGE_ROOT=build PRUNE=1"; \
 	$(MAKE) --no-print-directory ci-step STEP=formal; \
 	$(MAKE) --no-print-directory ci-step STEP=elab; \
 	passed=0; failed=0; \

@@ -6,23 +6,36 @@ COVERAGE_ROOT ?= $(BUILD_ROOT)/coverage
 COVERAGE_EXCLUSIONS ?= lint/coverage_exclusions.txt
 COVERAGE_POINTS ?= dv/cover_points.list
 VERILATOR_COVERAGE ?= verilator_coverage
+COVERAGE_REPORT = $(PYTHON) scripts/coverage.py --build-root $(COVERAGE_ROOT) --target $(COVERAGE_TARGET) \
+	--exclusions $(COVERAGE_EXCLUSIONS) --cover-points $(COVERAGE_POINTS) --tool $(VERILATOR_COVERAGE)
 
 # Coverage builds of the tests
 # The runner passes PLUSARGS on the command line, so only an override can add the data file to it.
 ifeq ($(COVERAGE),1)
 VERILATOR_OPTIONS += --coverage-line --coverage-user
 override PLUSARGS += +verilator+coverage+file+$(BUILD_ROOT)/$(TEST_NAME)/coverage.dat
+
+# Keep each generated file of a harness a compile unit of its own. With -j 1 Verilator joins them
+# into one, and with coverage that unit took the compiler longer than the runner's step limit.
+ifeq ($(HARNESS),1)
+VERILATOR_OPTIONS += --output-groups 0
+endif
 endif
 
-.PHONY: coverage
+.PHONY: coverage coverage-report
 
 # Run the test list with coverage, then merge and judge the data
+# COVERAGE_ADD=1 adds the data to the merge of earlier runs, so a list can be measured in parts.
+# The builds are deleted once judged, because a build with coverage takes about 200 MB.
 coverage:
 	@mkdir -p $(COVERAGE_ROOT)
 	@rm -f $(COVERAGE_ROOT)/*/coverage.dat $(COVERAGE_ROOT)/test_results.tsv
 	@COVERAGE=1 $(PYTHON) scripts/run_tests.py --sim verilator --jobs $(JOBS) \
 	  --build-root $(COVERAGE_ROOT) $(if $(TESTS),--only $(TESTS)); \
 	runner=$$?; \
-	$(PYTHON) scripts/coverage.py --build-root $(COVERAGE_ROOT) --runner-exit $$runner \
-	  --target $(COVERAGE_TARGET) --exclusions $(COVERAGE_EXCLUSIONS) \
-	  --cover-points $(COVERAGE_POINTS) --tool $(VERILATOR_COVERAGE)
+	$(COVERAGE_REPORT) --runner-exit $$runner --prune $(if $(COVERAGE_ADD),--add)
+
+# Judge the data that a run of make test with COVERAGE=1 left, or the merged data again
+# PRUNE=1 deletes the builds once the data is judged.
+coverage-report:
+	@$(COVERAGE_REPORT) $(if $(MERGED_ONLY),--merged-only) $(if $(PRUNE),--prune)

@@ -10,6 +10,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv/mutants.tsv"
@@ -19,6 +20,7 @@ COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
 HEADER = ("# Deliberate test bugs. Each row is applied to a copy of the tree under build/mutants/<id>/,\n"
           "# never to the design, and the named test must fail on that copy.\n")
 UNIT_FOLDERS = {"page_writer": "rtl/pgw"}
+CPU_SECONDS = {}
 MAX_WAIVERS = 2
 
 # Lines that hold logic, and the names that mark control logic
@@ -237,7 +239,10 @@ def run_one(row):
         subprocess.run([sys.executable, "scripts/run_tests.py", "--only", row["test"], "--jobs", "1"],
                        cwd=copy, env=environment, stdout=handle, stderr=subprocess.STDOUT)
     results = copy / "build/test_results.tsv"
-    status = results.read_text().split("\t")[1] if results.exists() and results.read_text() else "no result"
+    fields = results.read_text().split("\t") if results.exists() else []
+    status = fields[1] if len(fields) > 1 else "no result"
+    if len(fields) >= 7:
+        CPU_SECONDS[row["id"]] = float(fields[4]) + float(fields[6])
     return {"fail": "killed", "pass": "survived", "build": "not built", "timeout": "timed out"}.get(status, status)
 
 
@@ -259,6 +264,7 @@ def run(args):
     waivers = sum(1 for row in rows if row["waiver"] and not row["waiver"].startswith("eqy "))
     outcomes = {}
     print(f"mutants: running {len(rows)} rows, {args.jobs} at a time", flush=True)
+    started = time.time()
     # Start the rows that rebuild the top level first, because they take longest
     ordered = sorted(rows, key=lambda row: not row["test"].startswith("top_"))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -280,6 +286,8 @@ def run(args):
               f"{row['file']}:{row['line']}")
         if outcome == "waived":
             print(f"     waiver: {row['waiver']}")
+    print(f"mutants: CPU time {sum(CPU_SECONDS.values()):.0f} s in the builds and runs of the tests, "
+          f"over {time.time() - started:.0f} s of wall time")
     if waivers > MAX_WAIVERS:
         print(f"mutants: {waivers} waivers, more than the {MAX_WAIVERS} allowed")
         failed += 1

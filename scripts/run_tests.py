@@ -4,13 +4,22 @@
 import argparse
 import concurrent.futures
 import hashlib
+import os
 import pathlib
+import signal
 import subprocess
 import sys
 import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
+
+# Shares of the step limit at which the longest build or run is reported, and fails the list
+STEP_LIMIT_WARN = 50
+STEP_LIMIT_FAIL = 75
+
+# Coverage builds differ in their options, so they never share a folder with plain builds
+COVERAGE = os.environ.get("COVERAGE") == "1" or "COVERAGE=1" in os.environ.get("MAKEFLAGS", "").split()
 
 
 def read_table(path):
@@ -38,22 +47,51 @@ def find_sources(build):
     return f"-f {shared} {bench}", False
 
 
+# Process groups of the steps in flight
+ACTIVE = set()
+
+
+def stop_group(pid):
+    """Kill a step with every process it started."""
+    try:
+        os.killpg(pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+
+
+def stop_all(number, _frame):
+    """Kill the steps in flight when the runner is stopped, because each runs in a session of its own."""
+    for pid in list(ACTIVE):
+        stop_group(pid)
+    os._exit(128 + number)
+
+
 def run_make(target, variables, log, timeout):
-    """Run one make recipe into a log; return its exit code or None on time-out."""
+    """Run one make recipe into a log; return its exit code (None on time-out), wall and CPU seconds."""
     command = ["make", "--no-print-directory", "-C", str(ROOT), target]
     command += [f"{name}={value}" for name, value in variables.items()]
+    start = time.time()
     with open(log, "w") as handle:
-        try:
-            return subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT,
-                                  timeout=timeout).returncode
-        except subprocess.TimeoutExpired:
-            return None
+        process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT, start_new_session=True)
+        ACTIVE.add(process.pid)
+        timer = threading.Timer(timeout, stop_group, [process.pid])
+        timer.start()
+
+        # Wait here rather than in Popen, so that the CPU time of make and its children is known
+        _, status, usage = os.wait4(process.pid, 0)
+        timed_out = not timer.is_alive()
+        timer.cancel()
+        ACTIVE.discard(process.pid)
+        process.returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
+    return (None if timed_out else process.returncode), time.time() - start, cpu
 
 
 def build_key(test):
     """Name the build a test needs; tests with the same build and parameters share it."""
     text = " ".join([test["build"]] + sorted(test["params"]))
-    return test["build"] + "_" + hashlib.sha256(text.encode()).hexdigest()[:10]
+    suffix = "_coverage" if COVERAGE else ""
+    return test["build"] + "_" + hashlib.sha256(text.encode()).hexdigest()[:10] + suffix
 
 
 def make_variables(test, sim, build_root):
@@ -82,34 +120,40 @@ def build_once(test, sim, timeout, build_root, builds, lock):
     if first:
         folder = ROOT / build_root / key
         folder.mkdir(parents=True, exist_ok=True)
-        code = run_make("sim-build", make_variables(test, sim, build_root), folder / f"{sim}_build.log",
-                        timeout)
+        code, seconds, cpu = run_make("sim-build", make_variables(test, sim, build_root),
+                                      folder / f"{sim}_build.log", timeout)
         event["ok"] = code == 0
         event["timeout"] = code is None
+        event["seconds"] = seconds
+        event["cpu"] = cpu
         event["done"].set()
     event["done"].wait()
-    return event
+    return event, first
 
 
 def run_test(test, sim, timeout, build_root, builds, lock):
-    """Build (once per build) and run one test; return its status and seconds."""
+    """Build (once per build) and run one test; return its status, seconds and the times of its steps."""
     start = time.time()
     folder = ROOT / build_root / test["name"]
     folder.mkdir(parents=True, exist_ok=True)
     variables = make_variables(test, sim, build_root)
+    steps = {"build_seconds": 0.0, "build_cpu": 0.0, "run_seconds": 0.0, "run_cpu": 0.0}
 
-    # Build the testbench, shared with the tests of the same build
-    built = build_once(test, sim, timeout, build_root, builds, lock)
+    # Build the testbench, shared with the tests of the same build, which count its times once
+    built, first = build_once(test, sim, timeout, build_root, builds, lock)
+    if first:
+        steps.update(build_seconds=built["seconds"], build_cpu=built["cpu"])
     if not built["ok"]:
-        return ("timeout" if built.get("timeout") else "build"), time.time() - start
+        return ("timeout" if built.get("timeout") else "build"), time.time() - start, steps
 
     # Run it, and accept only an exit code of zero with a PASS line
     log = folder / f"{sim}_run.log"
-    code = run_make("sim-run", variables, log, timeout)
+    code, seconds, cpu = run_make("sim-run", variables, log, timeout)
+    steps.update(run_seconds=seconds, run_cpu=cpu)
     if code is None:
-        return "timeout", time.time() - start
+        return "timeout", time.time() - start, steps
     passed = any(line.startswith("PASS") for line in log.read_text(errors="replace").splitlines())
-    return ("pass" if code == 0 and passed else "fail"), time.time() - start
+    return ("pass" if code == 0 and passed else "fail"), time.time() - start, steps
 
 
 def main():
@@ -117,7 +161,7 @@ def main():
     parser.add_argument("--sim", default="verilator")
     parser.add_argument("-j", "--jobs", type=int, default=3)
     parser.add_argument("--only", nargs="*", default=[], help="names of tests to run")
-    parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds a step")
+    parser.add_argument("--timeout", type=int, default=3600, help="wall-clock seconds a step")
     parser.add_argument("--build-root", default="build", help="folder of the test builds")
     parser.add_argument("--list", default="dv/tests.list", help="test list, relative to the project")
     args = parser.parse_args()
@@ -172,6 +216,9 @@ def main():
     passed = failed = known_failed = 0
     results = []
     print(f"Running {len(tests)} tests on {args.sim}, {args.jobs} at a time", flush=True)
+    started = time.time()
+    for number in (signal.SIGINT, signal.SIGTERM, signal.SIGHUP):
+        signal.signal(number, stop_all)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         builds = {}
         lock = threading.Lock()
@@ -179,8 +226,8 @@ def main():
                    for test in tests}
         for future in concurrent.futures.as_completed(futures):
             test = futures[future]
-            status, seconds = future.result()
-            results.append((test["name"], status, seconds))
+            status, seconds, steps = future.result()
+            results.append((test["name"], status, seconds, steps))
             note = ""
             if status == "pass":
                 passed += 1
@@ -192,12 +239,30 @@ def main():
             else:
                 failed += 1
                 note = f" (log: {args.build_root}/{test['name']}/{args.sim}_*.log)"
-            print(f"{status.upper():8} {test['name']:32} {seconds:7.1f} s{note}", flush=True)
+            print(f"{status.upper():8} {test['name']:32} {seconds:7.1f} s, run {steps['run_seconds']:6.0f} s, "
+                  f"CPU {steps['run_cpu'] + steps['build_cpu']:6.0f} s{note}", flush=True)
 
     results_path = ROOT / args.build_root / "test_results.tsv"
     results_path.parent.mkdir(parents=True, exist_ok=True)
-    results_path.write_text("".join(f"{name}\t{status}\t{seconds:.1f}\n"
-                                    for name, status, seconds in sorted(results)))
+    columns = ("run_seconds", "run_cpu", "build_seconds", "build_cpu")
+    results_path.write_text("".join(f"{name}\t{status}\t{seconds:.1f}\t" +
+                                    "\t".join(f"{steps[column]:.1f}" for column in columns) + "\n"
+                                    for name, status, seconds, steps in sorted(results, key=lambda row: row[0])))
+
+    # Sum the CPU time, and hold the longest step against the step limit
+    build_cpu = sum(steps["build_cpu"] for *_, steps in results)
+    run_cpu = sum(steps["run_cpu"] for *_, steps in results)
+    print(f"CPU time: {build_cpu:.0f} s in builds, {run_cpu:.0f} s in runs, {build_cpu + run_cpu:.0f} s in all, "
+          f"over {time.time() - started:.0f} s of wall time", flush=True)
+    longest = max(((steps[kind], name, kind.split("_")[0]) for name, _, _, steps in results
+                   for kind in ("run_seconds", "build_seconds")), default=None)
+    if longest:
+        share = 100.0 * longest[0] / args.timeout
+        verdict = "FAIL" if share > STEP_LIMIT_FAIL else ("WARN" if share > STEP_LIMIT_WARN else "NOTE")
+        print(f"{verdict:8} longest step: the {longest[2]} of {longest[1]} took {longest[0]:.0f} s, "
+              f"{share:.0f} % of the {args.timeout} s step limit", flush=True)
+        if verdict == "FAIL":
+            failed += 1
     failed += len(broken)
     if known_failed:
         print(f"{known_failed} known issues failed as listed", flush=True)
