@@ -62,15 +62,23 @@ other splitter. Buffer lines are allocated in circular order, and a burst
 waits at the first line that is still busy.
 
 A burst issues lines only when no older pending burst of the other direction
-overlaps its range. A burst that enters an idle splitter is compared at its
-handshake, when every pending burst of the other direction is older. A burst
-that had to queue stores the other direction's acceptance count at its
+overlaps its range. A read burst that enters an idle splitter is compared at
+its handshake, when every pending write burst is older. A write burst that
+enters an idle splitter stores the read acceptance count and is compared one
+cycle later, like a queued burst, so that the AW inputs reach only registers.
+This costs a write burst one cycle when older reads are still being split. A
+burst that had to queue stores the other direction's acceptance count at its
 handshake and a flag, set when older bursts of the other direction were
 pending. The flag drops when the other direction's split count reaches the
 stored count. A burst that still has the flag when it is loaded spends one
 more cycle being compared against the other direction's positions below the
 stored count. The resulting conflict vector loses a bit each time one of those
 bursts finishes splitting.
+
+Each read burst keeps a flag that tells whether the line after its current one
+is complete, looked up again in the cycle after the burst moves on, so that
+the R pick has no buffer lookup behind its arbiter. A line that completes in
+the very cycle its burst moves onto it costs that burst one idle cycle.
 
 Line table
 ~~~~~~~~~~
@@ -81,8 +89,10 @@ insert a read line and a write line in the same cycle. Those share a line only
 when their bursts were accepted in the same cycle, and the ordering rules leave
 such a pair unordered, so neither checks the other.
 
-A read line that is not blocked goes straight to the directory. Other lines are
-picked round robin, reads and writes in turn. A refused operation is flagged in
+A read line that is not blocked goes straight to the directory when no older
+read line waits for a pick. Otherwise it waits in the table, and the pick stage
+does not yield to it, so that a younger read never takes the die's read slot
+ahead of an older miss. Other lines are picked round robin, reads and writes in turn. A refused operation is flagged in
 its entry. Because both buffers are allocated in circular order, the oldest
 flagged entry of a kind is the first one at or after the allocation pointer,
 and a priority pick from that pointer finds it. The pick is made a cycle
@@ -274,6 +284,10 @@ the fourth packet in a row that is stale (``STALE_TRIES``), the fill poisons
 every beat as for an uncorrectable packet, so the waiting reads complete with
 SLVERR, and the error log gets one entry with code 6 and the LFN.
 
+Lookups and NAND reads of entries go out oldest first, in the order in which
+the entries opened (an age matrix). Releases go ahead of lookups, because a
+finished read waits for its release before its fill.
+
 A read-around takes no entry: it looks up L2P, reads the frame and sends only
 the requested line to the host on ``mis_hrd`` (two beats). ``mis_hrd_err`` is
 set on both beats of an uncorrectable packet, a failed CRC or a read that ran
@@ -330,6 +344,14 @@ for it,
 and its unused slots are then programmed as empty slots. Jobs that the evictor
 or the collector picked before ``pwr_stop`` are still taken and programmed,
 because the drain waits for every frame that is ``CLEANING``.
+
+Page allocations are served one at a time. A GC page pair that must be
+reprogrammed goes first, then a new GC page pair, then a host page pair that
+must be reprogrammed, then a new host page pair. A host page pair is refused
+while its die is at GC_RESERVE, so it must not keep the allocator from the GC
+page pairs that free a block. No page pair opens while the page writer's next
+sequence number is at or above ``pwr_seq_limit``, and a reprogrammed page pair
+keeps its number.
 
 Only the holes of a frame go to staging. Hole lines are written to staging in
 bursts, one for each run of hole lines within an aligned group of eight lines,

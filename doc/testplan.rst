@@ -370,6 +370,82 @@ twice, which does not meet the acceptance fill. The acceptance run fills 90 %
 of ``LOGICAL_FRAMES`` (103,808 frames) and cuts power four times when you add
 ``+full``, and it runs outside CI in ``make test-long``.
 
+Journal and checkpoints
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The journal writer, the checkpoints and recovery from them are not built in
+this version, so these tests run only in ``make test-long`` and stand in the
+known issues, and the specification sections they name are not yet in the
+interface document. They check recovery from the checkpoints, the journal and
+the scan of open blocks, with the data checked by the reference model and its persistence
+rule. After every recovery the test reads RECOVERY_STATUS and RECOVERY_CYCLES
+and prints them with the cycles from reset release to the open port. It fails
+unless RECOVERY_STATUS is 2 (3 after the first reset of a blank NAND) and
+RECOVERY_CYCLES lies between 1 and that time. Each test also has a cycle limit
+of its own (``+max_cycles``) on top of the host watchdog.
+
+The shadow mapping stops at the first reset, so these tests check the mapping
+invariants from the tables in DRAM instead. The check runs after a read-back,
+once the host is idle and 5,000 more cycles have passed. Every mapped L2P entry
+must point at a data frame of its LFN that no other entry names, the sequence
+table entry must equal the sequence number in that frame's spare beats, and the
+valid count of every block read through BLOCK_INFO must equal the number of L2P
+entries that point into it. While GC_FRAMES or HOST_FRAMES changes during the
+pass, the counts can lag the tables, so a pass with faults is repeated up to
+four times, 20,000 cycles apart.
+
+The harness also reads the system pages in the NAND model. A good block-table
+frame of the last die marks its sweep complete, and its line mask field gives
+the journal position at the start of the sweep. When a sweep ``k`` has
+completed since the last reset, a closed block that holds only system frames,
+whose segment and block-table frames are from sweep ``k - 2`` or older and
+whose journal frames end at or before that position, must be erased within
+4 x tBERS + 40,000 cycles. The newest complete sweep must also have one
+block-table frame per die in NAND, and no erase count in them may exceed the
+erases that the NAND model counted for the block by more than one, because the
+model does not count an erase cut by reset.
+
+========================= =========================================================== =================== ===============================
+Test                      Checks                                                      Specification       Cover points
+                                                                                      section
+========================= =========================================================== =================== ===============================
+flush_durable,            a round over 1,000 frames (two seeds): mixed traffic, a     Persistence flush,  flush under traffic, reset
+flush_durable_seed2       flush while the host keeps writing, more traffic and a      Reset               after a flush in mid-traffic
+                          reset without power failure 200 to 15,000 cycles later;
+                          every byte read back and the mapping checked from DRAM
+ckpt_cycle                CKPT_RATE 64, two rounds of 40,000 to 80,000 cycles of      Journal and         sweeps across resets, release
+                          traffic over 1,500 frames, a flush under traffic in every   checkpoints, Reset  of system blocks
+                          second round, each round ended by a reset in
+                          mid-traffic; data, mapping and the release of
+                          system blocks after each round; at least three complete
+                          sweeps and 16 journal pages; FREE_BLOCKS after each round
+                          at most one block per die below its value after the first
+recovery_after_drain_ckpt CKPT_RATE 64, traffic until three sweeps are complete, a    Power failure,      drain after sweeps, reset
+                          power failure with dirty frames and requests in flight and  Journal and         after the recovery of a drain
+                          the drain within its bound for D 1,024; every byte read     checkpoints, Reset
+                          back after the recovery and again after a further reset
+                          without drain
+power_fail_early          a flush and a drain, then three recoveries cut by a power   Power failure,      power failure at reset release
+                          failure at reset release and at 30 % and 90 % of an         Reset               and in every part of recovery
+                          ordinary recovery; ``drain_done`` within the drain bound
+                          of D 4,096, and every byte read back after the next
+                          recovery
+recovery_fill             one line of each of 3 % of ``LOGICAL_FRAMES``, a flush and  Reset, Counters     recovery after a fill
+                          a reset, then 2,000 more writes and a reset in
+                          mid-traffic; every second line and every 64th frame whole
+                          read back, mapping checked from DRAM; prints
+                          RECOVERY_CYCLES and the time to the open port
+========================= =========================================================== =================== ===============================
+
+The specification sets no bound on recovery time, so ``recovery_fill`` prints
+its figures only. The long runs are ``recovery_fill_full``, which writes 90 %
+of ``LOGICAL_FRAMES`` and reads every line back, ``ckpt_cycle_long`` with 16
+rounds, ``flush_durable_long`` with four rounds, and ``power_fail_early_full``
+with 13 cut recoveries, which adds cuts 1, 2, 3, 5, 9 and 40 cycles after reset
+release and at 10 %, 60 %, 80 % and 99 % of an ordinary recovery, and a flush
+before every fourth cut (``make test-long TESTS="top_recovery_fill_full
+top_ckpt_cycle_long top_flush_durable_long top_power_fail_early_full"``).
+
 Registers
 ~~~~~~~~~
 
@@ -551,6 +627,137 @@ DR-17  dr17_resident_uncorr       Lines 0 to 31 of 288 kept frames are read, the
                                   GC has collected a source block and the frames are evicted, lines
                                   0 to 31 and 40 must read back without SLVERR.
 ====== ========================== ================================================================
+
+Coverage
+--------
+
+``make coverage`` builds the tests of ``dv/tests.list`` with Verilator's line
+coverage and the cover properties of the checkers, runs them, and merges the
+data of the tests that pass with ``verilator_coverage``. The data of a test
+that fails is left out. The data of each test is deleted once it is merged,
+and each build once the merge is judged, so only ``merged.dat``, the list of
+merged tests and the annotated sources stay in ``build/coverage``. You can
+name tests with ``TESTS``, and ``COVERAGE_ADD=1`` adds a run to the merge of
+the earlier ones, so a list can be measured in parts. ``make coverage-report
+MERGED_ONLY=1`` judges the merge again, for example after you change an
+exclusion.
+
+In CI the test step itself is built with coverage (``make test COVERAGE=1``),
+and ``make coverage-report COVERAGE_ROOT=build`` merges and judges the data it
+left, so every test runs once. Coverage slows the top-level runs by about
+half (see Continuous integration), which costs less than a second run of the
+list.
+
+The report gives lines and branches for every RTL file and every unit, the
+first missed lines of each file and the cover points. It fails when:
+
+- lines or branches are under 90 % over the whole RTL,
+- an RTL file with procedural code has no data, because no passing test builds
+  it, or a unit has no section in the report,
+- a cover point of ``dv/cover_points.list`` is never hit,
+- the list names no cover point, the data holds no line, branch or cover
+  property, or a record cannot be read,
+- an exclusion matches no point, or a point that it excludes ran.
+
+Verilator counts the statements of procedural blocks and the arms of ``if``,
+``case`` and ``?:``, and it does not count continuous assignments. A line
+counts once, whatever the number of instances and parameter sets that contain
+it, and it is hit when any of them ran it. A branch is one arm, an implicit
+``else`` included, and it is counted the same way. A cover point is a cover
+property of a bound checker, named ``checker.property`` and summed over its
+instances. A missed figure or cover point can stand in
+``dv/known_issues.list`` like a failing test, under ``coverage_lines``,
+``coverage_branches`` or the cover point's name, and it then does not fail
+the run.
+
+Exclusions are kept in ``lint/coverage_exclusions.txt``, each with its reason.
+A range is found by the text of its first and last lines, so it follows the
+code when lines move. Only code that cannot run by design is excluded: the
+constant functions that run while parameters are elaborated, and default arms
+of case statements whose named states fill the encoding or are the only values
+ever loaded.
+
+The cover points are the 30 cover properties of the checkers, listed in
+``dv/cover_points.list`` with what each shows. The Cover points columns of the
+tables above name what each test drives at the ports, and ``make coverage``
+does not count them.
+
+The figures below were measured with ``make coverage`` in three parts
+(``TESTS`` set, the later ones with ``COVERAGE_ADD=1``) on the committed RTL of
+this version: the 57 unit tests and 25 of the 27 top-level tests of
+``dv/tests.list``. The two wear-leveling tests, which need a build of their
+own, were left out for machine time. CI measures the whole list.
+
+============================ ========= ==========================================================
+Figure                       Target    Measured (``make coverage``)
+============================ ========= ==========================================================
+Lines                        90 %      98.5 % (6,514 of 6,610)
+Branches                     90 %      96.8 % (2,895 of 2,990)
+Cover points                 30 of 30  28, ``iol_miss_chk.c_orphan_replay`` and
+                                       ``iol_power_chk.c_stop_before_open`` never hit
+============================ ========= ==========================================================
+
+The units with the lowest figures in that run were:
+
+======== ====================== ==================
+Unit     Lines                  Branches
+======== ====================== ==================
+power    94.5 % (1,130/1,196)   91.3 % (536/587)
+regs     94.7 % (231/244)       87.7 % (107/122)
+gc       98.7 % (447/453)       97.6 % (243/249)
+host     99.5 % (736/740)       99.1 % (313/316)
+pgw      99.5 % (742/746)       98.4 % (359/365)
+======== ====================== ==================
+
+Continuous integration
+----------------------
+
+``make ci`` runs lint, then the tests and the planted faults side by side,
+then the coverage report, the proofs and elaboration. The planted faults run
+at nice level 10, so they take the cores that the tests leave idle instead of
+slowing the longest tests. The runner prints the wall and CPU seconds of every
+build and run, and their sums. It fails the list when a single build or run
+takes more than 75 % of the step limit of 3,600 seconds, and it warns above
+50 %.
+
+The two wear-leveling tests run shortened in CI with ``+passes=32
++wear_delta=1``. With WEAR_DELTA 1 the spread that starts forced moves is
+reached between passes 16 and 24 instead of 40 and 48, so 32 passes move cold
+blocks (9 of 72 in the measured run) and the checks are unchanged. The test
+skips its check of the rule at rest whenever ``+passes`` is given. The full
+runs are ``top_wear_level_full`` and ``top_wear_level_off_full`` in ``make
+test-long``. ``top_dr3_gc_pin`` runs in CI with ``+erases=4``, so it waits for
+four erases of blocks that held data instead of one on every die, and
+``top_dr3_gc_pin_full`` in ``make test-long`` waits for all sixteen.
+
+The figures below come from the CPU times that the runner printed while this
+machine carried a load of about 20 on 8 cores. They were taken on the
+committed RTL of this version, except the run without coverage of
+``top_hit_latency``, which was taken on a working copy of the same hour.
+
+================================== ==================================================== ====================
+Part                               Measured                                             Make target
+================================== ==================================================== ====================
+57 unit tests with coverage        1,647 CPU seconds, 1,545 of them in builds           ``make coverage``
+25 top-level tests with coverage   5,445 CPU seconds of runs for 22.6 million cycles    ``make coverage``
+``top_hit_latency``                27 CPU seconds with coverage, 17 without             ``make coverage``,
+                                                                                        ``make test``
+``top_dr3_gc_pin`` with coverage   1,037 CPU seconds, 1,424 s of wall time with three   ``make coverage``
+                                   tests at a time (the whole test, before ``+erases``)
+Wear tests, shortened              481 and 455 CPU seconds for 3.36 and 3.24 million    ``make test``
+                                   cycles, where the rows of 56 passes ran 4.19 and
+                                   4.06 million
+================================== ==================================================== ====================
+
+From these figures, the test step of the whole list with coverage needs about
+10,000 CPU seconds, the planted faults about 4,000 (an estimate from the
+builds of their tests, four of which build the top level), the proofs about
+570 and lint about 60. That is an estimate of about 2 hours on 2 cores, at the
+120-minute limit, and of 35 to 40 minutes on 8 cores, above the half hour
+aimed at. Without coverage the test step needs about 7,500 CPU seconds, or
+about 100 minutes for the whole run on 2 cores. The next run of ``.ci/run``
+prints the CPU sums of the tests and of the planted faults, and they replace
+this estimate.
 
 Status
 ------
