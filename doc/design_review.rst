@@ -84,7 +84,7 @@ garbage collector and power-loss rules added DR-13 to DR-17.
      - Staging is reserved per stream (the host stream holds at most 12 of 16 page
        pairs), a page pair takes staging only after its page is granted, and the
        drain bypasses staging.
-     - ``pgw_seed1`` checks that relocations are programmed while the host stream holds its 12 page pairs (passes); ``top_dr8_reserve`` in ``make test-long`` did not hang but writes crawled at the reserve before the last page writer changes, and it was not run since (known issue)
+     - ``pgw_seed1`` checks that relocations are programmed while the host stream holds its 12 page pairs (passes); ``top_dr8_reserve`` in ``make test-long`` passes (GC_RESERVE 28, 3,000 writes in 2,297,192 cycles after GC was enabled, 19 blocks reclaimed), with GC page pairs allocated ahead of host page pairs
    * - DR-9
      - 4,096 fully dirty frames need 524,288 cycles of DRAM reads against a bound of
        413,000 cycles at the CI timings.
@@ -205,7 +205,7 @@ garbage collector and power-loss rules added DR-13 to DR-17.
      - GC cleans a fully dirty frame itself on the GC stream (CLEANING set,
        fresh sequence number, CAS on the victim address after a second check),
        so the GC reserve serves it. The old NAND copy is still not read.
-     - ``make model`` (host_line: the GC cleans the frame); ``top_dr16_dirty_victim`` in ``make test-long`` reclaimed blocks but host writes crawled at the reserve, and it was not run on the last page writer (known issue)
+     - ``make model`` (host_line: the GC cleans the frame); ``top_dr16_dirty_victim`` in ``make test-long`` finishes its three rounds at the reserve (17 blocks reclaimed), then its read-back stops with 64 reads outstanding (known issue, not analysed)
    * - DR-17
      - A resident frame has clean valid lines and one dirty line, and its NAND
        source is uncorrectable at every level. The merge poisons every beat but
@@ -213,4 +213,4 @@ garbage collector and power-loss rules added DR-13 to DR-17.
      - medium
      - For a resident frame every valid cache line wins over the NAND data, and
        only beats that no valid line covers are poisoned, as in a fill.
-     - ``top_dr17_resident_uncorr`` in ``make test-long`` fails (the collector now moves the sources, but a line that the test expects the cache to have held clean reads SLVERR after the frame is displaced; known issue)
+     - ``top_dr17_resident_uncorr`` in ``make test-long`` passes (16 of 16 source blocks collected, 808 uncorrectable reads, no poisoned read beat). A clean frame with lines missing is still copied from NAND alone, so its valid lines take the poison (known issue)
