@@ -52,7 +52,7 @@ DRAM port and the mapping. The lines are left out of the drawing.
 | Mapping with L2P cache, compare-and-swap, valid and reader counts, journal ring in DRAM, P2L | built |
 | Block manager with free pools, open blocks per stream, erase, bad blocks, victim bins, drain reserve, erase counts | built; erase counts restart at every reset |
 | Die scheduler with per-die queues, read retry, suspend and resume | built |
-| Garbage collector, greedy and cost-benefit victims, cache-aware relocation, merges, GC-stream cleaning of dirty frames | built; several top-level tests still fail (Known issues) |
+| Garbage collector, greedy and cost-benefit victims, cache-aware relocation, merges, GC-stream cleaning of dirty frames | built; some top-level tests still fail or were not run to an end (Known issues) |
 | Power-fail drain with whole and packed image frames, commit record, image reload | built |
 | Recovery after every reset | built as a scan of every used block, drain blocks read once by the image reload; journal pages and checkpoints in NAND are not built |
 | APB4 registers, error log, interrupts, recovery status, GC counters, latency histograms | built |
@@ -72,9 +72,10 @@ The test command is:
 make ci
 ```
 
-It runs `lint`, then `test` and `mutants` side by side, then `formal` and
-`elab`, prints each step's progress and time, and ends with a line
-`N passed, N failed`. `.ci/run` installs what the flow needs and calls it.
+It runs `lint`, then `test` and `mutants` side by side, then the coverage
+report, `formal` and `elab`, prints each step's progress and time, and ends
+with a line `N passed, N failed`. The tests of the CI list are built with
+coverage, so the coverage step only merges and judges their data. `.ci/run` installs what the flow needs and calls it.
 Each step can be run alone. `make test` runs the list in `dv/tests.list`, the
 unit tests and the top-level tests that take minutes. `make test-long` runs
 `dv/tests_long.list`: the top-level tests that run for millions of cycles
@@ -82,8 +83,8 @@ unit tests and the top-level tests that take minutes. `make test-long` runs
 CI timings, the full wear-leveling runs and the recovery time at 90 % fill) and
 the full acceptance runs (`top_accept_power_full`, `top_miss_gc_full`,
 `top_write_amp_full`), which take hours. `make formal` runs the proofs,
-`make model` the protocol models and `make coverage` the coverage
-measurement; the last two are not part of CI. `make synth` synthesizes the
+`make model` the protocol models (not part of CI) and `make coverage` the
+coverage measurement on its own. `make synth` synthesizes the
 product size. Which tool runs each step is listed in `tools/README.rst`.
 
 ## Measured results
@@ -100,37 +101,52 @@ other units followed.
 | Read hit latency beyond the DRAM latency | at most 8 cycles | 8 cycles worst and mean over 400 hits | `make test` (`top_hit_latency`) |
 | Random 64-byte hit bandwidth | at least 90 % of the port | 95.2 % | `make test` (`top_hit_bandwidth`) |
 | Hits while full-frame write bursts wait for cleaning | at most 8 cycles | 8 cycles worst over 300 hits (before the last collector, page writer and power changes) | `make test-long` (`top_dr11_hit_fairness`) |
-| Read miss with the host reads ahead, CI timings | at most 8,900 cycles | 8,912 cycles (missed; before the last collector, page writer and power changes) | `make test-long` (`top_miss_bound`) |
+| Read miss with the host reads ahead, CI timings | the specification's bound for each miss | 9,130 cycles where the harness allows 8,900; a trace showed two older misses of the same die ahead of it, for which the specification allows 10,900 (the harness count of reads ahead is a known issue) | `make test-long` (`top_miss_bound`) |
 | Read-around under the same bound | at most 8,900 cycles | 9,593 cycles (missed; same RTL) | `make test-long` (`top_dr10_read_around`) |
 | Program stream, first to last beat of a page pair | 1,144 cycles (specification) | 1,060 mean, 1,121 worst | `make test` (`top_program_rate`) |
 | Fill close after the packet's last beat | 150 cycles | 87 cycles worst (unit testbench, DRAM always ready) | `make test` (`miss_e8_s1`, `miss_e8_s2`, `miss_e32_rel`) |
 | Drain at D = 256, CI timings | 53,000 cycles | 47,650 cycles | `make test` (`top_drain_256`) |
-| Drain at D = 4,096, fast timings | 45,800 cycles | 20,777 cycles | `make test` (`top_power_fail`) |
+| Drain at D = 4,096, fast timings | 45,800 cycles | 20,836 cycles | `make test` (`top_power_fail`) |
 | Drain at D = 1,024, CI timings | 125,000 cycles | 111,506 cycles (before the recovery changes of this version) | `make test-long` (`top_drain_1024`) |
 | Drain at D = 2,048, CI timings | 221,000 cycles | 196,521 cycles | `make test-long` (`top_drain_2048`) |
 | Drain at D = 4,096, CI timings | 413,000 cycles | 366,474 cycles | `make test-long` (`top_drain_4096`) |
 | Recovery of a blank NAND | none given | 96,035 cycles (fast timings), 351,345 cycles (CI timings) | `make test` (`top_flush`, `top_drain_256`) |
-| Recovery after a flush of 1,140 frames | none given | 283,739 cycles | `make test` (`top_flush`) |
+| Recovery after a flush of 1,140 frames | none given | 283,343 cycles | `make test` (`top_flush`) |
 | Recovery after a drain of 256 frames, CI timings | none given | 802,356 cycles | `make test` (`top_drain_256`) |
 | Recovery after a drain at D = 4,096, CI timings | none given | 3,283,967 cycles | `make test-long` (`top_drain_4096`) |
-| Erase count spread with wear leveling, WEAR_DELTA 2, 8 dies of 16 blocks of 8 pages | the rule of the specification | peak spread 3 on every die during the hot traffic of 56 passes; the full run of 100 passes moved all 72 cold blocks with a peak spread of 5 and has not been run with its final check at rest (Known issues) | `make test` (`top_wear_level`), `make test-long` (`top_wear_level_full`) |
-| Synthesis at the product size, slow corner | 2.5 ns | met by the estimate before placement with 70 ps to spare; 849,986 cells, 184,521 flops, 2,754 register-file macros | `make synth` |
-| Proofs | every proof passes within 300 s | block manager to depth 37 in 197 s, miss replay (unbounded) in 245 s, die scheduler read bound (unbounded) in 127 s, run side by side in CI | `make formal` |
+| Erase count spread with wear leveling, 8 dies of 16 blocks of 8 pages | the rule of the specification | CI version (WEAR_DELTA 1, 32 passes): peak spread 2 on every die during the hot traffic, 9 of 72 cold blocks moved; the full run (WEAR_DELTA 2, 100 passes) moved all 72 cold blocks with a peak spread of 5 on the previous version and has not been run with its final check at rest (Known issues) | `make test` (`top_wear_level`), `make test-long` (`top_wear_level_full`) |
+| Synthesis at the product size, slow corner | 2.5 ns | met by the estimate before placement with 82 ps to spare; 862,898 cells, 186,370 flops, 2,754 register-file macros | `make synth` |
+| Proofs | every proof passes within 300 s | block manager to depth 37 in 245 s, miss replay (unbounded) in 277 s, die scheduler read bound (unbounded) in 248 s, run side by side in CI | `make formal` |
 | Protocol models | no error | not run on this version; the models did not change, and their last run gave 15 configurations as expected | `make model` |
 | Write amplification at 90 % fill with 12 % spare area | none given | not measured | `make test-long` (`top_write_amp_full`) |
 
-The synthesis figure is an estimate before placement. Four groups of paths
-have less than 100 ps of slack in it: the block manager's stage-1 die into the
-wear-leveling change register (70 ps), the host read engine's burst state into
-its ready flags (70 to 72 ps), the host AW inputs into the write splitter's
-conflict flags (84 to 91 ps), and DRAM read data into the image reload's state
-(89 ps). None of them is pipelined yet, and they stand in the known issues.
-A synthesis of the host interface alone showed its AR inputs into the read
-splitter's conflict flags with 96 to 98 ps. That path is not pipelined,
+The synthesis figure is an estimate before placement, and it lists only the
+four latest paths of each kind. Five paths in it have less than 100 ps of
+slack: the host write engine's `w_started_q` into WREADY (82 ps), a miss
+handler entry's state into the registered mapping and NAND request of the
+oldest entry (83, 91 and 96 ps, from the age order added in this version), and
+the directory's stage-3 tag into the host table's retry index (95 ps). None of
+them has a pipeline stage yet, and they stand in the known issues. The host
+read engine's ready flags and the AW inputs into the write splitter are
+pipelined now and no longer among the latest paths. The estimate varies by
+about 40 ps between runs of unchanged logic, so the block manager's path into
+the wear register (70 ps in the previous version) and DRAM read data into the
+image reload's state (89 ps) may still be under 100 ps although they are not
+listed. The host AR inputs into the read splitter's conflict flags had 113 ps in this
+run and 53 to 103 ps in runs of the host interface alone. That path is not
+pipelined,
 because a stage there would add a cycle to every hit, and hits already take
 the 8 cycles that the specification allows. Place and route,
 the equivalence check of the routed netlist and the gate-level test
-(`make pnr`) are not built. Coverage was not measured on this RTL.
+(`make pnr`) are not built.
+
+| Coverage | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Lines of the RTL | 90 % | 98.6 % (6,569 of 6,664), lowest unit power 94.5 % | `make ci` (coverage step over the CI test list) |
+| Branches of the RTL | 90 % | 96.8 % (2,917 of 3,012), lowest unit registers 88.5 % | `make ci` |
+| Cover points of the test plan | every one | 28 of 30; `iol_miss_chk.c_orphan_replay` and `iol_power_chk.c_stop_before_open` were never hit (Known issues) | `make ci` |
+
+Verilator counts no continuous assignment, so the line figure leaves those out.
 
 ## Known issues
 
@@ -141,12 +157,15 @@ In short:
 | Issue | Effect |
 | --- | --- |
 | Journal pages and checkpoints in NAND are not built | recovery scans every used block, so its time grows with the data in NAND (about three minutes for a full NAND at the product size, by arithmetic); flush_ack does not wait for a journal page, and the erase gate of the journal is not needed by this recovery and is not built |
-| Garbage collector top-level tests | `top_gc` stops with host writes outstanding after 12 reclaimed blocks; `top_dr17_resident_uncorr` reads SLVERR on a line that the cache held clean; `top_miss_gc` misses the read bound while GC runs; host writes crawl at the GC reserve (`top_dr8_reserve`, `top_dr16_dirty_victim`); `top_r2_2_merge_cas`, `top_r2_6_gc_durable`, `top_dr15_merge_seq` and `top_write_amp` have not been run to an end on this RTL |
+| Garbage collector top-level tests | `top_gc`, `top_dr8_reserve` and `top_dr17_resident_uncorr` pass now (the last two after harness faults were fixed); `top_dr16_dirty_victim` finishes its rounds at the reserve but its read-back stops with 64 reads outstanding (not analysed); `top_miss_gc` missed the read bound while GC runs on the previous RTL and was not rerun; `top_r2_2_merge_cas`, `top_r2_6_gc_durable`, `top_dr15_merge_seq` and `top_write_amp` have not been run to an end on this RTL |
+| Clean resident frame with lines missing, uncorrectable source | GC copies such a frame from NAND alone, because the directory pins a way for the copy only when every line is valid, so an uncorrectable source poisons lines that the cache holds correctly (the case of DR-17 with an incomplete frame); the directory change is not made yet |
 | Power-loss tests not run to an end on this RTL | `top_power_suspended_relocation`, `top_accept_power`, `top_r2_3_no_stale_copy`, `top_dr15_image_vs_merge`, `top_dr13_journal_gate`, three drain-bound variants; `top_power_reserve_budget` stops before its drain because the free pool never reaches the reserve with GC off |
 | Drain bound with cleaning in flight | at the fast timings a drain that starts while the page writer holds about ten staged page pairs waits for their streams: `top_power_fail_in_recovery` took 21,276 and 26,393 cycles against 17,000, and `top_power_cut_random` missed the same way on an earlier state of the RTL; the CI timings leave room for it |
-| Read-miss bound at the CI timings | missed by 12 cycles; read-arounds by 693 cycles, because the mapping serves the miss handler's lookups one at a time |
+| Read-miss bound at the CI timings | `top_miss_bound` reports 9,130 cycles against 8,900, but a cycle-by-cycle trace showed two older misses of the same die ahead of that read, where the specification's bound is 10,900: the harness counts the reads ahead only at the NAND port, where a die holds two host reads, and this count is not fixed yet. Read-arounds missed by 693 cycles on the previous RTL (not rerun), because the mapping serves the miss handler's lookups one at a time |
 | Wear leveling while hot traffic runs | forced moves are paced like any collection (one group per 4,096 cycles), so the erase count spread stays above WEAR_DELTA until every cold block at the lowest count has moved |
-| Four groups of paths with less than 100 ps of slack before placement | not pipelined yet (Measured results) |
+| Paths with less than 100 ps of slack before placement | five listed paths, and two from the previous version that the estimate no longer lists, have no pipeline stage or written reason yet (Measured results) |
 | Block manager count events | the block manager takes count events for one block at most every other cycle, and its 16-entry count queue has no back-pressure, so a burst of events for a single block at the mapping's full rate could overflow it; seen only in a unit test with its own traffic |
+| Journal and checkpoint tests | the tests written for the journal and checkpoints (`top_flush_durable`, `top_ckpt_cycle`, `top_recovery_after_drain_ckpt`, `top_power_fail_early`, `top_recovery_fill` and their long versions) run in `make test-long` and fail on this design, which builds neither |
+| Sequence limit | the page writer has the input that holds fresh sequence numbers below the journal's durable limit, tied to all ones until the journal writer exists |
 | Area | the directory's and mapping's two-port RAMs and the wear-leveling shadow table map to 2,754 small register-file macros at the product size |
-| CI time | `.ci/run` on a fresh clone passed with 142 passed and 0 failed in about 41 minutes on 8 cores (lint 60 s, test 2,166 s with the planted faults beside it in 1,368 s, proofs 245 s, elab 4 s) against the 20 minutes aimed at; `top_dr3_gc_pin` (1,755 s) and the CI wear-leveling tests (1,738 s and 588 s) ran longest, under a load of two runners at once and close to the runner's 1,800-second step limit |
+| CI time | `.ci/run` on a fresh clone of this version before its last known-issue row ended with 171 passed and 1 failed (`top_power_cut_random`, listed since) in about 49 minutes on 8 cores: lint 50 s, test with coverage 2,598 s with the planted faults beside it in 1,971 s (28 of 29, M07 waived), coverage report 15 s, proofs 277 s, elab 3 s. That is above the half hour aimed at. The tests took 11,541 CPU seconds and the planted faults 3,129, so 2 cores would need about two hours, at the 120-minute limit. The longest step was the coverage build of the wear-leveling harness, 1,178 s, 33 % of the runner's 3,600-second step limit |
