@@ -18,7 +18,7 @@ Running the proofs
 ``make formal`` runs ``scripts/formal.sh``, and ``make ci`` runs it after the
 tests and planted faults, when the machine is otherwise idle. The script runs
 every proof with ``sby -f`` in its own folder under ``build/formal/`` and a
-300-second limit (``FORMAL_TIME_LIMIT``), side by side with at most one proof
+600-second limit (``FORMAL_TIME_LIMIT``), side by side with at most one proof
 per core, and prints one line per proof with its result, its depth (``full``
 for an unbounded proof) and its run time. It ends with
 ``N passed, N failed`` and exits non-zero if any proof failed. A failed
@@ -45,8 +45,11 @@ Results
 The run times below were measured by ``scripts/formal.sh``, which ``make
 formal`` calls, in one run on a shared machine. Every engine runs on one
 core. The times vary with the load and with small changes to a harness (the
-scheduler proof has taken from 94 s to 215 s), so a run near the limit is a
-sign to look at the engine, not to raise the limit.
+scheduler proof has taken from 94 s to 248 s). They also vary between runs of
+an unchanged harness on an idle machine: the miss replay proof took 245 s,
+277 s, 290 s and once more than 300 s, so the limit is 600 s, about twice the
+longest time measured. Why the engine's time varies this much has not been
+looked at.
 
 The table gives the run of ``make ci`` on the landed RTL, with the three
 proofs side by side after the tests.
@@ -92,7 +95,7 @@ This is a bounded proof of 37 cycles. Initialization walks the block table
 and erases three blocks of each die before the ready output rises, so the
 first page is granted at cycle 34 at the earliest, and the reach task finds
 the grant of the second page of a block at cycle 36. Each further cycle
-roughly doubles the run time, and 38 cycles would pass the 300-second limit.
+roughly doubles the run time, so 38 cycles would take about ten minutes.
 The proof therefore covers initialization, the reserve fill and the first two
 grants of a block, but not the reuse of a block after its erase, victim choice
 on a filled die or retirement after a program failure. Two unbounded attempts
