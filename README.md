@@ -168,4 +168,4 @@ In short:
 | Journal and checkpoint tests | the tests written for the journal and checkpoints (`top_flush_durable`, `top_ckpt_cycle`, `top_recovery_after_drain_ckpt`, `top_power_fail_early`, `top_recovery_fill` and their long versions) run in `make test-long` and fail on this design, which builds neither |
 | Sequence limit | the page writer has the input that holds fresh sequence numbers below the journal's durable limit, tied to all ones until the journal writer exists |
 | Area | the directory's and mapping's two-port RAMs and the wear-leveling shadow table map to 2,754 small register-file macros at the product size |
-| CI time | `.ci/run` on a fresh clone of this version before its last known-issue row ended with 171 passed and 1 failed (`top_power_cut_random`, listed since) in about 49 minutes on 8 cores: lint 50 s, test with coverage 2,598 s with the planted faults beside it in 1,971 s (28 of 29, M07 waived), coverage report 15 s, proofs 277 s, elab 3 s. That is above the half hour aimed at. The tests took 11,541 CPU seconds and the planted faults 3,129, so 2 cores would need about two hours, at the 120-minute limit. The longest step was the coverage build of the wear-leveling harness, 1,178 s, 33 % of the runner's 3,600-second step limit |
+| CI time | A second `.ci/run` on a fresh clone, with that row listed, ended with 169 passed and 2 failed in about 48 minutes: the miss replay and die scheduler proofs ran into the 300-second limit of that time (test 83 passed in 2,477 s, planted faults 1,630 s), and `make formal` with the limit of 600 s then passed all three. The first `.ci/run` on a fresh clone of this version before its last known-issue row ended with 171 passed and 1 failed (`top_power_cut_random`, listed since) in about 49 minutes on 8 cores: lint 50 s, test with coverage 2,598 s with the planted faults beside it in 1,971 s (28 of 29, M07 waived), coverage report 15 s, proofs 277 s, elab 3 s. That is above the half hour aimed at. The tests took 11,541 CPU seconds and the planted faults 3,129, so 2 cores would need about two hours, at the 120-minute limit. The longest step was the coverage build of the wear-leveling harness, 1,178 s, 33 % of the runner's 3,600-second step limit |
