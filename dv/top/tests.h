@@ -1,6 +1,8 @@
 // Top-level test list
 #pragma once
 
+#include <cstdlib>
+
 #include "env.h"
 
 namespace iol {
@@ -20,5 +22,12 @@ struct TestRegistrar {
   explicit TestRegistrar(TestCase c) { registered_test_cases().push_back(std::move(c)); }
 };
 void configure_for_test(const std::string& name, EnvConfig& config);
+
+// Plusargs of a test: a number with its default, or whether a flag was given
+inline uint64_t plusarg_number(const Env& env, const char* name, uint64_t fallback) {
+  auto it = env.config.plusargs.find(name);
+  return it == env.config.plusargs.end() ? fallback : std::strtoull(it->second.c_str(), nullptr, 0);
+}
+inline bool plusarg_flag(const Env& env, const char* name) { return env.config.plusargs.count(name) != 0; }
 
 }  // namespace iol

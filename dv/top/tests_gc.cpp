@@ -646,13 +646,6 @@ uint32_t reserve_below_empty(Env& env) {
   return fewest > 2 ? fewest - 2 : 1;
 }
 
-uint64_t plusarg_number(const Env& env, const char* name, uint64_t fallback) {
-  auto it = env.config.plusargs.find(name);
-  return it == env.config.plusargs.end() ? fallback : std::strtoull(it->second.c_str(), nullptr, 0);
-}
-
-bool plusarg_flag(const Env& env, const char* name) { return env.config.plusargs.count(name) != 0; }
-
 // Pop the error log and count entries by code
 std::map<int, int> drain_error_log(Env& env) {
   std::map<int, int> codes;

@@ -15,11 +15,6 @@ constexpr uint32_t kRecoveryFromNand = 2;
 constexpr uint32_t kRecoveryBlank = 3;
 constexpr uint64_t kDramSeqBase = 0x200000000ull;
 
-uint64_t plusarg_number(const Env& env, const char* name, uint64_t fallback) {
-  auto it = env.config.plusargs.find(name);
-  return it == env.config.plusargs.end() ? fallback : std::strtoull(it->second.c_str(), nullptr, 0);
-}
-
 uint64_t long_wait(const Env& env) { return 50 * env.config.watchdog; }
 
 // Fail the test once it runs past its cycle limit

@@ -16,11 +16,6 @@ constexpr int kBlockStateClosed = 2;
 constexpr int kBlockStateErasing = 3;
 constexpr int kBlockStateBad = 5;
 
-uint64_t plusarg_number(const Env& env, const char* name, uint64_t fallback) {
-  auto it = env.config.plusargs.find(name);
-  return it == env.config.plusargs.end() ? fallback : std::strtoull(it->second.c_str(), nullptr, 0);
-}
-
 int log2_exact(uint64_t value) {
   int bits = 0;
   while ((1ull << bits) < value) ++bits;
