@@ -409,6 +409,17 @@ module iol_miss (
     end
   end
 
+  // Compare event ages modulo the stamp width
+  function aro_first;
+    input [AGE_W-1:0] entry_age;
+    input [AGE_W-1:0] aro_age;
+    reg [AGE_W-1:0] gap;
+    begin
+      gap = entry_age - aro_age;
+      aro_first = !gap[AGE_W-1] && (gap != {AGE_W{1'b0}});
+    end
+  endfunction
+
   // Mapping requests: the older of an entry and a read-around goes first
   reg  [MISS_ENTRIES-1:0] ent_map_vec;
   reg  [MISS_ENTRIES-1:0] ent_lookup_vec;
@@ -464,8 +475,7 @@ module iol_miss (
   wire map_ent_req = |ent_map_vec;
   wire map_release = |ent_release_vec;
   wire [EID_W-1:0] lookup_id = lowest_entry(lookup_oldest);
-  wire [AGE_W-1:0] map_age_gap = ent_age_q[lookup_id] - aro_map_age;
-  wire map_aro_older = !map_age_gap[AGE_W-1] && (map_age_gap != {AGE_W{1'b0}});
+  wire map_aro_older = aro_first(ent_age_q[lookup_id], aro_map_age);
   wire map_pick_aro = aro_map_valid && (!map_ent_req || (!map_release && map_aro_older));
   wire map_take_ent = map_free && map_ent_req && !map_pick_aro;
   wire [EID_W-1:0] map_id = lowest_entry(map_release ? release_grant : lookup_oldest);
@@ -519,8 +529,7 @@ module iol_miss (
   wire               nrd_free = !nrd_valid_q || sch_mis_nrd_ready;
   wire               nrd_ent_req = |ent_nrd_vec;
   wire [  EID_W-1:0] nrd_id = lowest_entry(nrd_oldest);
-  wire [  AGE_W-1:0] nrd_age_gap = ent_age_q[nrd_id] - aro_nrd_age;
-  wire               nrd_aro_older = !nrd_age_gap[AGE_W-1] && (nrd_age_gap != {AGE_W{1'b0}});
+  wire               nrd_aro_older = aro_first(ent_age_q[nrd_id], aro_nrd_age);
   wire               nrd_pick_aro = aro_nrd_valid && (!nrd_ent_req || nrd_aro_older);
   wire               nrd_take_ent = nrd_free && nrd_ent_req && !nrd_pick_aro;
   wire [INDEX_W-1:0] nrd_index = {{(INDEX_W - EID_W) {1'b0}}, nrd_id};
