@@ -1,10 +1,11 @@
 Protocol models
 ===============
 
-Two Murphi models check the rules by which the host path, the miss handler,
-the evictor, the garbage collector and the mapping share one frame, and the
-bypass network of the directory pipeline. Both are explicit-state models,
-small enough to be checked exhaustively, and both are run by ``make model``,
+Three Murphi models check the rules by which the host path, the miss handler,
+the evictor, the garbage collector and the mapping share one frame, the
+bypass network of the directory pipeline, and the ordering rules of the
+non-blocking mapping cache. All three are explicit-state models, small enough
+to be checked exhaustively, and all are run by ``make model``,
 which is not part of CI. The rules they forced are listed below so that the
 specification can state them, and every counterexample is written as a case
 that a directed test can replay.
@@ -120,6 +121,36 @@ its new entry) equals the shadow's, that the way RAM plus the update still in
 flight equals the shadow table, and that no frame is held in two ways of a
 set.
 
+Mapping cache model
+-------------------
+
+``model/map_cache.m`` follows the operations of the mapping clients through
+the non-blocking mapping cache. Each operation is a lookup or an update of one
+mapping line. An operation that hits executes at once. An operation that
+misses takes a miss register, which reads the line from DRAM, installs it in
+its cache slot and then replays the operations parked behind it. A dirty line
+that an install replaces goes to the write-back buffer, which issues its DRAM
+write later. DRAM serves reads and buffered writes in any order between them.
+The reference is one value per line, updated when an update arrives, and every
+lookup carries the value it must return.
+
+================================ ===============================================================
+Rule constant                    What it keeps
+================================ ===============================================================
+``REPLAY_IN_ARRIVAL_ORDER``      a register replays its parked operations in arrival order
+``NEW_OPS_PARK_BEHIND_REPLAYS``  a new operation on a line whose register has installed but
+                                 still has operations to replay parks behind them
+``MATCH_WRITE_BACK_BUFFER``      a miss on a line held in the write-back buffer reads DRAM only
+                                 after that write's response
+``INSTALL_AFTER_REPLAYS``        a register installs into a slot only after every other register
+                                 that installed into that slot has replayed its operations
+================================ ===============================================================
+
+The model checks that every lookup returns the latest update that arrived
+before it, that the newest copy of each line with nothing parked (cache slot,
+write-back buffer or DRAM) equals the reference, that a clean line equals
+DRAM, and that from every state a state with nothing parked can be reached.
+
 Sizes and run times
 -------------------
 
@@ -138,6 +169,9 @@ dir_pipe                      1 set, 2 ways, 2 frames, all 8 operations         
 dir_pipe_replace              1 set, 2 ways, 3 frames, all but GC probe and unpin   621,589    46
 dir_pipe_two_sets             2 sets, 1 way, 1 frame per set, host and cleaning     55,161     2
                               operations
+map_cache                     3 lines on 2 cache slots, 2 miss registers, 1         409,075    34
+                              write-back buffer entry, 3 parked operations,
+                              values 0 and 1
 ============================= ===================================================== ========== ========
 
 Each counterexample configuration ends within 2 seconds. The counterexample
@@ -227,6 +261,17 @@ in both models where both cover it.
     up if it has moved (rule 3). Both this check and the kept dirty mask are
     adopted.
 
+19. A miss register replays its parked operations in arrival order
+    (counterexample 11), and a new operation on its line parks behind them
+    until the last one has replayed (counterexample 12). Operations on one
+    mapping line therefore take effect in arrival order whichever client sent
+    them.
+20. A miss on a line held in the write-back buffer reads DRAM only after the
+    buffered write's response, or takes the buffer's data (counterexample 13).
+21. A miss register installs its line only after any other register that
+    installed into the same cache slot has replayed all its operations
+    (counterexample 14).
+
 Counterexamples
 ---------------
 
@@ -314,6 +359,28 @@ case.
     a line with no data" fails, where the page writer would have programmed the
     other frame's data under this frame's address.
 
+The mapping cache model added four cases.
+
+11. Replay out of order (``map_cache_cx_replay_order``, rule 19 removed). An
+    update and then a lookup of line 0 park behind the register that reads
+    line 0. After the install the lookup replays first and returns the value
+    before the update. The assertion "a lookup returns the latest update before
+    it" fails.
+12. New operation ahead of a replay (``map_cache_cx_new_op``, rule 19
+    removed for new operations). An update of line 0 is parked and its
+    register installs. A new lookup of line 0 arrives before the update has
+    replayed, hits the installed line and returns the old value.
+13. Read ahead of a buffered write (``map_cache_cx_buffer``, rule 20
+    removed). A lookup of line 0 and an update of line 2, which share a slot,
+    take two registers. Line 2 installs and the update makes it dirty, then
+    line 0 installs and line 2 goes to the write-back buffer. A lookup of line
+    2 misses, and its register reads DRAM before the buffered write is issued,
+    so the lookup returns the old value. This is DR-19 inside the mapping unit.
+14. Install over a pending replay (``map_cache_cx_install``, rule 21 removed).
+    Lookups of lines 0 and 2, which share a slot, take two registers. Both
+    reads return, line 0 installs, and line 2 installs over it before the
+    lookup of line 0 has replayed, which then finds the slot holding line 2.
+
 What the models leave out
 -------------------------
 
@@ -351,3 +418,10 @@ way each and the host and cleaning operations.
 The recovery rule that a copy replaces a mapping only with a strictly greater
 sequence number is not modeled. Without it, the open-block scan could map a GC
 copy whose CAS failed, because that copy was programmed but never mapped.
+
+The mapping cache model leaves out the pipeline stages and their bypasses
+(an operation executes in the step it arrives or replays), the limit of eight
+registers for background clients and the priority of miss-handler lookups,
+which bound waiting times but do not change the order of operations on a line,
+the valid and reader counts, the journal append and the checkpoint reads.
+Every update is treated as writing one of two values.

@@ -131,5 +131,18 @@ check dir_pipe_cx_compare dir_pipe.m "pipelined result differs" BYPASS_INTO_COMP
 check dir_pipe_cx_set dir_pipe.m "pipelined result differs" \
   NUM_WAYS=1 NUM_SETS=2 NUM_TAGS=1 GC_OPS=false FILL_OPS=false BYPASS_MATCHES_SET=false
 
+# Mapping cache, miss registers and write-back buffer
+check map_cache map_cache.m pass
+
+# Counterexamples with one ordering rule removed
+check map_cache_cx_replay_order map_cache.m "a lookup returns the latest update before it" \
+  REPLAY_IN_ARRIVAL_ORDER=false
+check map_cache_cx_new_op map_cache.m "a lookup returns the latest update before it" \
+  NEW_OPS_PARK_BEHIND_REPLAYS=false
+check map_cache_cx_buffer map_cache.m "a lookup returns the latest update before it" \
+  MATCH_WRITE_BACK_BUFFER=false
+check map_cache_cx_install map_cache.m "an operation executes on a slot without its line" \
+  INSTALL_AFTER_REPLAYS=false
+
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
