@@ -233,6 +233,7 @@ module tb_iol_miss;
   int                     cycles;
   int                     resets;
   bit                     release_rsp;
+  int                     late_wait_pct;
   int                     cycle;
   int                     errors;
   int                     idle;
@@ -259,6 +260,7 @@ module tb_iol_miss;
   int                     n_hrd;
   int                     n_resets;
   int                     n_refused;
+  int                     n_late_wait;
 
   // Stand-in queues
   typedef struct {
@@ -593,6 +595,32 @@ module tb_iol_miss;
     end
   endtask
 
+  // Queue a read-wait that looked up before the close but reaches the unit after its response.
+  // The directory never lets a response pass an older event, so this stands in for an event
+  // held back by a slower directory; the unit must replay such an orphan at once.
+  task automatic send_late_wait(int i);
+    dir_out_t o;
+    int t = free_tag();
+    int line = $urandom_range(LINE_MASK_W - 1);
+    if (t < 0 || vmask[i][line] || !mis_dir_space || events_in_flight() >= 4) return;
+    tag_wait[t] = 1;
+    tag_ok[t]   = 0;
+    tag_lfn[t]  = i;
+    tag_line[t] = line;
+    o.due       = last_dir_due + longint'($urandom_range(3, 8));
+    last_dir_due = o.due;
+    o.is_event  = 1;
+    o.code      = MEV_READ_WAIT;
+    o.lfn       = lfn_of(i);
+    o.way       = way_of(i);
+    o.line      = LINE_W'(line);
+    o.tag       = TAG_W'(t);
+    o.bmask     = '0;
+    dir_q.push_back(o);
+    n_wait++;
+    n_late_wait++;
+  endtask
+
   function automatic int free_tag();
     int start = $urandom_range(127);
     for (int k = 0; k < 128; k++) begin
@@ -746,6 +774,7 @@ module tb_iol_miss;
     end else if (op.code == DOP_FILL_CLOSE) begin
       bit [LINE_MASK_W-1:0] want_mask2 = '0;
       send_response(DRSP_DONE, '0);
+      if (late_wait_pct > 0 && $urandom_range(99) < late_wait_pct) send_late_wait(i);
       for (int l = 0; l < LINE_MASK_W; l++) want_mask2[l] = bmask[i][l] != 0;
       if (!filling[i]) fail($sformatf("close of frame %0d without commit", i));
       if (op.mask !== ~commit_vmask[i]) begin
@@ -1357,6 +1386,7 @@ module tb_iol_miss;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 200000;
     if (!$value$plusargs("resets=%d", resets)) resets = 3;
     release_rsp = $test$plusargs("release_rsp");
+    if (!$value$plusargs("late_wait_pct=%d", late_wait_pct)) late_wait_pct = 0;
     void'($urandom(seed));
     $display("tb_iol_miss: seed %0d, %0d cycles, %0d entries, %0d resets", seed, cycles,
              MISS_ENTRIES, resets);
@@ -1483,6 +1513,9 @@ module tb_iol_miss;
         n_stale_limit == 0 || n_spare_poison == 0) begin
       fail("traffic did not reach every case");
     end
+    if (late_wait_pct > 0 && n_orphan == 0) begin
+      fail($sformatf("none of %0d late read-waits found its entry closed", n_late_wait));
+    end
     $display(
         "tb_iol_miss: new %0d wait %0d around %0d part %0d replay %0d close %0d poisoned %0d stale %0d refused %0d resets %0d",
         n_new, n_wait, n_around, n_part, n_replay, n_close, n_poison_frames, n_stale, n_refused,
@@ -1491,8 +1524,8 @@ module tb_iol_miss;
         "tb_iol_miss: reads failed after %0d stale tries %0d, fills with spare-beat poison %0d",
         STALE_TRIES, n_stale_limit, n_spare_poison);
     $display(
-        "tb_iol_miss: merged masks bypassed %0d, orphan replays %0d, merges during drain %0d, reopened while replaying %0d",
-        n_bypass, n_orphan, n_drain_wait, n_reopen);
+        "tb_iol_miss: merged masks bypassed %0d, orphan replays %0d of %0d late read-waits, merges during drain %0d, reopened while replaying %0d",
+        n_bypass, n_orphan, n_late_wait, n_drain_wait, n_reopen);
     if (fill_count != 0) begin
       $display(
           "tb_iol_miss: NAND fill from last beat to close: mean %0d, max %0d cycles over %0d fills",
