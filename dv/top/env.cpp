@@ -19,7 +19,9 @@ Env::Env(const EnvConfig& c, std::unique_ptr<DutPort> dut)
       host(c.host, ref, c.seed),
       shadow(c.logical_frames),
       rng(c.seed * 7919 + 17),
-      dut_(std::move(dut)) {
+      dut_(std::move(dut)),
+      wall_start_(std::chrono::steady_clock::now()),
+      cpu_start_(std::clock()) {
   pins.nand.resize(c.nand.channels);
   last_ = pins;
   dram.snoopers.push_back([this](const DramWrite& w) { shadow.on_dram_write(w); });
@@ -422,6 +424,12 @@ void Env::summary() {
               (unsigned long long)nand.uncorrectable_reads, (unsigned long long)nand.programs,
               (unsigned long long)nand.program_failures, (unsigned long long)nand.erases,
               (unsigned long long)nand.erase_failures, (unsigned long long)nand.suspends);
+
+  // Report the simulation speed
+  double wall = std::chrono::duration<double>(std::chrono::steady_clock::now() - wall_start_).count();
+  double cpu = double(std::clock() - cpu_start_) / CLOCKS_PER_SEC;
+  std::printf("summary: %llu cycles in %.1f s of wall time and %.1f s of CPU time, %.0f cycles per CPU second\n",
+              (unsigned long long)now_, wall, cpu, cpu > 0 ? double(now_) / cpu : 0.0);
 }
 
 }  // namespace iol

@@ -1,6 +1,9 @@
 // Top-level test environment
 #pragma once
 
+#include <chrono>
+#include <ctime>
+
 #include "dram_model.h"
 #include "dut.h"
 #include "host_master.h"
@@ -115,6 +118,8 @@ class Env {
   uint64_t apb_limit_ = 1000000;
   uint64_t reset_warnings_ = 0;
   Pins last_;
+  std::chrono::steady_clock::time_point wall_start_;
+  std::clock_t cpu_start_ = 0;
 };
 
 }  // namespace iol
