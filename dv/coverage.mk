@@ -12,7 +12,7 @@ COVERAGE_REPORT = $(PYTHON) scripts/coverage.py --build-root $(COVERAGE_ROOT) --
 # Coverage builds of the tests
 # The runner passes PLUSARGS on the command line, so only an override can add the data file to it.
 ifeq ($(COVERAGE),1)
-VERILATOR_OPTIONS += --coverage-line --coverage-user
+VERILATOR_OPTIONS += --coverage-line --coverage-user lint/coverage.vlt
 override PLUSARGS += +verilator+coverage+file+$(BUILD_ROOT)/$(TEST_NAME)/coverage.dat
 
 # Keep each generated file of a harness a compile unit of its own. With -j 1 Verilator joins them
