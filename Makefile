@@ -116,22 +116,25 @@ model:
 pnr:
 	@echo "pnr: not built yet"; exit 1
 
-# Run one CI step, print its time and keep its counts
+# Run one CI step, print its wall and CPU time and keep its counts
+# The shell's times builtin gives the CPU time of the step's processes once they are reaped.
 ci-step:
 	@echo "== ci: $(STEP)"; start=$$(date +%s); \
 	$(MAKE) --no-print-directory $(STEP) $(STEP_VARIABLES) 2>&1 | tee build/ci_$(STEP).log; \
-	code=$${PIPESTATUS[0]}; seconds=$$(( $$(date +%s) - start )); \
+	code=$${PIPESTATUS[0]}; seconds=$$(( $$(date +%s) - start )); times > build/ci_$(STEP).times; \
+	cpu=$$(awk 'NR == 2 { for (i = 1; i <= 2; ++i) { split($$i, part, "m"); total += part[1] * 60 + part[2] } } \
+	  END { printf "%.0f", total }' build/ci_$(STEP).times); \
 	counts=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' build/ci_$(STEP).log | tail -n 1); \
 	if [ -z "$$counts" ]; then echo "ci: $(STEP) printed no counts"; counts="0 passed, 1 failed"; fi; \
 	step_passed=$${counts%% passed*}; step_failed=$${counts#*, }; step_failed=$${step_failed%% failed}; \
 	if [ $$code -ne 0 ] && [ $$step_failed -eq 0 ]; then step_failed=1; fi; \
-	echo "ci: $(STEP): $$step_passed passed, $$step_failed failed in $$seconds s"; \
+	echo "ci: $(STEP): $$step_passed passed, $$step_failed failed in $$seconds s, $$cpu CPU s"; \
 	echo "$$step_passed $$step_failed" > build/ci_$(STEP).counts
 
-# Run the CI steps, the planted faults alongside the tests, and sum their counts
+# Run the CI steps, the planted faults alongside the others, and sum their counts
 # The tests are built with coverage, so the coverage step only merges and judges their data.
-# The planted faults run at a lower priority, so they take the cores that the tests leave idle
-# and the longest tests keep well inside the runner's step limit.
+# The planted faults run at a lower priority from the end of lint to the end of the run, so they
+# take the cores that the tests and proofs leave idle, and the proofs need not wait for them.
 CI_STEPS := lint test coverage-report formal elab mutants
 
 ci:
@@ -139,10 +142,10 @@ ci:
 	$(MAKE) --no-print-directory ci-step STEP=lint; \
 	$(MAKE) --no-print-directory ci-step STEP=mutants MUTANTS_NICE="nice -n 10" & \
 	$(MAKE) --no-print-directory ci-step STEP=test STEP_VARIABLES=COVERAGE=1; \
-	wait; \
 	$(MAKE) --no-print-directory ci-step STEP=coverage-report STEP_VARIABLES="COVERAGE_ROOT=build PRUNE=1"; \
 	$(MAKE) --no-print-directory ci-step STEP=formal; \
 	$(MAKE) --no-print-directory ci-step STEP=elab; \
+	wait; \
 	passed=0; failed=0; \
 	for step in $(CI_STEPS); do \
 	  if [ -f build/ci_$$step.counts ]; then read step_passed step_failed < build/ci_$$step.counts; \

@@ -712,10 +712,10 @@ pgw      99.5 % (742/746)       98.4 % (359/365)
 Continuous integration
 ----------------------
 
-``make ci`` runs lint, then the tests and the planted faults side by side,
-then the coverage report, the proofs and elaboration. The planted faults run
-at nice level 10, so they take the cores that the tests leave idle instead of
-slowing the longest tests. The runner prints the wall and CPU seconds of every
+``make ci`` runs lint, then the tests, the coverage report, the proofs and
+elaboration. The planted faults start after lint and run beside all of these
+at nice level 10, so they take the cores that the others leave idle instead
+of slowing the longest tests, and the proofs do not wait for them. The runner prints the wall and CPU seconds of every
 build and run, and their sums. It fails the list when a single build or run
 takes more than 75 % of the step limit of 3,600 seconds, and it warns above
 50 %.

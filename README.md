@@ -72,10 +72,13 @@ The test command is:
 make ci
 ```
 
-It runs `lint`, then `test` and `mutants` side by side, then the coverage
-report, `formal` and `elab`, prints each step's progress and time, and ends
-with a line `N passed, N failed`. The tests of the CI list are built with
-coverage, so the coverage step only merges and judges their data. `.ci/run` installs what the flow needs and calls it.
+It runs `lint`, then `test`, the coverage report, `formal` and `elab`, with
+`mutants` at a lower priority beside them from the end of lint to the end of
+the run. It prints each step's progress, wall time and CPU time, and ends with
+a line `N passed, N failed`. The tests of the CI list are built with coverage,
+so the coverage step only merges and judges their data. Tests that differ only
+in their plusargs share one build. `.ci/run` installs what the flow needs and
+calls it.
 Each step can be run alone. `make test` runs the list in `dv/tests.list`, the
 unit tests and the top-level tests that take minutes. `make test-long` runs
 `dv/tests_long.list`: the top-level tests that run for millions of cycles
