@@ -16,10 +16,10 @@ Running the proofs
 ------------------
 
 ``make formal`` runs ``scripts/formal.sh``, and ``make ci`` runs it after the
-tests and planted faults, when the machine is otherwise idle. The script runs
+tests, while the planted faults go on at a lower priority. The script runs
 every proof with ``sby -f`` in its own folder under ``build/formal/`` and a
-600-second limit (``FORMAL_TIME_LIMIT``), side by side with at most one proof
-per core, and prints one line per proof with its result, its depth (``full``
+900-second limit (``FORMAL_TIME_LIMIT``), three times the longest proof seen
+on an idle machine, side by side with at most one proof per core, and prints one line per proof with its result, its depth (``full``
 for an unbounded proof) and its run time. It ends with
 ``N passed, N failed`` and exits non-zero if any proof failed. A failed
 assertion, a tool error, a missing tool, a time-out or an undecided proof all

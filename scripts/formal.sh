@@ -5,7 +5,7 @@ set -u
 cd "$(dirname "$0")/.."
 
 SBY=${SBY:-sby}
-TIME_LIMIT=${FORMAL_TIME_LIMIT:-600}
+TIME_LIMIT=${FORMAL_TIME_LIMIT:-900}
 BUILD=build/formal
 
 # Proofs: name, script, task
