@@ -38,17 +38,14 @@ SLANG_LINT := $(SLANG) -q --std 1364-2005 -Wextra -Wconversion -Irtl/include
 BUILD_DIR = $(BUILD_ROOT)/$(TEST)
 VERILATOR_OPTIONS := --timing --assert -Wno-fatal --timescale 1ns/1ps -Irtl/include \
 	--x-assign unique --x-initial unique -j 1
-VERILATOR_MAIN = $(if $(HARNESS),--cc --exe --build --build-jobs 3,--binary $(UNIT_OPTIONS))
+VERILATOR_MAIN = $(if $(HARNESS),--cc --exe --build --build-jobs 3,--binary)
 
-# Compile the simulator's runtime library at -O2, so that the assertion control query that every
-# assertion and cover makes each cycle is inlined. At Verilator's default of -Os it took 6 % of a
-# top-level run and 15 % of one with coverage. The generated code of a harness stays at -Os,
-# because -O2 made the top-level build take half as long again and ran about as fast.
-VERILATOR_OPTIONS += -MAKEFLAGS OPT_GLOBAL=-O2
-
-# Compile unit testbenches at -O1, which built the miss handler's testbench in a sixth less CPU time
-# than -Os and ran it in two fifths less
-UNIT_OPTIONS := -MAKEFLAGS OPT_FAST=-O1
+# Compile the generated code at -O1 instead of Verilator's default of -Os. It built the top level
+# in 40 % less CPU time and ran it as fast or faster, and -O2 only made the build slower.
+# The simulator's runtime library is compiled at -O2, so that the assertion control query that
+# every assertion and cover makes each cycle is inlined. At -Os it took 6 % of a top-level run and
+# 15 % of one with coverage.
+VERILATOR_OPTIONS += -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O2
 VERILATOR_SIM = $(VERILATOR) $(VERILATOR_MAIN) $(VERILATOR_OPTIONS)
 
 # Share compiled simulator runtime objects between tests when ccache is present

@@ -10,7 +10,7 @@ TOP_MODELS := dv/top/common.cpp dv/top/dram_model.cpp dv/top/nand_model.cpp dv/t
 TOP_SOURCES := $(wildcard lint/verilator.vlt) -f rtl/iol_top.f -f dv/macro_models/macro_models.f $(wildcard dv/sva/*.sv)
 TOP_FLAGS := --cc --exe --build -O2 --assert --x-assign unique --x-initial unique -Irtl/include \
 	--top-module iol_top --timing --timescale 1ns/1ps -Wno-fatal $(TOP_PARAMS) -j 3 --build-jobs 3 -MAKEFLAGS OBJCACHE=$(TOP_OBJCACHE) \
-	-MAKEFLAGS OPT_GLOBAL=-O2
+	-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O2
 TOP_TEST ?= smoke
 TOP_SEED ?= 1
 TOP_ARGS ?=
