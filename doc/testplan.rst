@@ -757,7 +757,64 @@ builds of their tests, four of which build the top level), the proofs about
 aimed at. Without coverage the test step needs about 7,500 CPU seconds, or
 about 100 minutes for the whole run on 2 cores. The next run of ``.ci/run``
 prints the CPU sums of the tests and of the planted faults, and they replace
-this estimate.
+this estimate. Simulation speed ~~~~~~~~~~~~~~~~ A profile of ``top_smoke``
+showed the generated model at about 95 % of the run time and the harness
+models and checks at under 3 %. Three changes made the builds and runs cheaper
+without changing any stimulus, check or result: * The generated code is
+compiled at -O1 instead of Verilator's default of -Os. The simulator's runtime
+library is compiled at -O2, because every assertion and cover calls its
+assertion control query each cycle. At -Os that query took 6 % of a plain run
+and 15 % of a coverage run. * Coverage builds count lines and branches of the
+RTL only (``lint/coverage.vlt``). The cover properties of the checkers are
+kept. * Tests that differ only in their plusargs share one build, with or
+without coverage, and ccache shares the runtime library between builds. The
+figures below are CPU seconds, measured while the machine carried a load of 30
+to 50 on 8 cores, before and after these changes. The cycle counts did not
+change. Wall times under that load say little, so they are left out.
+==================================== ====== ====== ========================
+Part Before After Make target ==================================== ======
+====== ======================== Top-level build 502 298 ``make test`` Top-
+level build with coverage 1,150 342 ``make test COVERAGE=1`` ``top_smoke``,
+96,143 cycles 18.3 17.9 ``make test`` ``top_hits``, 133,816 cycles 25.5 22.6
+``make test`` ``top_eviction``, 1,256,841 cycles 230.1 207.0 ``make test``
+``top_power_fail``, 1,435,008 cycles 270.3 237.6 ``make test`` ``top_smoke``
+with coverage 27.3 26.8 ``make test COVERAGE=1`` ``top_hits`` with coverage
+38.3 41.2 ``make test COVERAGE=1`` ``miss_e8_s1`` build 107.8 85.8 ``make
+test`` ``miss_e8_s1`` build with coverage 171.4 72 ``make test COVERAGE=1``
+``miss_e8_s1`` run 3.1 1.9 ``make test`` ====================================
+====== ====== ======================== The top-level figures after the changes
+come from the generated code of a ``make test`` build, split into one compile
+unit per file, recompiled with the new options in a copy of its folder and run
+with the runner's arguments. The coverage build of ``miss_e8_s1`` before the
+changes compiled the runtime library itself (about 24 CPU seconds), and after
+them took it from ccache, as every build but the first does in a CI run. Every
+top-level run prints its cycles per CPU second in its summary. Without
+coverage the top level runs at 5,357 to 6,071 cycles per CPU second now (5,250
+to 5,460 before). With coverage it runs at 3,250 to 3,591, which is no faster
+than before (3,494 to 3,522) within the noise of the loaded machine. The
+coverage builds gained most, because the testbenches no longer carry counters
+and -O1 compiles the large generated files much faster than -Os. From these
+figures, the test step of the whole list with coverage needs about 9,000 CPU
+seconds instead of the 11,541 of the last CI run: the unit builds take about
+0.6 of their CPU time (0.49 for ``miss_e8_s1``, and less is assumed for the
+smaller testbenches), the two top-level coverage builds about 0.3, and the
+top-level runs with coverage the same as before. The planted faults need about
+2,100 CPU seconds instead of 3,129, because four of them build the top level
+without coverage, now in 298 CPU seconds instead of 502. With the proofs at
+about 840 and lint at about 100, a run needs about 12,000 CPU seconds, or
+about 100 minutes on 2 cores. On 8 cores the test step still ends with the
+longest top-level runs with coverage, which took about 1,400 seconds after
+their build in the last CI run. Its build now takes about 350 seconds instead
+of about 1,180, so the test step is estimated at about 1,800 seconds and the
+whole run at about 36 minutes, above the half hour aimed at. The longest step
+stays under half of the runner's step limit. This is an estimate from a
+sample, scaled part by part. The whole list was not run with these changes.
+
+Two costs remain in the RTL and are not changed here. The power-loss unit's
+image drain flattens its 336 line headers (11,760 bits) in a combinational
+loop that the simulator evaluates every cycle, which took 3.4 % of a plain
+``top_smoke``. The harness cannot drop the simulator's timing mode, because
+the reset synchronizer's checker waits ``#1`` after the reset edge.
 
 Status
 ------
