@@ -20,9 +20,9 @@ module iol_dram_chk (
     input logic hw_in_ready,
     input logic aw_issue,
     input logic wcam_full,
-    input logic [15:0] bg_id_busy_q,
+    input logic [31:0] bg_id_busy_q,
     input logic r_bg,
-    input logic [3:0] r_bg_id,
+    input logic [4:0] r_bg_id,
     input logic [2:0] pp_state_q
 );
 

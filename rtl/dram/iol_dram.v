@@ -311,9 +311,11 @@ module iol_dram (
   output [TAG_W-1:0] drm_pwr_dmb_tag;
 
   localparam NUM_BG = 5;
-  localparam BG_ID_W = 4;
-  localparam BG_IDS = 16;
-  localparam [BG_ID_W-1:0] PMAP_ID = 4'hF;
+  localparam BG_ID_W = 5;
+  localparam BG_IDS = 32;
+  localparam [BG_ID_W-1:0] PMAP_ID = 5'd15;
+  localparam MAP_CLIENT = 2;
+  localparam FIRST_MAP_ID = 16;
   localparam BG_REQ_W = 1 + DRAM_ADDR_W + DLEN_W + TAG_W;
   localparam HOST_DEPTH = 8;
   localparam HOST_COUNT_W = 4;
@@ -668,18 +670,28 @@ module iol_dram (
   reg [DLEN_W-1:0] ar_len_q;
   wire ar_free = !ar_valid_q || m_axi_arready;
 
-  // Background read IDs
+  // Background read IDs below the poison map's, host-class mapping reads above it
   reg [BG_IDS-1:0] bg_id_busy_q;
   reg [BG_ID_W-1:0] bg_free_id;
   reg bg_id_avail;
+  reg [BG_ID_W-1:0] map_free_id;
+  reg map_id_avail;
 
   always @(*) begin
     bg_id_avail = 1'b0;
     bg_free_id  = {BG_ID_W{1'b0}};
-    for (idx = BG_IDS - 2; idx >= 0; idx = idx - 1) begin
+    for (idx = FIRST_MAP_ID - 2; idx >= 0; idx = idx - 1) begin
       if (!bg_id_busy_q[idx]) begin
         bg_id_avail = 1'b1;
         bg_free_id  = idx[BG_ID_W-1:0];
+      end
+    end
+    map_id_avail = 1'b0;
+    map_free_id  = {BG_ID_W{1'b0}};
+    for (idx = BG_IDS - 1; idx >= FIRST_MAP_ID; idx = idx - 1) begin
+      if (!bg_id_busy_q[idx]) begin
+        map_id_avail = 1'b1;
+        map_free_id  = idx[BG_ID_W-1:0];
       end
     end
   end
@@ -712,14 +724,24 @@ module iol_dram (
   wire hr_ok = hr_plain && !rcand_hazard[RC_HOST];
   wire bypass_ok = !hr_valid && dir_drd_valid && !dir_drd_poison && !rcand_hazard[RC_BYPASS];
 
+  // A mapping read with the host-class tag bit serves a host miss: it goes
+  // ahead of the other background reads and takes no read-data credit.
+  wire map_host_class = bh_valid[MAP_CLIENT] && !bh_write[MAP_CLIENT] &&
+      bh_tag[MAP_CLIENT][TAG_W-1] && map_id_avail && !rcand_hazard[RC_BG+MAP_CLIENT];
   reg [NUM_BG-1:0] bg_rd_req;
   always @(*) begin
     for (idx = 0; idx < NUM_BG; idx = idx + 1) begin
       bg_rd_req[idx] = bh_valid[idx] && !bh_write[idx] && bg_id_avail &&
+          !((idx == MAP_CLIENT) && bh_tag[idx][TAG_W-1]) &&
           (!host_rd_waiting || credit_q > {1'b0, bh_len[idx]}) &&
           !rcand_hazard[RC_BG+idx];
     end
+    if (map_host_class) begin
+      bg_rd_req = {{(NUM_BG - 1) {1'b0}}, 1'b1} << MAP_CLIENT;
+    end
   end
+
+  wire [BG_ID_W-1:0] rd_bg_id = map_host_class ? map_free_id : bg_free_id;
 
   wire [NUM_BG-1:0] bg_rd_grant;
   wire ar_take_pp = ar_free && pp_ar_ok;
@@ -784,7 +806,7 @@ module iol_dram (
         ar_addr_q <= drd_addr;
         ar_len_q  <= LINE_LEN;
       end else if (ar_take_bg) begin
-        ar_id_q   <= {1'b1, {(DRAM_ID_W - 1 - BG_ID_W) {1'b0}}, bg_free_id};
+        ar_id_q   <= {1'b1, {(DRAM_ID_W - 1 - BG_ID_W) {1'b0}}, rd_bg_id};
         ar_addr_q <= bg_rd_addr;
         ar_len_q  <= bg_rd_len;
       end
@@ -809,7 +831,7 @@ module iol_dram (
       end else begin
         period_q <= period_q + 1'b1;
       end
-      if (ar_take_bg && host_rd_waiting) begin
+      if (ar_take_bg && host_rd_waiting && !map_host_class) begin
         credit_q <= credit_q - {1'b0, bg_rd_len} - 1'b1 +
             ((period_q == 0 && credit_q != CREDIT_MAX) ? 5'd1 : 5'd0);
       end else if (period_q == 0 && credit_q != CREDIT_MAX) begin
@@ -904,8 +926,8 @@ module iol_dram (
         bg_id_busy_q[PMAP_ID] <= 1'b1;
       end
       if (ar_take_bg) begin
-        rcam_bg_valid_q[bg_free_id] <= 1'b1;
-        bg_id_busy_q[bg_free_id] <= 1'b1;
+        rcam_bg_valid_q[rd_bg_id] <= 1'b1;
+        bg_id_busy_q[rd_bg_id] <= 1'b1;
       end
     end
   end
@@ -928,11 +950,11 @@ module iol_dram (
       bg_tag_q[PMAP_ID] <= {TAG_W{1'b0}};
     end
     if (ar_take_bg) begin
-      rcam_bg_page_q[bg_free_id] <= bg_rd_addr[DRAM_ADDR_W-1:12];
-      rcam_bg_first_q[bg_free_id] <= bg_rd_addr[11:6];
-      rcam_bg_last_q[bg_free_id] <= last_line(bg_rd_addr[11:5], bg_rd_len);
-      bg_client_q[bg_free_id] <= bg_rd_client;
-      bg_tag_q[bg_free_id] <= bg_rd_tag;
+      rcam_bg_page_q[rd_bg_id] <= bg_rd_addr[DRAM_ADDR_W-1:12];
+      rcam_bg_first_q[rd_bg_id] <= bg_rd_addr[11:6];
+      rcam_bg_last_q[rd_bg_id] <= last_line(bg_rd_addr[11:5], bg_rd_len);
+      bg_client_q[rd_bg_id] <= bg_rd_client;
+      bg_tag_q[rd_bg_id] <= bg_rd_tag;
     end
   end
 
