@@ -181,9 +181,15 @@ module tb_iol_map;
   int issued = 0;
   int responses = 0;
   int hits_during_fill = 0;
+  int out_of_order = 0;
+  int wb_waits = 0;
   bit traffic_on = 0;
   bit backpressure = 1;
   bit debug = $test$plusargs("debug");
+  bit wb_hold = $test$plusargs("wb_hold");
+  bit rate_mode = $test$plusargs("rate");
+  int read_latency_min = 20;
+  int read_latency_max = 120;
 
   function automatic void fail(input string what);
     $display("FAIL: %s (cycle %0d)", what, cycle);
@@ -191,23 +197,39 @@ module tb_iol_map;
     $fatal(1, "FAIL: %s", what);
   endfunction
 
-  // DRAM stand-in: in-order, random ready and latency
+  // DRAM stand-in: reads return after their own latency, so they may pass each
+  // other; writes land in order and are answered in order.
   logic [DATA_W-1:0] mem[longint];
   typedef struct {
-    bit write;
     longint beat;
     int len;
     logic [TAG_W-1:0] tag;
-  } dreq_t;
-  dreq_t dreq_q[$];
+  } wreq_t;
+  typedef struct {
+    int due;
+    logic [DATA_W-1:0] data[2];
+    int len;
+    logic [TAG_W-1:0] tag;
+  } rreq_t;
+  wreq_t wreq_q[$];
+  rreq_t rreq_q[$];
   logic [DATA_W-1:0] wbeat_data_q[$];
   logic [STRB_W-1:0] wbeat_strb_q[$];
   bit wbeat_last_q[$];
-  int dram_delay = 0;
-  int dram_beat = 0;
-  int dmb_pending[$];
+  int wbeat_index = 0;
+  int pending_write[longint];
+  typedef struct {
+    int due;
+    logic [TAG_W-1:0] tag;
+    longint beat;
+    int len;
+  } bresp_t;
+  bresp_t bresp_q[$];
+  int read_beat = 0;
   int fills = 0;
   int writebacks = 0;
+  int reads_in_flight = 0;
+  int most_reads_in_flight = 0;
 
   function automatic logic [DATA_W-1:0] mem_read(longint beat);
     if (mem.exists(beat)) return mem[beat];
@@ -224,25 +246,50 @@ module tb_iol_map;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      dreq_q.delete();
+      wreq_q.delete();
+      rreq_q.delete();
       wbeat_data_q.delete();
       wbeat_strb_q.delete();
       wbeat_last_q.delete();
-      dmb_pending.delete();
-      dram_delay <= 0;
-      dram_beat  <= 0;
-      dmq_ready  <= 1'b0;
-      dmw_ready  <= 1'b0;
-      dmr_valid  <= 1'b0;
-      dmb_valid  <= 1'b0;
+      bresp_q.delete();
+      pending_write.delete();
+      wbeat_index = 0;
+      read_beat = 0;
+      reads_in_flight = 0;
+      dmq_ready <= 1'b0;
+      dmw_ready <= 1'b0;
+      dmr_valid <= 1'b0;
+      dmb_valid <= 1'b0;
     end else begin
       // Accept requests and write beats
       if (dmq_valid && dmq_ready) begin
-        if (!dmq_write) fills++;
-        if (dmq_write && dmq_len == 4'd1) writebacks++;
+        automatic longint first = longint'(dmq_addr >> 5);
         if (dmq_addr[4:0] != 0) fail("DRAM request not beat aligned");
         if ((dmq_addr & 34'hFFF) + (34'(dmq_len) + 1) * 32 > 4096) fail("DRAM burst crosses 4 KiB");
-        dreq_q.push_back('{dmq_write, longint'(dmq_addr >> 5), int'(dmq_len), dmq_tag});
+        if (dmq_write) begin
+          if (dmq_len == 4'd1) writebacks++;
+          wreq_q.push_back('{first, int'(dmq_len), dmq_tag});
+          for (int b = 0; b <= int'(dmq_len); b++) begin
+            if (!pending_write.exists(first + b)) pending_write[first+b] = 0;
+            pending_write[first+b]++;
+          end
+        end else begin
+          automatic rreq_t req;
+          fills++;
+          for (int b = 0; b <= int'(dmq_len); b++) begin
+            if (pending_write.exists(first + b))
+              fail($sformatf("line read at %h passed its pending write", dmq_addr));
+          end
+          if (dmq_len != 4'd1) fail("mapping read is not one line");
+          req.due = cycle + (rate_mode ? 100 : $urandom_range(read_latency_min, read_latency_max));
+          req.data[0] = mem_read(first);
+          req.data[1] = mem_read(first + 1);
+          req.len = int'(dmq_len);
+          req.tag = dmq_tag;
+          rreq_q.push_back(req);
+          reads_in_flight++;
+          if (reads_in_flight > most_reads_in_flight) most_reads_in_flight = reads_in_flight;
+        end
       end
       if (dmw_valid && dmw_ready) begin
         wbeat_data_q.push_back(dmw_data);
@@ -252,54 +299,62 @@ module tb_iol_map;
       dmq_ready <= backpressure ? ($urandom_range(0, 3) != 0) : 1'b1;
       dmw_ready <= backpressure ? ($urandom_range(0, 3) != 0) : 1'b1;
 
-      // Serve the oldest request
-      dmr_valid <= 1'b0;
-      if (dreq_q.size() != 0) begin
-        if (dreq_q[0].write) begin
-          if (wbeat_data_q.size() != 0) begin
-            if (wbeat_last_q[0] != (dram_beat == dreq_q[0].len)) fail("write last beat mismatch");
-            mem_write(dreq_q[0].beat + dram_beat, wbeat_data_q[0], wbeat_strb_q[0]);
-            void'(wbeat_data_q.pop_front());
-            void'(wbeat_strb_q.pop_front());
-            void'(wbeat_last_q.pop_front());
-            if (dram_beat == dreq_q[0].len) begin
-              dmb_pending.push_back(cycle + $urandom_range(2, 20));
-              void'(dreq_q.pop_front());
-              dram_beat <= 0;
-            end else begin
-              dram_beat <= dram_beat + 1;
-            end
-          end
-        end else if (dram_delay == 0) begin
-          dram_delay <= $urandom_range(4, 40);
-        end else if (dram_delay == 1) begin
-          dmr_valid <= 1'b1;
-          dmr_data  <= mem_read(dreq_q[0].beat + dram_beat);
-          dmr_tag   <= dreq_q[0].tag;
-          dmr_last  <= (dram_beat == dreq_q[0].len);
-          if (dram_beat == dreq_q[0].len) begin
-            void'(dreq_q.pop_front());
-            dram_beat  <= 0;
-            dram_delay <= 0;
-          end else begin
-            dram_beat <= dram_beat + 1;
-          end
+      // Land the oldest write's beats
+      if (wreq_q.size() != 0 && wbeat_data_q.size() != 0) begin
+        if (wbeat_last_q[0] != (wbeat_index == wreq_q[0].len)) fail("write last beat mismatch");
+        mem_write(wreq_q[0].beat + wbeat_index, wbeat_data_q[0], wbeat_strb_q[0]);
+        void'(wbeat_data_q.pop_front());
+        void'(wbeat_strb_q.pop_front());
+        void'(wbeat_last_q.pop_front());
+        if (wbeat_index == wreq_q[0].len) begin
+          bresp_q.push_back('{cycle + (wb_hold ? $urandom_range(300, 600) : $urandom_range(2, 20)),
+                              wreq_q[0].tag, wreq_q[0].beat, wreq_q[0].len});
+          void'(wreq_q.pop_front());
+          wbeat_index = 0;
         end else begin
-          dram_delay <= dram_delay - 1;
+          wbeat_index++;
         end
       end
 
-      // Write completions in order
+      // Send the beats of the read that is due first
+      dmr_valid <= 1'b0;
+      if (rreq_q.size() != 0) begin
+        automatic int pick = -1;
+        foreach (rreq_q[k]) if (rreq_q[k].due <= cycle && (pick < 0 || rreq_q[k].due < rreq_q[pick].due)) pick = k;
+        if (read_beat != 0) pick = 0;
+        if (pick >= 0) begin
+          automatic rreq_t req = rreq_q[pick];
+          dmr_valid <= 1'b1;
+          dmr_data  <= req.data[read_beat];
+          dmr_tag   <= req.tag;
+          dmr_last  <= (read_beat == req.len);
+          rreq_q.delete(pick);
+          if (read_beat != req.len) begin
+            rreq_q.push_front(req);
+            read_beat = read_beat + 1;
+          end else begin
+            read_beat = 0;
+            reads_in_flight--;
+          end
+        end
+      end
+
+      // Write responses in order, with the request's tag
       dmb_valid <= 1'b0;
-      if (dmb_pending.size() != 0 && dmb_pending[0] <= cycle) begin
+      if (bresp_q.size() != 0 && bresp_q[0].due <= cycle) begin
         dmb_valid <= 1'b1;
-        dmb_tag   <= 8'd1;
-        void'(dmb_pending.pop_front());
+        dmb_tag   <= bresp_q[0].tag;
+        for (int b = 0; b <= bresp_q[0].len; b++) begin
+          pending_write[bresp_q[0].beat+b]--;
+          if (pending_write[bresp_q[0].beat+b] == 0) pending_write.delete(bresp_q[0].beat + b);
+        end
+        void'(bresp_q.pop_front());
       end
     end
   end
 
-  // Reference model
+  // Reference model. Operations take effect in the order the ports accept them,
+  // so the expected answer of each one is fixed at its handshake.
   typedef struct packed {
     logic mapped;
     logic [PFA_W-1:0] pfa;
@@ -330,6 +385,8 @@ module tb_iol_map;
     logic mapped;
     logic [SEQ_W-1:0] seq;
     logic [TAG_W-1:0] tag;
+    entry_t prior;
+    int accepted;
   } op_t;
   op_t outstanding[NCLIENT][$];
   logic [TAG_W-1:0] next_tag[NCLIENT];
@@ -354,6 +411,10 @@ module tb_iol_map;
       $fatal(1, "FAIL: model count below zero");
     end
     vc_expect.push_back('{block, vcount[block], (vcount[block] == 0) && (rcount[block] == 0)});
+  endfunction
+
+  function automatic bit cas_ok(op_t op);
+    return (op.code != MOP_CAS) || (op.prior.mapped && op.prior.pfa == op.old);
   endfunction
 
   function automatic void model_reset();
@@ -413,11 +474,29 @@ module tb_iol_map;
     return op;
   endfunction
 
+  // Apply an accepted operation to the model and keep its expected answer
+  function automatic void accept(int c, op_t op);
+    op.prior = l2p[op.lfn];
+    op.accepted = cycle;
+    if ((op.code == MOP_UPDATE || op.code == MOP_CAS) && cas_ok(op)) begin
+      entry_t new_entry;
+      new_entry.mapped = op.mapped;
+      new_entry.pfa = op.mapped ? op.pfa : '0;
+      l2p[op.lfn] = new_entry;
+    end
+    foreach (outstanding[c][k])
+      if (outstanding[c][k].tag == op.tag) fail($sformatf("client %0d tag %0d reused", c, op.tag));
+    outstanding[c].push_back(op);
+  endfunction
+
   // Drive the clients; valid may rise in the first cycle after reset
+  bit rate_drive = 0;
+  int rate_next = 0;
+  int rate_count = 0;
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int c = 0; c < NCLIENT; c++) begin
-        req_valid[c] <= (c == 0);
+        req_valid[c] <= (c == 0) && !rate_mode;
         req_code[c] <= MOP_LOOKUP;
         req_lfn[c] <= '0;
         req_pfa[c] <= '0;
@@ -425,13 +504,13 @@ module tb_iol_map;
         req_mapped[c] <= 1'b0;
         req_seq[c] <= '0;
         req_tag[c] <= '0;
-        next_tag[c] = '0;
+        next_tag[c] = 8'd1;
       end
     end else begin
       for (int c = 0; c < NCLIENT; c++) begin
         bit take;
         take = req_valid[c] && req_ready[c];
-        if (req_ready[c] && !map_ready) fail("ready before map_ready");
+        if (req_ready[c] && !map_ready) fail("ready prior map_ready");
         if (take) begin
           if (debug)
             $display(
@@ -442,8 +521,8 @@ module tb_iol_map;
                 req_lfn[c],
                 req_tag[c]
             );
-          outstanding[c].push_back('{req_code[c], req_lfn[c], req_pfa[c], req_old[c], req_mapped[c],
-                                   req_seq[c], req_tag[c]});
+          accept(c, '{req_code[c], req_lfn[c], req_pfa[c], req_old[c], req_mapped[c], req_seq[c],
+                      req_tag[c], '0, 0});
           issued++;
           if (c == 0 && sweep_lfn >= 0) sweep_lfn++;
           if (sweep_lfn >= LOGICAL_FRAMES) sweep_lfn = -1;
@@ -454,9 +533,15 @@ module tb_iol_map;
               (dense || c != 3 || $urandom_range(0, 7) == 0) &&
               (dense || !backpressure || $urandom_range(0, 2) != 0);
           if (c != 0 && sweep_lfn >= 0) want = 0;
+          if (rate_drive) want = (c == 0) && (rate_next < rate_count);
           if (want) begin
             op_t op;
             op = random_op(c);
+            if (rate_drive) begin
+              op.code = MOP_LOOKUP;
+              op.lfn = LFN_W'(rate_next * 16);
+              rate_next++;
+            end
             req_valid[c] <= 1'b1;
             req_code[c] <= op.code;
             req_lfn[c] <= op.lfn;
@@ -475,7 +560,9 @@ module tb_iol_map;
     end
   end
 
-  // Check responses in DUT order against the model
+  // Check each response against the answer fixed at its handshake; count,
+  // journal and P2L changes follow in response order
+  int last_response = 0;
   always @(posedge clk) begin
     if (rst_n) begin
       int seen;
@@ -483,47 +570,47 @@ module tb_iol_map;
       for (int c = 0; c < NCLIENT; c++) begin
         if (rsp_valid[c]) begin
           op_t op;
-          entry_t old;
+          int found;
           bit ok;
           seen++;
           if (debug) $display("%0d rsp c%0d tag %0d", cycle, c, rsp_tag[c]);
-          if (outstanding[c].size() == 0) fail($sformatf("client %0d response without request", c));
-          op = outstanding[c].pop_front();
+          found = -1;
+          foreach (outstanding[c][k]) if (outstanding[c][k].tag == rsp_tag[c]) found = k;
+          if (found < 0) fail($sformatf("client %0d response with unknown tag %0d", c, rsp_tag[c]));
+          if (found != 0) out_of_order++;
+          op = outstanding[c][found];
+          outstanding[c].delete(found);
           responses++;
-          if (dut.eng_state_q != 4'd0) hits_during_fill++;
+          last_response = cycle;
+          if (|dut.u_miss.valid_q) hits_during_fill++;
           idle_cycles = 0;
-          if (rsp_tag[c] != op.tag) fail($sformatf("client %0d response out of order", c));
-          old = l2p[op.lfn];
-          if (rsp_mapped[c] != old.mapped || (old.mapped && rsp_pfa[c] != old.pfa))
+          if (rsp_mapped[c] != op.prior.mapped || (op.prior.mapped && rsp_pfa[c] != op.prior.pfa))
             fail($sformatf(
                  "client %0d lfn %0d old entry %0b/%0h, expected %0b/%0h",
                  c,
                  op.lfn,
                  rsp_mapped[c],
                  rsp_pfa[c],
-                 old.mapped,
-                 old.pfa
+                 op.prior.mapped,
+                 op.prior.pfa
                  ));
-          ok = (op.code != MOP_CAS) || (old.mapped && old.pfa == op.old);
+          ok = cas_ok(op);
           if (rsp_ok[c] != ok)
             fail($sformatf("client %0d CAS result %0b, expected %0b", c, rsp_ok[c], ok));
           case (op.code)
             MOP_LOOKUP_READ: begin
-              if (old.mapped) begin
-                count_change(block_of(old.pfa), 0, 1);
-                release_q.push_back(old.pfa);
+              if (op.prior.mapped) begin
+                count_change(block_of(op.prior.pfa), 0, 1);
+                release_q.push_back(op.prior.pfa);
               end
             end
             MOP_RELEASE: count_change(block_of(op.pfa), 0, -1);
             MOP_UPDATE, MOP_CAS: begin
               if (ok) begin
-                entry_t new_entry;
-                new_entry.mapped = op.mapped;
-                new_entry.pfa = op.mapped ? op.pfa : '0;
-                if (old.mapped) count_change(block_of(old.pfa), -1, 0);
+                if (op.prior.mapped) count_change(block_of(op.prior.pfa), -1, 0);
                 if (op.mapped) count_change(block_of(op.pfa), 1, 0);
-                l2p[op.lfn] = new_entry;
-                journal.push_back('{op.lfn, {new_entry.mapped, 2'b00, new_entry.pfa}, op.seq});
+                journal.push_back('{op.lfn, {op.mapped, 2'b00, op.mapped ? op.pfa : PFA_W'(0)},
+                                    op.seq});
                 if (op.mapped) p2l[longint'(op.pfa)] = op.lfn;
               end
             end
@@ -532,6 +619,7 @@ module tb_iol_map;
         end
       end
       if (seen > 1) fail("two responses in one cycle");
+      if (dut.s2_evict && dut.wb_look_match) wb_waits++;
     end
   end
 
@@ -654,10 +742,39 @@ module tb_iol_map;
     rst_n <= 1'b1;
   endtask
 
+  // Lookups of distinct lines that all miss, from the miss handler alone
+  task automatic rate_check();
+    int count = 64;
+    int first;
+    int limit;
+    void'($value$plusargs("rate_n=%d", count));
+    backpressure = 0;
+    do_reset();
+    while (!map_ready) @(posedge clk);
+    $display("rate: %0d lookups of distinct lines, DRAM round trip 100 cycles", count);
+    first = cycle;
+    rate_count = count;
+    rate_next = 0;
+    rate_drive = 1;
+    while (responses < count) @(posedge clk);
+    rate_drive = 0;
+    limit = count * 120 / 16;
+    $display("rate: %0d lookups took %0d cycles, %0d line reads at most in flight, about %0d expected",
+             count, last_response - first, most_reads_in_flight, limit);
+    if (most_reads_in_flight < 16) fail("fewer than 16 line reads in flight");
+    if (last_response - first > limit + limit / 4) fail("lookups slower than 16 fills in flight");
+    drain();
+  endtask
+
   initial begin
     #1 rst_n = 1'b0;
     query_block = '0;
     model_reset();
+    if (rate_mode) begin
+      rate_check();
+      $display("PASS");
+      $finish;
+    end
     for (int epoch = 0; epoch < EPOCHS; epoch++) begin
       backpressure = (epoch != 1);
       do_reset();
@@ -689,6 +806,11 @@ module tb_iol_map;
     $display("%0d of %0d responses came while a line fill was outstanding", hits_during_fill,
              responses);
     if (hits_during_fill == 0) fail("no response while a line fill was outstanding");
+    $display("%0d responses came out of request order within their client", out_of_order);
+    if (out_of_order == 0) fail("no response came out of order");
+    $display("%0d line fills waited for the write-back of their line, %0d line reads at most in flight",
+             wb_waits, most_reads_in_flight);
+    if (wb_hold && wb_waits == 0) fail("no line fill met its own pending write-back");
     $display("%0d queries checked under traffic", queries_under_traffic);
     if (query_traffic && queries_under_traffic == 0) fail("no query checked under traffic");
     $display("PASS");

@@ -34,20 +34,40 @@ module iol_map_chk #(
     input logic [14:0] map_blk_vc_count,
     input logic map_blk_vc_idle,
     // pipeline
-    input logic s1_valid_q,
-    input logic [1:0] s1_kind_q,
-    input logic [1:0] s1_client_q,
     input logic s2_valid_q,
     input logic [1:0] s2_kind_q,
-    input logic [1:0] s2_client_q,
-    input logic s2_hit_q,
+    input logic s2_replay_q,
+    input logic s2_do,
     input logic s2_write,
+    input logic s2_append,
+    input logic s2_alloc,
+    input logic s2_fg,
+    input logic s2_retarget,
+    input logic s2_resolve,
+    input logic s2_evict,
+    input logic wb_look_match,
     input logic count_job_valid,
     input logic job_ready,
     input logic append_ready,
-    input logic [3:0] parked_valid_q,
-    input logic [3:0] parked_ready_q,
-    input logic [3:0] eng_state_q,
+    input logic take,
+    input logic in_ready,
+    input logic [3:0] unres_q,
+    input logic [5:0] park_free,
+    input logic [4:0] regs_free,
+    input logic [4:0] bg_regs_free,
+    // miss registers and write-back buffer
+    input logic [23:0] reg_valid,
+    input logic [23:0] reg_free_now,
+    input logic [4:0] reg_bg_used,
+    input logic [24:0] reg_line[0:23],
+    input logic [2:0] reg_state[0:23],
+    input logic fill_rd_valid,
+    input logic fill_rd_ready,
+    input logic [24:0] fill_rd_line,
+    input logic [7:0] fill_rd_tag,
+    input logic [7:0] wb_valid_q,
+    input logic [24:0] wb_line_q[0:7],
+    input logic [3:0] wb_count,
     // count unit
     input logic count_step,
     input logic [1:0] count_vdelta,
@@ -56,10 +76,10 @@ module iol_map_chk #(
     input logic [7:0] count_rcount
 );
 
-  localparam logic [1:0] KIND_CLIENT = 2'd0;
+  localparam int INDEX_W = $clog2(MAP_LINES);
+  localparam logic [2:0] ST_DATA = 3'd3;
   localparam logic [1:0] DELTA_UP = 2'd1;
   localparam logic [1:0] DELTA_DOWN = 2'd2;
-  localparam logic [3:0] ENG_IDLE = 4'd0;
 
   logic [3:0] rsp_valid;
   assign rsp_valid = {map_pwr_rsp_valid, map_gc_rsp_valid, map_pgw_rsp_valid, map_mis_rsp_valid};
@@ -70,23 +90,62 @@ module iol_map_chk #(
       !map_ready |-> !map_mis_ready && !map_pgw_ready && !map_gc_ready && !map_pwr_ready &&
       rsp_valid == 4'd0 && !map_blk_vc_valid);
 
-  // One response per cycle from the single execute stage
+  // One acceptance and one response per cycle
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({map_mis_ready, map_pgw_ready, map_gc_ready, map_pwr_ready}));
   a_one_response :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rsp_valid));
+  a_input_room :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> in_ready);
+  a_resolve_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) s2_resolve |-> unres_q != 0);
 
-  // One unresolved operation per client, so responses keep request order
-  a_client_order :
+  // A parking or allocating operation always finds its entry and register
+  a_park_room :
+  assert property (@(posedge clk) disable iff (!rst_n) s2_append |-> park_free != 0);
+  a_reg_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s1_valid_q && s2_valid_q && s1_kind_q == KIND_CLIENT && s2_kind_q == KIND_CLIENT &&
-      s1_client_q == s2_client_q |-> s2_hit_q);
-  for (genvar c = 0; c < 4; c++) begin : g_parked
-    a_parked_alone :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        parked_valid_q[c] && !parked_ready_q[c] |->
-        !(s1_valid_q && s1_kind_q == KIND_CLIENT && s1_client_q == c));
-    a_ready_needs_park :
-    assert property (@(posedge clk) disable iff (!rst_n) parked_ready_q[c] |-> parked_valid_q[c]);
+      s2_alloc |-> regs_free != 0 && (s2_fg || bg_regs_free != 0));
+  a_bg_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_bg_used <= 5'd8);
+  a_one_free :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(reg_free_now));
+
+  // At most one register owns an index
+  logic index_shared;
+  always_comb begin
+    index_shared = 1'b0;
+    for (int i = 0; i < 24; i++) begin
+      for (int j = i + 1; j < 24; j++) begin
+        if (reg_valid[i] && reg_valid[j] &&
+            reg_line[i][INDEX_W-1:0] == reg_line[j][INDEX_W-1:0])
+          index_shared = 1'b1;
+      end
+    end
   end
+  a_index_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) !index_shared);
+
+  // No line read passes a write-back of the same line
+  logic read_hits_wb;
+  always_comb begin
+    read_hits_wb = 1'b0;
+    for (int e = 0; e < 8; e++) begin
+      if (wb_valid_q[e] && wb_line_q[e] == fill_rd_line) read_hits_wb = 1'b1;
+    end
+  end
+  a_read_after_wb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_rd_valid && fill_rd_ready |-> !read_hits_wb);
+  a_wb_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_count <= 4'd8);
+  a_fill_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_rd_valid && !fill_rd_ready |=> fill_rd_valid &&
+      $stable(
+      {fill_rd_line, fill_rd_tag}
+  ));
 
   // Queues behind the execute stage never overflow
   a_job_room :
@@ -137,12 +196,24 @@ module iol_map_chk #(
       {map_ready, rsp_valid, map_dmq_valid, map_dmw_valid, map_blk_vc_valid}
   ));
 
-  // Hits flow while a line fill is outstanding
+  logic [23:0] state_is_data;
+  always_comb begin
+    for (int r = 0; r < 24; r++) state_is_data[r] = reg_valid[r] && reg_state[r] == ST_DATA;
+  end
+
+  // Hits flow while line fills are outstanding
   c_hit_during_fill :
   cover property (@(posedge clk) disable iff (!rst_n)
-      eng_state_q != ENG_IDLE && s2_valid_q && s2_kind_q == KIND_CLIENT && s2_hit_q);
+      (|reg_valid) && s2_do && !s2_replay_q);
   c_two_parked :
-  cover property (@(posedge clk) disable iff (!rst_n) $countones(parked_valid_q) >= 2);
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(reg_valid) >= 2);
+  c_sixteen_reads :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $countones(state_is_data) >= 16);
+  c_wb_match :
+  cover property (@(posedge clk) disable iff (!rst_n) s2_evict && wb_look_match);
+  c_retarget :
+  cover property (@(posedge clk) disable iff (!rst_n) s2_retarget);
 
 endmodule
 
@@ -152,6 +223,13 @@ bind iol_map iol_map_chk #(
     .MAP_LINES(MAP_LINES)
 ) u_iol_map_chk (
     .*,
+    .reg_valid(u_miss.valid_q),
+    .reg_free_now(u_miss.free_now),
+    .reg_bg_used(u_miss.bg_used_q),
+    .reg_line(u_miss.line_q),
+    .reg_state(u_miss.state_q),
+    .wb_valid_q(u_wb.valid_q),
+    .wb_line_q(u_wb.line_q),
     .count_step  (u_count.step_c1_q),
     .count_vdelta(u_count.vdelta_c1_q),
     .count_rdelta(u_count.rdelta_c1_q),

@@ -225,7 +225,7 @@ module iol_map (
   output [ERR_CODE_W-1:0] map_err_code;
   output [ERR_INFO_W-1:0] map_err_info;
 
-  // Clients in priority order
+  // Clients, the miss handler first
   localparam NCLIENT = 4;
   localparam CLIENT_W = 2;
   localparam [CLIENT_W-1:0] CLIENT_MIS = 2'd0;
@@ -242,6 +242,7 @@ module iol_map (
   localparam OP_PFA_LSB = OP_OLD_LSB + PFA_W;
   localparam OP_LFN_LSB = OP_PFA_LSB + PFA_W;
   localparam OP_CODE_LSB = OP_LFN_LSB + LFN_W;
+  localparam PARK_W = CLIENT_W + OP_W;
 
   // Mapping cache geometry
   localparam ENTRY_W = 32;
@@ -258,6 +259,25 @@ module iol_map (
   localparam [KIND_W-1:0] KIND_EVICT = 2'd1;
   localparam [KIND_W-1:0] KIND_INSTALL = 2'd2;
 
+  // Miss registers, parked operations and the write-back buffer
+  localparam REGS = 24;
+  localparam BG_REGS = 8;
+  localparam REG_W = 5;
+  localparam PARK_DEPTH = 32;
+  localparam PARK_ID_W = $clog2(PARK_DEPTH);
+  localparam PCOUNT_W = $clog2(PARK_DEPTH + 1);
+  localparam RCOUNT_W = $clog2(REGS + 1);
+  localparam WB_DEPTH = 8;
+  localparam WB_ID_W = $clog2(WB_DEPTH);
+  localparam WB_COUNT_W = $clog2(WB_DEPTH + 1);
+
+  // Accepted operations not yet resolved in the execute stage
+  localparam IN_DEPTH = 4;
+  localparam IN_COUNT_W = $clog2(IN_DEPTH + 1);
+  localparam UNRES_W = 4;
+  localparam [IN_COUNT_W-1:0] IN_LIMIT = IN_DEPTH;
+  localparam [1:0] SKIP_LIMIT = 2'd3;
+
   // Downstream queues
   localparam JOB_DEPTH = 8;
   localparam JOB_COUNT_W = $clog2(JOB_DEPTH + 1);
@@ -273,19 +293,6 @@ module iol_map (
   localparam [DELTA_W-1:0] DELTA_UP = 2'd1;
   localparam [DELTA_W-1:0] DELTA_DOWN = 2'd2;
   localparam SUB_W = BLOCK_ID_W + 2 * DELTA_W + 1;
-
-  // Fill engine states
-  localparam ENG_W = 4;
-  localparam [ENG_W-1:0] ENG_IDLE = 4'd0;
-  localparam [ENG_W-1:0] ENG_EVICT = 4'd1;
-  localparam [ENG_W-1:0] ENG_EVICT_WAIT = 4'd2;
-  localparam [ENG_W-1:0] ENG_WB = 4'd3;
-  localparam [ENG_W-1:0] ENG_WB_SENT = 4'd4;
-  localparam [ENG_W-1:0] ENG_READ = 4'd5;
-  localparam [ENG_W-1:0] ENG_DATA = 4'd6;
-  localparam [ENG_W-1:0] ENG_INSTALL = 4'd7;
-  localparam [ENG_W-1:0] ENG_INSTALL_WAIT = 4'd8;
-  localparam [1:0] SKIP_LIMIT = 2'd3;
 
   localparam [INDEX_W-1:0] LAST_INDEX = {INDEX_W{1'b1}};
 
@@ -317,7 +324,7 @@ module iol_map (
 
   assign map_ready = ready_q;
 
-  // Client input buffers
+  // Client ports
   wire [NCLIENT-1:0] port_valid = {pwr_map_valid, gc_map_valid, pgw_map_valid, mis_map_valid};
   wire [NCLIENT*OP_W-1:0] port_op = {
     pwr_map_code,
@@ -349,49 +356,130 @@ module iol_map (
     mis_map_seq,
     mis_map_tag
   };
-  wire [NCLIENT-1:0] port_ready;
-  wire [NCLIENT-1:0] buf_valid;
-  wire [NCLIENT-1:0] buf_pop;
-  wire [NCLIENT*OP_W-1:0] buf_op;
 
-  genvar client_index;
-  generate
-    for (client_index = 0; client_index < NCLIENT; client_index = client_index + 1) begin : g_client
-      wire in_ready;
+  // Accept from one client per cycle, in the granted order
+  reg [NCLIENT-1:0] grant_q;
+  wire [NCLIENT-1:0] port_take = port_valid & grant_q;
+  wire take = |port_take;
+  wire take_bg = |port_take[NCLIENT-1:1];
+  reg [CLIENT_W-1:0] take_client;
+  integer take_index;
 
-      iol_skid #(
-          .WIDTH(OP_W)
-      ) u_skid (
-          .clk(clk),
-          .rst_n(rst_n),
-          .in_valid(port_valid[client_index] && ready_q),
-          .in_ready(in_ready),
-          .in_data(port_op[client_index*OP_W+:OP_W]),
-          .out_valid(buf_valid[client_index]),
-          .out_ready(buf_pop[client_index]),
-          .out_data(buf_op[client_index*OP_W+:OP_W])
-      );
-
-      assign port_ready[client_index] = in_ready && ready_q;
+  always @(*) begin
+    take_client = CLIENT_MIS;
+    for (take_index = 1; take_index < NCLIENT; take_index = take_index + 1) begin
+      if (grant_q[take_index]) begin
+        take_client = take_index[CLIENT_W-1:0];
+      end
     end
-  endgenerate
+  end
 
-  assign map_mis_ready = port_ready[CLIENT_MIS];
-  assign map_pgw_ready = port_ready[CLIENT_PGW];
-  assign map_gc_ready  = port_ready[CLIENT_GC];
-  assign map_pwr_ready = port_ready[CLIENT_PWR];
+  assign map_mis_ready = grant_q[CLIENT_MIS];
+  assign map_pgw_ready = grant_q[CLIENT_PGW];
+  assign map_gc_ready  = grant_q[CLIENT_GC];
+  assign map_pwr_ready = grant_q[CLIENT_PWR];
+
+  wire in_ready;
+  wire in_valid;
+  wire in_pop;
+  wire [PARK_W-1:0] in_head;
+  wire [IN_COUNT_W-1:0] in_count;
+
+  iol_fifo #(
+      .WIDTH(PARK_W),
+      .DEPTH(IN_DEPTH)
+  ) u_in_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(take),
+      .in_ready(in_ready),
+      .in_data({take_client, port_op[take_client*OP_W+:OP_W]}),
+      .out_valid(in_valid),
+      .out_ready(in_pop),
+      .out_data(in_head),
+      .count(in_count)
+  );
+
+  // Every accepted operation holds a park entry and a miss register until it
+  // resolves, so the execute stage never finds either one missing.
+  wire [PCOUNT_W-1:0] park_free;
+  wire [RCOUNT_W-1:0] regs_free;
+  wire [RCOUNT_W-1:0] bg_regs_free;
+  reg [UNRES_W-1:0] unres_q;
+  reg [UNRES_W-1:0] unres_bg_q;
+  wire s2_resolve;
+  wire s2_resolve_bg;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unres_q    <= {UNRES_W{1'b0}};
+      unres_bg_q <= {UNRES_W{1'b0}};
+    end else begin
+      unres_q <= unres_q + {{(UNRES_W - 1) {1'b0}}, take} - {{(UNRES_W - 1) {1'b0}}, s2_resolve};
+      unres_bg_q <= unres_bg_q + {{(UNRES_W - 1) {1'b0}}, take_bg} -
+          {{(UNRES_W - 1) {1'b0}}, s2_resolve_bg};
+    end
+  end
+
+  wire [UNRES_W-1:0] unres_after = unres_q + {{(UNRES_W - 1) {1'b0}}, take};
+  wire [UNRES_W-1:0] unres_bg_after = unres_bg_q + {{(UNRES_W - 1) {1'b0}}, take_bg};
+  wire room_fifo = ({1'b0, in_count} + {{IN_COUNT_W{1'b0}}, take}) < {1'b0, IN_LIMIT};
+  wire room_any = ready_q && room_fifo && (park_free > {{(PCOUNT_W - UNRES_W) {1'b0}}, unres_after}) &&
+      (regs_free > {{(RCOUNT_W - UNRES_W) {1'b0}}, unres_after});
+  wire room_bg = room_any && (bg_regs_free > {{(RCOUNT_W - UNRES_W) {1'b0}}, unres_bg_after});
+
+  // Grant the next cycle, the miss handler first within a bounded skip
+  reg [1:0] skip_q;
+  wire [NCLIENT-2:0] bg_want = port_valid[NCLIENT-1:1] & {(NCLIENT - 1) {room_bg}};
+  wire mis_pick = port_valid[CLIENT_MIS] && room_any && !((|bg_want) && (skip_q == SKIP_LIMIT));
+  wire [NCLIENT-2:0] rr_grant;
+
+  iol_rr_arb #(
+      .N(NCLIENT - 1)
+  ) u_rr_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(bg_want),
+      .advance(!mis_pick && (|bg_want)),
+      .grant(rr_grant)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_q <= {NCLIENT{1'b0}};
+      skip_q  <= 2'd0;
+    end else begin
+      if (mis_pick) begin
+        grant_q <= {{(NCLIENT - 1) {1'b0}}, 1'b1};
+        if ((|bg_want) && (skip_q != SKIP_LIMIT)) begin
+          skip_q <= skip_q + 1'b1;
+        end
+      end else begin
+        grant_q <= {rr_grant, 1'b0};
+        if (|bg_want) begin
+          skip_q <= 2'd0;
+        end
+      end
+    end
+  end
 
   // Pipeline registers
   reg s1_valid_q;
   reg [KIND_W-1:0] s1_kind_q;
+  reg s1_replay_q;
+  reg s1_kill_q;
+  reg [REG_W-1:0] s1_reg_q;
   reg [CLIENT_W-1:0] s1_client_q;
   reg [OP_W-1:0] s1_op_q;
-  reg [LINE_ADDR_W-1:0] s1_line_q;
+  reg [LINE_ADDR_W-1:0] s1_eng_line_q;
   reg s1_fwd_s2_q;
   reg s1_fwd_w_q;
 
   reg s2_valid_q;
   reg [KIND_W-1:0] s2_kind_q;
+  reg s2_replay_q;
+  reg s2_kill_q;
+  reg [REG_W-1:0] s2_reg_q;
   reg [CLIENT_W-1:0] s2_client_q;
   reg [OP_W-1:0] s2_op_q;
   reg [LINE_ADDR_W-1:0] s2_line_q;
@@ -401,23 +489,13 @@ module iol_map (
   reg [MTAG_W-1:0] s2_tag_q;
   reg s2_dirty_q;
   reg [MLINE_W-1:0] s2_data_q;
+  reg s2_reg_hit_q;
+  reg [REG_W-1:0] s2_reg_id_q;
 
   reg w_lvalid_q;
   reg [MTAG_W-1:0] w_tag_q;
   reg w_dirty_q;
   reg [MLINE_W-1:0] w_data_q;
-
-  // Parked operations, one per client
-  reg [NCLIENT-1:0] parked_valid_q;
-  reg [NCLIENT-1:0] parked_ready_q;
-  reg [NCLIENT*OP_W-1:0] parked_op_q;
-
-  // Fill engine
-  reg [ENG_W-1:0] eng_state_q;
-  reg [LINE_ADDR_W-1:0] eng_line_q;
-  reg [LINE_ADDR_W-1:0] eng_wb_line_q;
-  reg [MLINE_W-1:0] eng_wb_data_q;
-  reg [1:0] eng_skip_q;
 
   wire [JOB_COUNT_W-1:0] job_count;
   wire [APPEND_COUNT_W-1:0] append_count;
@@ -425,87 +503,45 @@ module iol_map (
   wire append_ready;
   wire space_ok = job_ready && append_ready && (job_count <= JOB_LIMIT) && (append_count <= APPEND_LIMIT);
 
-  // Keep one unresolved operation per client so responses stay in order
-  reg [NCLIENT-1:0] client_busy;
-  integer busy_index;
+  // Miss unit offers
+  wire eng_valid;
+  wire eng_install;
+  wire [REG_W-1:0] eng_reg;
+  wire [LINE_ADDR_W-1:0] eng_line;
+  wire replay_valid;
+  wire [REG_W-1:0] replay_reg;
+  wire [PARK_ID_W-1:0] replay_entry;
+  wire [INDEX_W-1:0] replay_index;
 
-  always @(*) begin
-    for (busy_index = 0; busy_index < NCLIENT; busy_index = busy_index + 1) begin
-      client_busy[busy_index] =
-          (s1_valid_q && (s1_kind_q == KIND_CLIENT) && (s1_client_q == busy_index[CLIENT_W-1:0])) ||
-          (s2_valid_q && (s2_kind_q == KIND_CLIENT) && (s2_client_q == busy_index[CLIENT_W-1:0]) && !s2_hit_q);
-    end
-  end
+  // Select the operation for stage 0: engine, replay, then new operations
+  wire s0_eng = eng_valid;
+  wire s0_replay = !eng_valid && replay_valid && space_ok;
+  wire s0_new = !eng_valid && !s0_replay && in_valid && space_ok;
+  wire s0_valid = s0_eng || s0_replay || s0_new;
+  wire [KIND_W-1:0] s0_kind = !s0_eng ? KIND_CLIENT : (eng_install ? KIND_INSTALL : KIND_EVICT);
+  wire [OP_W-1:0] in_op = in_head[OP_W-1:0];
+  wire [INDEX_W-1:0] in_index = in_op[OP_LFN_LSB+SLOT_BITS+:INDEX_W];
+  wire [INDEX_W-1:0] s0_index = s0_eng ? eng_line[INDEX_W-1:0] : (s0_replay ? replay_index : in_index);
 
-  wire [NCLIENT-1:0] replay_req = parked_valid_q & parked_ready_q & {NCLIENT{space_ok}};
-  wire [NCLIENT-1:0] new_req = buf_valid & ~parked_valid_q & ~client_busy & {NCLIENT{space_ok}};
-  wire eng_req = (eng_state_q == ENG_EVICT) || (eng_state_q == ENG_INSTALL);
-  wire [KIND_W-1:0] eng_kind = (eng_state_q == ENG_EVICT) ? KIND_EVICT : KIND_INSTALL;
+  assign in_pop = s0_new;
 
-  // Background clients share the slots left by the miss handler
-  wire [NCLIENT-2:0] rr_req = new_req[NCLIENT-1:1] & {(NCLIENT - 1) {!(|replay_req) && !eng_req && !new_req[0]}};
-  wire [NCLIENT-2:0] rr_grant;
+  // Parked operations
+  wire [PARK_W-1:0] park_rd_data;
+  wire s2_append;
+  wire [PARK_ID_W-1:0] park_entry;
 
-  iol_rr_arb #(
-      .N(NCLIENT - 1)
-  ) u_rr_arb (
+  iol_ram_1r1w #(
+      .DEPTH(PARK_DEPTH),
+      .WIDTH(PARK_W)
+  ) u_park_ram (
       .clk(clk),
-      .rst_n(rst_n),
-      .req(rr_req),
-      .advance(1'b1),
-      .grant(rr_grant)
+      .rd_en(s0_replay),
+      .rd_addr(replay_entry),
+      .rd_data(park_rd_data),
+      .wr_en(s2_append),
+      .wr_addr(park_entry),
+      .wr_data({s2_client_q, s2_op_q})
   );
-
-  // Select the operation for stage 0
-  reg s0_valid;
-  reg [KIND_W-1:0] s0_kind;
-  reg [CLIENT_W-1:0] s0_client;
-  reg [OP_W-1:0] s0_op;
-  reg [LINE_ADDR_W-1:0] s0_line;
-  reg [NCLIENT-1:0] s0_replay_take;
-  reg [NCLIENT-1:0] s0_new_take;
-  integer sel_index;
-
-  always @(*) begin
-    s0_valid = 1'b0;
-    s0_kind = KIND_CLIENT;
-    s0_client = CLIENT_MIS;
-    s0_op = buf_op[OP_W-1:0];
-    s0_replay_take = {NCLIENT{1'b0}};
-    s0_new_take = {NCLIENT{1'b0}};
-    if (|replay_req) begin
-      for (sel_index = NCLIENT - 1; sel_index >= 0; sel_index = sel_index - 1) begin
-        if (replay_req[sel_index]) begin
-          s0_client = sel_index[CLIENT_W-1:0];
-        end
-      end
-      s0_valid = 1'b1;
-      s0_op = parked_op_q[s0_client*OP_W+:OP_W];
-      s0_replay_take[s0_client] = 1'b1;
-    end else if (eng_req) begin
-      s0_valid = 1'b1;
-      s0_kind  = eng_kind;
-    end else if (new_req[CLIENT_MIS]) begin
-      s0_valid = 1'b1;
-      s0_new_take[CLIENT_MIS] = 1'b1;
-    end else if (|rr_grant) begin
-      for (sel_index = 1; sel_index < NCLIENT; sel_index = sel_index + 1) begin
-        if (rr_grant[sel_index-1]) begin
-          s0_client = sel_index[CLIENT_W-1:0];
-        end
-      end
-      s0_valid = 1'b1;
-      s0_op = buf_op[s0_client*OP_W+:OP_W];
-      s0_new_take[s0_client] = 1'b1;
-    end
-    s0_line = (s0_kind == KIND_CLIENT) ? s0_op[OP_LFN_LSB+SLOT_BITS+:LINE_ADDR_W] : eng_line_q;
-  end
-
-  assign buf_pop = s0_new_take;
-
-  wire [INDEX_W-1:0] s0_index = s0_line[INDEX_W-1:0];
-  wire [INDEX_W-1:0] s1_index = s1_line_q[INDEX_W-1:0];
-  wire [INDEX_W-1:0] s2_index = s2_line_q[INDEX_W-1:0];
 
   // Mapping cache storage
   wire [TWORD_W-1:0] tag_rd_data;
@@ -529,6 +565,9 @@ module iol_map (
       .wr_data(tag_wr_data)
   );
 
+  wire [INDEX_W-1:0] s1_index;
+  wire [INDEX_W-1:0] s2_index = s2_line_q[INDEX_W-1:0];
+
   iol_ram_1r1w #(
       .DEPTH(MAP_LINES),
       .WIDTH(MLINE_W)
@@ -542,25 +581,41 @@ module iol_map (
       .wr_data(line_wr_data)
   );
 
+  // A replay that misses turns its register to the new line, and the younger
+  // replays of that register are dropped to run again after its install.
+  wire s2_retarget;
+  wire s1_kill_next = s2_retarget && s0_replay && (replay_reg == s2_reg_q);
+  wire s2_kill_next = s1_kill_q || (s2_retarget && s1_replay_q && (s1_reg_q == s2_reg_q));
+
   // Stage 0 to stage 1
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid_q <= 1'b0;
+      s1_kill_q  <= 1'b0;
     end else begin
       s1_valid_q <= s0_valid;
+      s1_kill_q  <= s1_kill_next;
     end
   end
 
   always @(posedge clk) begin
-    s1_kind_q   <= s0_kind;
-    s1_client_q <= s0_client;
-    s1_op_q     <= s0_op;
-    s1_line_q   <= s0_line;
-    s1_fwd_s2_q <= s1_valid_q && (s1_index == s0_index);
-    s1_fwd_w_q  <= s2_valid_q && (s2_index == s0_index);
+    s1_kind_q     <= s0_kind;
+    s1_replay_q   <= s0_replay;
+    s1_reg_q      <= s0_eng ? eng_reg : replay_reg;
+    s1_client_q   <= in_head[PARK_W-1:OP_W];
+    s1_op_q       <= in_op;
+    s1_eng_line_q <= eng_line;
+    s1_fwd_s2_q   <= s1_valid_q && (s1_index == s0_index);
+    s1_fwd_w_q    <= s2_valid_q && (s2_index == s0_index);
   end
 
-  // Stage 1: line state with older writes the RAM read missed
+  // Stage 1: the operation, and line state with older writes the RAM read missed
+  wire [CLIENT_W-1:0] s1_client = s1_replay_q ? park_rd_data[PARK_W-1:OP_W] : s1_client_q;
+  wire [OP_W-1:0] s1_op = s1_replay_q ? park_rd_data[OP_W-1:0] : s1_op_q;
+  wire [LINE_ADDR_W-1:0] s1_line = (s1_kind_q == KIND_CLIENT) ?
+      s1_op[OP_LFN_LSB+SLOT_BITS+:LINE_ADDR_W] : s1_eng_line_q;
+  assign s1_index = s1_line[INDEX_W-1:0];
+
   wire s2_after_lvalid;
   wire [MTAG_W-1:0] s2_after_tag;
 
@@ -572,31 +627,40 @@ module iol_map (
   wire [MTAG_W-1:0] s1_tag = s1_fwd_s2_q ? s2_after_tag : (s1_fwd_w_q ? w_tag_q : ram_tag);
   wire s1_dirty = s1_fwd_w_q ? w_dirty_q : ram_dirty;
   wire [MLINE_W-1:0] s1_data = s1_fwd_w_q ? w_data_q : line_rd_data;
-  wire s1_hit = s1_lvalid && (s1_tag == s1_line_q[LINE_ADDR_W-1:INDEX_W]);
+  wire s1_hit = s1_lvalid && (s1_tag == s1_line[LINE_ADDR_W-1:INDEX_W]);
+
+  wire look_hit;
+  wire [REG_W-1:0] look_reg;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s2_valid_q <= 1'b0;
+      s2_kill_q  <= 1'b0;
       s2_hit_q   <= 1'b0;
     end else begin
       s2_valid_q <= s1_valid_q;
+      s2_kill_q  <= s2_kill_next;
       s2_hit_q   <= s1_hit;
     end
   end
 
   always @(posedge clk) begin
-    s2_kind_q   <= s1_kind_q;
-    s2_client_q <= s1_client_q;
-    s2_op_q     <= s1_op_q;
-    s2_line_q   <= s1_line_q;
-    s2_fwd_w_q  <= s1_fwd_s2_q;
-    s2_lvalid_q <= s1_lvalid;
-    s2_tag_q    <= s1_tag;
-    s2_dirty_q  <= s1_dirty;
-    s2_data_q   <= s1_data;
+    s2_kind_q    <= s1_kind_q;
+    s2_replay_q  <= s1_replay_q;
+    s2_reg_q     <= s1_reg_q;
+    s2_client_q  <= s1_client;
+    s2_op_q      <= s1_op;
+    s2_line_q    <= s1_line;
+    s2_fwd_w_q   <= s1_fwd_s2_q;
+    s2_lvalid_q  <= s1_lvalid;
+    s2_tag_q     <= s1_tag;
+    s2_dirty_q   <= s1_dirty;
+    s2_data_q    <= s1_data;
+    s2_reg_hit_q <= look_hit;
+    s2_reg_id_q  <= look_reg;
   end
 
-  // Stage 2: execute
+  // Stage 2: execute, park, or turn a miss into a line fill
   wire [MOP_W-1:0] s2_code = s2_op_q[OP_CODE_LSB+:MOP_W];
   wire [LFN_W-1:0] s2_lfn = s2_op_q[OP_LFN_LSB+:LFN_W];
   wire [PFA_W-1:0] s2_pfa = s2_op_q[OP_PFA_LSB+:PFA_W];
@@ -612,9 +676,21 @@ module iol_map (
   wire s2_old_mapped = s2_entry[L2P_MAPPED_BIT];
   wire [PFA_W-1:0] s2_old_pfa = s2_entry[PFA_W-1:0];
 
-  wire s2_client_op = s2_valid_q && (s2_kind_q == KIND_CLIENT);
-  wire s2_do = s2_client_op && s2_hit_q;
-  wire s2_park = s2_client_op && !s2_hit_q;
+  wire s2_client_op = s2_valid_q && (s2_kind_q == KIND_CLIENT) && !s2_kill_q;
+  wire s2_new = s2_client_op && !s2_replay_q;
+  wire s2_park = s2_new && s2_reg_hit_q;
+  wire s2_do = s2_client_op && s2_hit_q && !s2_park;
+  wire s2_alloc = s2_new && !s2_reg_hit_q && !s2_hit_q;
+  wire s2_consume = s2_do && s2_replay_q;
+  wire s2_fg = (s2_client_q == CLIENT_MIS);
+  wire s2_evict = s2_valid_q && (s2_kind_q == KIND_EVICT);
+  wire s2_install = s2_valid_q && (s2_kind_q == KIND_INSTALL);
+
+  assign s2_retarget = s2_client_op && s2_replay_q && !s2_hit_q;
+  assign s2_append = s2_park || s2_alloc;
+  assign s2_resolve = s2_new;
+  assign s2_resolve_bg = s2_new && !s2_fg;
+
   wire s2_cas_ok = s2_old_mapped && (s2_old_pfa == s2_old);
   wire s2_write = s2_do && ((s2_code == MOP_UPDATE) || ((s2_code == MOP_CAS) && s2_cas_ok));
   wire [ENTRY_W-1:0] s2_new_word = {
@@ -660,10 +736,9 @@ module iol_map (
   assign s2_after_lvalid = after_lvalid;
   assign s2_after_tag = after_tag;
 
-  wire s2_engine_op = s2_valid_q && (s2_kind_q != KIND_CLIENT);
-  assign line_wr_en = s2_write || (s2_valid_q && (s2_kind_q == KIND_INSTALL));
+  assign line_wr_en = s2_write || s2_install;
   assign line_wr_data = after_data;
-  assign tag_wr_en = tag_clearing_q || s2_write || s2_engine_op;
+  assign tag_wr_en = tag_clearing_q || s2_write || s2_evict || s2_install;
   assign tag_wr_addr = tag_clearing_q ? tag_clear_index_q : s2_index;
   assign tag_wr_data = tag_clearing_q ? {TWORD_W{1'b0}} : {after_lvalid, after_dirty, after_tag};
 
@@ -673,6 +748,108 @@ module iol_map (
     w_dirty_q  <= after_dirty;
     w_data_q   <= after_data;
   end
+
+  // Miss registers and parked operations
+  wire [REG_W-1:0] alloc_reg;
+  wire [WB_COUNT_W-1:0] wb_count;
+  wire wb_look_match;
+  wire [WB_ID_W-1:0] wb_look_id;
+  wire wb_free_valid;
+  wire [WB_ID_W-1:0] wb_free_id;
+  wire fill_rd_valid;
+  wire fill_rd_ready;
+  wire [LINE_ADDR_W-1:0] fill_rd_line;
+  wire [TAG_W-1:0] fill_rd_tag;
+
+  iol_map_miss #(
+      .MAP_LINES(MAP_LINES),
+      .REGS(REGS),
+      .BG_REGS(BG_REGS),
+      .PARK_DEPTH(PARK_DEPTH),
+      .WB_DEPTH(WB_DEPTH)
+  ) u_miss (
+      .clk(clk),
+      .rst_n(rst_n),
+      .look_index(s1_index),
+      .look_hit(look_hit),
+      .look_reg(look_reg),
+      .alloc_valid(s2_alloc),
+      .alloc_line(s2_line_q),
+      .alloc_fg(s2_fg),
+      .alloc_reg(alloc_reg),
+      .append_valid(s2_append),
+      .append_reg(s2_alloc ? alloc_reg : s2_reg_id_q),
+      .append_fg(s2_fg),
+      .park_entry(park_entry),
+      .consume_valid(s2_consume),
+      .consume_reg(s2_reg_q),
+      .retarget_valid(s2_retarget),
+      .retarget_reg(s2_reg_q),
+      .retarget_line(s2_line_q),
+      .retarget_fg(s2_fg),
+      .evict_done_valid(s2_evict),
+      .evict_done_reg(s2_reg_q),
+      .evict_wb_match(wb_look_match),
+      .evict_wb_id(wb_look_id),
+      .install_done_valid(s2_install),
+      .install_done_reg(s2_reg_q),
+      .wb_count(wb_count),
+      .wb_free_valid(wb_free_valid),
+      .wb_free_id(wb_free_id),
+      .eng_valid(eng_valid),
+      .eng_install(eng_install),
+      .eng_reg(eng_reg),
+      .eng_line(eng_line),
+      .eng_take(s0_eng),
+      .replay_valid(replay_valid),
+      .replay_reg(replay_reg),
+      .replay_entry(replay_entry),
+      .replay_index(replay_index),
+      .replay_take(s0_replay),
+      .park_free(park_free),
+      .regs_free(regs_free),
+      .bg_regs_free(bg_regs_free),
+      .fill_rd_valid(fill_rd_valid),
+      .fill_rd_ready(fill_rd_ready),
+      .fill_rd_line(fill_rd_line),
+      .fill_rd_tag(fill_rd_tag),
+      .fill_beat_valid(drm_map_dmr_valid),
+      .fill_beat_last(drm_map_dmr_last),
+      .fill_beat_tag(drm_map_dmr_tag),
+      .fill_beat_data(drm_map_dmr_data),
+      .fill_addr(s1_reg_q),
+      .fill_data(fill_data)
+  );
+
+  // Dirty victims wait here until their write is answered
+  wire wb_valid;
+  wire wb_ready;
+  wire [LINE_ADDR_W-1:0] wb_line;
+  wire [MLINE_W-1:0] wb_data;
+  wire wb_sent;
+  wire wb_done;
+
+  iol_map_wb #(
+      .DEPTH(WB_DEPTH)
+  ) u_wb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(s2_evict && s2_lvalid_q && s2_line_dirty),
+      .push_line({s2_tag_q, s2_index}),
+      .push_data(s2_line_data),
+      .count(wb_count),
+      .look_line(s2_line_q),
+      .look_match(wb_look_match),
+      .look_id(wb_look_id),
+      .wb_valid(wb_valid),
+      .wb_ready(wb_ready),
+      .wb_line(wb_line),
+      .wb_data(wb_data),
+      .wb_sent(wb_sent),
+      .wb_done(wb_done),
+      .free_valid(wb_free_valid),
+      .free_id(wb_free_id)
+  );
 
   // Count changes
   wire [BLOCK_ID_W-1:0] s2_old_block = s2_old_pfa[PFA_W-1:PFA_BLK_LSB];
@@ -725,7 +902,7 @@ module iol_map (
       .map_query_vcount(map_query_vcount)
   );
 
-  // Responses
+  // Responses, tagged, in execute order
   reg [NCLIENT-1:0] rsp_valid_q;
   reg [TAG_W-1:0] rsp_tag_q;
   reg rsp_mapped_q;
@@ -772,136 +949,6 @@ module iol_map (
   assign map_pwr_rsp_pfa    = rsp_pfa_q;
   assign map_pwr_rsp_ok     = rsp_ok_q;
 
-  // Park misses and release them once their line is installed
-  wire s2_install = s2_valid_q && (s2_kind_q == KIND_INSTALL);
-  integer park_index;
-  integer store_index;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      parked_valid_q <= {NCLIENT{1'b0}};
-      parked_ready_q <= {NCLIENT{1'b0}};
-    end else begin
-      for (park_index = 0; park_index < NCLIENT; park_index = park_index + 1) begin
-        if (s0_replay_take[park_index]) begin
-          parked_valid_q[park_index] <= 1'b0;
-          parked_ready_q[park_index] <= 1'b0;
-        end else if (s2_park && (s2_client_q == park_index[CLIENT_W-1:0])) begin
-          parked_valid_q[park_index] <= 1'b1;
-          parked_ready_q[park_index] <= 1'b0;
-        end else if (s2_install && parked_valid_q[park_index] &&
-                     (parked_op_q[park_index*OP_W+OP_LFN_LSB+SLOT_BITS+:LINE_ADDR_W] == s2_line_q)) begin
-          parked_ready_q[park_index] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (store_index = 0; store_index < NCLIENT; store_index = store_index + 1) begin
-      if (s2_park && (s2_client_q == store_index[CLIENT_W-1:0])) begin
-        parked_op_q[store_index*OP_W+:OP_W] <= s2_op_q;
-      end
-    end
-  end
-
-  // Choose the next line to fill, the miss handler first within a bounded skip
-  wire [NCLIENT-1:0] fill_wait = parked_valid_q & ~parked_ready_q;
-  wire others_wait = |fill_wait[NCLIENT-1:1];
-  reg [CLIENT_W-1:0] fill_client;
-  integer pick_index;
-
-  always @(*) begin
-    fill_client = CLIENT_MIS;
-    for (pick_index = NCLIENT - 1; pick_index >= 1; pick_index = pick_index - 1) begin
-      if (fill_wait[pick_index]) begin
-        fill_client = pick_index[CLIENT_W-1:0];
-      end
-    end
-    if (fill_wait[CLIENT_MIS] && !(others_wait && (eng_skip_q == SKIP_LIMIT))) begin
-      fill_client = CLIENT_MIS;
-    end
-  end
-
-  wire eng_start = (eng_state_q == ENG_IDLE) && (|fill_wait) && !(|parked_ready_q);
-  wire eng_granted = eng_req && !(|replay_req);
-
-  wire fill_rd_ready;
-  wire fill_wb_ready;
-  wire fill_wb_sent;
-  wire fill_data_valid;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eng_state_q <= ENG_IDLE;
-      eng_skip_q  <= 2'd0;
-    end else begin
-      case (eng_state_q)
-        ENG_IDLE: begin
-          if (eng_start) begin
-            eng_state_q <= ENG_EVICT;
-            if (fill_client != CLIENT_MIS) begin
-              eng_skip_q <= 2'd0;
-            end else if (others_wait && (eng_skip_q != SKIP_LIMIT)) begin
-              eng_skip_q <= eng_skip_q + 1'b1;
-            end
-          end
-        end
-        ENG_EVICT: begin
-          if (eng_granted) begin
-            eng_state_q <= ENG_EVICT_WAIT;
-          end
-        end
-        ENG_EVICT_WAIT: begin
-          if (s2_engine_op) begin
-            eng_state_q <= (s2_lvalid_q && s2_line_dirty) ? ENG_WB : ENG_READ;
-          end
-        end
-        ENG_WB: begin
-          if (fill_wb_ready) begin
-            eng_state_q <= ENG_WB_SENT;
-          end
-        end
-        ENG_WB_SENT: begin
-          if (fill_wb_sent) begin
-            eng_state_q <= ENG_READ;
-          end
-        end
-        ENG_READ: begin
-          if (fill_rd_ready) begin
-            eng_state_q <= ENG_DATA;
-          end
-        end
-        ENG_DATA: begin
-          if (fill_data_valid) begin
-            eng_state_q <= ENG_INSTALL;
-          end
-        end
-        ENG_INSTALL: begin
-          if (eng_granted) begin
-            eng_state_q <= ENG_INSTALL_WAIT;
-          end
-        end
-        ENG_INSTALL_WAIT: begin
-          if (s2_engine_op) begin
-            eng_state_q <= ENG_IDLE;
-          end
-        end
-        default: eng_state_q <= ENG_IDLE;
-      endcase
-    end
-  end
-
-  always @(posedge clk) begin
-    if (eng_start) begin
-      eng_line_q <= parked_op_q[fill_client*OP_W+OP_LFN_LSB+SLOT_BITS+:LINE_ADDR_W];
-    end
-    if ((eng_state_q == ENG_EVICT_WAIT) && s2_engine_op) begin
-      eng_wb_line_q <= {s2_tag_q, s2_index};
-      eng_wb_data_q <= s2_line_data;
-    end
-  end
-
   // DRAM traffic
   iol_map_dram #(
       .LOGICAL_FRAMES(LOGICAL_FRAMES)
@@ -913,15 +960,16 @@ module iol_map (
       .reg_base_journal(reg_base_journal),
       .format_start(1'b1),
       .format_done(format_done),
-      .fill_rd_valid(eng_state_q == ENG_READ),
+      .fill_rd_valid(fill_rd_valid),
       .fill_rd_ready(fill_rd_ready),
-      .fill_wb_valid(eng_state_q == ENG_WB),
-      .fill_wb_ready(fill_wb_ready),
-      .fill_line((eng_state_q == ENG_WB) ? eng_wb_line_q : eng_line_q),
-      .fill_wb_data(eng_wb_data_q),
-      .fill_wb_sent(fill_wb_sent),
-      .fill_data_valid(fill_data_valid),
-      .fill_data(fill_data),
+      .fill_rd_tag(fill_rd_tag),
+      .fill_wb_valid(wb_valid),
+      .fill_wb_ready(wb_ready),
+      .fill_line(fill_rd_line),
+      .fill_wb_line(wb_line),
+      .fill_wb_data(wb_data),
+      .fill_wb_sent(wb_sent),
+      .fill_wb_done(wb_done),
       .append_valid(s2_write),
       .append_lfn(s2_lfn),
       .append_word(s2_new_word),
@@ -939,10 +987,6 @@ module iol_map (
       .map_dmw_data(map_dmw_data),
       .map_dmw_strb(map_dmw_strb),
       .map_dmw_last(map_dmw_last),
-      .drm_map_dmr_valid(drm_map_dmr_valid),
-      .drm_map_dmr_data(drm_map_dmr_data),
-      .drm_map_dmr_last(drm_map_dmr_last),
-      .drm_map_dmr_tag(drm_map_dmr_tag),
       .drm_map_dmb_valid(drm_map_dmb_valid),
       .drm_map_dmb_tag(drm_map_dmb_tag)
   );
@@ -951,5 +995,7 @@ module iol_map (
   assign map_err_valid = 1'b0;
   assign map_err_code  = {ERR_CODE_W{1'b0}};
   assign map_err_info  = {ERR_INFO_W{1'b0}};
+
+  wire unused_map = &{1'b0, in_ready};
 
 endmodule

@@ -13,13 +13,14 @@ module iol_map_dram (
     // line fill and write-back
     fill_rd_valid,
     fill_rd_ready,
+    fill_rd_tag,
     fill_wb_valid,
     fill_wb_ready,
     fill_line,
+    fill_wb_line,
     fill_wb_data,
     fill_wb_sent,
-    fill_data_valid,
-    fill_data,
+    fill_wb_done,
     // journal and P2L appends
     append_valid,
     append_lfn,
@@ -39,10 +40,6 @@ module iol_map_dram (
     map_dmw_data,
     map_dmw_strb,
     map_dmw_last,
-    drm_map_dmr_valid,
-    drm_map_dmr_data,
-    drm_map_dmr_last,
-    drm_map_dmr_tag,
     drm_map_dmb_valid,
     drm_map_dmb_tag
 );
@@ -74,9 +71,9 @@ module iol_map_dram (
   localparam DESC_DEPTH = 4;
   localparam DESC_COUNT_W = $clog2(DESC_DEPTH + 1);
 
-  // Request sources
-  localparam [TAG_W-1:0] TAG_FILL = 8'd0;
+  // Write tags
   localparam [TAG_W-1:0] TAG_WRITE = 8'd1;
+  localparam [TAG_W-1:0] TAG_LINE = 8'd2;
   localparam [DLEN_W-1:0] LEN_ONE = 4'd0;
   localparam [DLEN_W-1:0] LEN_LINE = 4'd1;
   localparam [DLEN_W-1:0] LEN_BURST = 4'd15;
@@ -93,13 +90,14 @@ module iol_map_dram (
 
   input fill_rd_valid;
   output fill_rd_ready;
+  input [TAG_W-1:0] fill_rd_tag;
   input fill_wb_valid;
   output fill_wb_ready;
   input [LINE_ADDR_W-1:0] fill_line;
+  input [LINE_ADDR_W-1:0] fill_wb_line;
   input [MLINE_W-1:0] fill_wb_data;
   output fill_wb_sent;
-  output fill_data_valid;
-  output [MLINE_W-1:0] fill_data;
+  output fill_wb_done;
 
   input append_valid;
   input [LFN_W-1:0] append_lfn;
@@ -119,10 +117,6 @@ module iol_map_dram (
   output [DATA_W-1:0] map_dmw_data;
   output [STRB_W-1:0] map_dmw_strb;
   output map_dmw_last;
-  input drm_map_dmr_valid;
-  input [DATA_W-1:0] drm_map_dmr_data;
-  input drm_map_dmr_last;
-  input [TAG_W-1:0] drm_map_dmr_tag;
   input drm_map_dmb_valid;
   input [TAG_W-1:0] drm_map_dmb_tag;
 
@@ -160,7 +154,6 @@ module iol_map_dram (
   reg [JOURNAL_PTR_W-1:0] journal_ptr_q;
   reg append_p2l_phase_q;
 
-  wire [DRAM_ADDR_W-1:0] line_addr = l2p_base + {{(DRAM_ADDR_W - LINE_ADDR_W - 6) {1'b0}}, fill_line, 6'd0};
   wire [DRAM_ADDR_W-1:0] journal_addr = journal_base + {{(DRAM_ADDR_W - JOURNAL_PTR_W - 4) {1'b0}}, journal_ptr_q[JOURNAL_PTR_W-1:1], 5'd0};
   wire [DRAM_ADDR_W-1:0] p2l_addr = p2l_base + {{(DRAM_ADDR_W - PFA_W - 2) {1'b0}}, head_pfa[PFA_W-1:3], 5'd0};
 
@@ -217,6 +210,9 @@ module iol_map_dram (
   wire sel_rd = pick[1];
   wire sel_append = pick[2];
   wire sel_format = pick[3];
+
+  wire [LINE_ADDR_W-1:0] req_line = sel_wb ? fill_wb_line : fill_line;
+  wire [DRAM_ADDR_W-1:0] line_addr = l2p_base + {{(DRAM_ADDR_W - LINE_ADDR_W - 6) {1'b0}}, req_line, 6'd0};
 
   reg dmq_write;
   reg [DRAM_ADDR_W-1:0] dmq_addr;
@@ -311,8 +307,7 @@ module iol_map_dram (
 
   // Count writes in flight
   wire write_fire = dmq_fire && dmq_write;
-  wire write_done = drm_map_dmb_valid && (drm_map_dmb_tag == TAG_WRITE);
-  wire fill_beat = drm_map_dmr_valid && (drm_map_dmr_tag == TAG_FILL);
+  wire write_done = drm_map_dmb_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -328,7 +323,7 @@ module iol_map_dram (
   assign map_dmq_write = dmq_write;
   assign map_dmq_addr  = dmq_addr;
   assign map_dmq_len   = dmq_len;
-  assign map_dmq_tag   = dmq_write ? TAG_WRITE : TAG_FILL;
+  assign map_dmq_tag   = sel_rd ? fill_rd_tag : (sel_wb ? TAG_LINE : TAG_WRITE);
   assign fill_rd_ready = drm_map_dmq_ready && sel_rd;
   assign fill_wb_ready = drm_map_dmq_ready && sel_wb;
 
@@ -400,34 +395,6 @@ module iol_map_dram (
   assign map_dmw_last  = beat_last;
   assign fill_wb_sent  = desc_pop && (out_kind == KIND_LINE);
 
-  // Collect the fill beats
-  reg fill_half_q;
-  reg fill_data_valid_q;
-  reg [MLINE_W-1:0] fill_data_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fill_half_q <= 1'b0;
-      fill_data_valid_q <= 1'b0;
-    end else begin
-      fill_data_valid_q <= fill_beat && drm_map_dmr_last;
-      if (fill_beat) begin
-        fill_half_q <= !drm_map_dmr_last;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (fill_beat) begin
-      if (fill_half_q) begin
-        fill_data_q[MLINE_W-1:DATA_W] <= drm_map_dmr_data;
-      end else begin
-        fill_data_q[DATA_W-1:0] <= drm_map_dmr_data;
-      end
-    end
-  end
-
-  assign fill_data_valid = fill_data_valid_q;
-  assign fill_data = fill_data_q;
+  assign fill_wb_done = drm_map_dmb_valid && (drm_map_dmb_tag == TAG_LINE);
 
 endmodule
