@@ -11,3 +11,4 @@ dv/sva/iol_host_chk.sv
 dv/sva/iol_miss_chk.sv
 dv/sva/iol_power_chk.sv
 dv/sva/iol_gc_chk.sv
+dv/sva/iol_release_chk.sv
