@@ -2,6 +2,7 @@
 -f rtl/common/common.f
 rtl/map/iol_map_count.v
 rtl/map/iol_map_dram.v
+rtl/map/iol_map_in.v
 rtl/map/iol_map_miss.v
 rtl/map/iol_map_wb.v
 rtl/map/iol_map.v

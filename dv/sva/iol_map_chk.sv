@@ -223,6 +223,9 @@ bind iol_map iol_map_chk #(
     .MAP_LINES(MAP_LINES)
 ) u_iol_map_chk (
     .*,
+    .take(u_in.take),
+    .in_ready(u_in.in_ready),
+    .unres_q(u_in.unres_q),
     .reg_valid(u_miss.valid_q),
     .reg_free_now(u_miss.free_now),
     .reg_bg_used(u_miss.bg_used_q),

@@ -271,13 +271,6 @@ module iol_map (
   localparam WB_ID_W = $clog2(WB_DEPTH);
   localparam WB_COUNT_W = $clog2(WB_DEPTH + 1);
 
-  // Accepted operations not yet resolved in the execute stage
-  localparam IN_DEPTH = 4;
-  localparam IN_COUNT_W = $clog2(IN_DEPTH + 1);
-  localparam UNRES_W = 4;
-  localparam [IN_COUNT_W-1:0] IN_LIMIT = IN_DEPTH;
-  localparam [1:0] SKIP_LIMIT = 2'd3;
-
   // Downstream queues
   localparam JOB_DEPTH = 8;
   localparam JOB_COUNT_W = $clog2(JOB_DEPTH + 1);
@@ -357,111 +350,42 @@ module iol_map (
     mis_map_tag
   };
 
-  // Accept from one client per cycle, in the granted order
-  reg [NCLIENT-1:0] grant_q;
-  wire [NCLIENT-1:0] port_take = port_valid & grant_q;
-  wire take = |port_take;
-  wire take_bg = |port_take[NCLIENT-1:1];
-  reg [CLIENT_W-1:0] take_client;
-  integer take_index;
-
-  always @(*) begin
-    take_client = CLIENT_MIS;
-    for (take_index = 1; take_index < NCLIENT; take_index = take_index + 1) begin
-      if (grant_q[take_index]) begin
-        take_client = take_index[CLIENT_W-1:0];
-      end
-    end
-  end
-
-  assign map_mis_ready = grant_q[CLIENT_MIS];
-  assign map_pgw_ready = grant_q[CLIENT_PGW];
-  assign map_gc_ready  = grant_q[CLIENT_GC];
-  assign map_pwr_ready = grant_q[CLIENT_PWR];
-
-  wire in_ready;
+  // Grant one client per cycle into one queue
+  wire [NCLIENT-1:0] port_ready;
   wire in_valid;
   wire in_pop;
   wire [PARK_W-1:0] in_head;
-  wire [IN_COUNT_W-1:0] in_count;
-
-  iol_fifo #(
-      .WIDTH(PARK_W),
-      .DEPTH(IN_DEPTH)
-  ) u_in_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(take),
-      .in_ready(in_ready),
-      .in_data({take_client, port_op[take_client*OP_W+:OP_W]}),
-      .out_valid(in_valid),
-      .out_ready(in_pop),
-      .out_data(in_head),
-      .count(in_count)
-  );
-
-  // Every accepted operation holds a park entry and a miss register until it
-  // resolves, so the execute stage never finds either one missing.
   wire [PCOUNT_W-1:0] park_free;
   wire [RCOUNT_W-1:0] regs_free;
   wire [RCOUNT_W-1:0] bg_regs_free;
-  reg [UNRES_W-1:0] unres_q;
-  reg [UNRES_W-1:0] unres_bg_q;
   wire s2_resolve;
   wire s2_resolve_bg;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      unres_q    <= {UNRES_W{1'b0}};
-      unres_bg_q <= {UNRES_W{1'b0}};
-    end else begin
-      unres_q <= unres_q + {{(UNRES_W - 1) {1'b0}}, take} - {{(UNRES_W - 1) {1'b0}}, s2_resolve};
-      unres_bg_q <= unres_bg_q + {{(UNRES_W - 1) {1'b0}}, take_bg} -
-          {{(UNRES_W - 1) {1'b0}}, s2_resolve_bg};
-    end
-  end
-
-  wire [UNRES_W-1:0] unres_after = unres_q + {{(UNRES_W - 1) {1'b0}}, take};
-  wire [UNRES_W-1:0] unres_bg_after = unres_bg_q + {{(UNRES_W - 1) {1'b0}}, take_bg};
-  wire room_fifo = ({1'b0, in_count} + {{IN_COUNT_W{1'b0}}, take}) < {1'b0, IN_LIMIT};
-  wire room_any = ready_q && room_fifo && (park_free > {{(PCOUNT_W - UNRES_W) {1'b0}}, unres_after}) &&
-      (regs_free > {{(RCOUNT_W - UNRES_W) {1'b0}}, unres_after});
-  wire room_bg = room_any && (bg_regs_free > {{(RCOUNT_W - UNRES_W) {1'b0}}, unres_bg_after});
-
-  // Grant the next cycle, the miss handler first within a bounded skip
-  reg [1:0] skip_q;
-  wire [NCLIENT-2:0] bg_want = port_valid[NCLIENT-1:1] & {(NCLIENT - 1) {room_bg}};
-  wire mis_pick = port_valid[CLIENT_MIS] && room_any && !((|bg_want) && (skip_q == SKIP_LIMIT));
-  wire [NCLIENT-2:0] rr_grant;
-
-  iol_rr_arb #(
-      .N(NCLIENT - 1)
-  ) u_rr_arb (
+  iol_map_in #(
+      .OP_W(OP_W),
+      .PCOUNT_W(PCOUNT_W),
+      .RCOUNT_W(RCOUNT_W)
+  ) u_in (
       .clk(clk),
       .rst_n(rst_n),
-      .req(bg_want),
-      .advance(!mis_pick && (|bg_want)),
-      .grant(rr_grant)
+      .map_ready(ready_q),
+      .port_valid(port_valid),
+      .port_op(port_op),
+      .port_ready(port_ready),
+      .in_valid(in_valid),
+      .in_head(in_head),
+      .in_pop(in_pop),
+      .park_free(park_free),
+      .regs_free(regs_free),
+      .bg_regs_free(bg_regs_free),
+      .resolve(s2_resolve),
+      .resolve_bg(s2_resolve_bg)
   );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      grant_q <= {NCLIENT{1'b0}};
-      skip_q  <= 2'd0;
-    end else begin
-      if (mis_pick) begin
-        grant_q <= {{(NCLIENT - 1) {1'b0}}, 1'b1};
-        if ((|bg_want) && (skip_q != SKIP_LIMIT)) begin
-          skip_q <= skip_q + 1'b1;
-        end
-      end else begin
-        grant_q <= {rr_grant, 1'b0};
-        if (|bg_want) begin
-          skip_q <= 2'd0;
-        end
-      end
-    end
-  end
+  assign map_mis_ready = port_ready[CLIENT_MIS];
+  assign map_pgw_ready = port_ready[CLIENT_PGW];
+  assign map_gc_ready  = port_ready[CLIENT_GC];
+  assign map_pwr_ready = port_ready[CLIENT_PWR];
 
   // Pipeline registers
   reg s1_valid_q;
@@ -995,7 +919,5 @@ module iol_map (
   assign map_err_valid = 1'b0;
   assign map_err_code  = {ERR_CODE_W{1'b0}};
   assign map_err_info  = {ERR_INFO_W{1'b0}};
-
-  wire unused_map = &{1'b0, in_ready};
 
 endmodule
