@@ -523,7 +523,11 @@ Sequence table   2_0000_0000h    8 bytes per LFN (3.5 GiB at the product size), 
 
 Every mapping update appends a journal entry: the LFN in bytes 3:0, the new
 L2P word in bytes 7:4 and the sequence number of the new copy in bytes 15:8.
-Entries are written in update order and the ring wraps. The P2L entry of a
+Entries are written in update order and the ring wraps. Updates of one mapping
+line (16 consecutive LFNs) are journaled in the order they were issued inside
+the bridge. Updates of different lines can be journaled in another order,
+because an update whose line misses the mapping cache waits for its line while
+updates of other lines go on. The P2L entry of a
 physical frame is the LFN written there, and it is a hint only: a frame is valid
 only when the L2P entry of that LFN points back at it.
 

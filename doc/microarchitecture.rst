@@ -415,7 +415,75 @@ the entry unconditionally. ``MOP_CAS`` writes it only if it still holds
 from the old block to the new one in the same step, appends a journal entry and
 writes the frame's P2L entry. Every valid-count or reader-count change is sent
 to the block manager on ``map_blk_vc`` with the block's new valid count and
-whether both counts are zero. Host-class lookups (miss handler) go first.
+whether both counts are zero.
+
+Mapping cache
+~~~~~~~~~~~~~
+
+The mapping cache is direct-mapped. A line holds 16 L2P entries (64 bytes) and
+sits at index ``line mod MAP_LINES``. A three-stage pipeline (select and RAM
+read, compare, execute) takes one operation per cycle and never stalls on a
+miss.
+
+The mapping accepts one client operation per cycle. You get ``map_*_ready``
+one cycle after the mapping has seen your valid, and the miss handler is
+granted first unless a background client has waited through three grants.
+Accepted operations enter a four-entry queue (``u_in``) in acceptance order, and that
+order is the order in which operations on one line take effect. Each accepted
+operation holds a park entry and a miss register until it resolves in the
+execute stage, so the ports stop accepting before either runs out.
+
+An operation that misses takes one of 24 miss registers (``u_miss``). The
+register holds the line address, the class of the operation that took it, and
+the chain of operations parked behind it, and it owns the line's cache slot
+until that chain has run. Any operation that meets a register on its slot
+parks at the tail of the chain, whether it would hit or not. Hits and
+operations on other slots go on meanwhile. At most eight registers are taken
+by the page writer, the collector and the power-loss unit, so a miss-handler
+lookup always finds one of the other sixteen.
+
+=============== ===============================================================
+State           Action
+=============== ===============================================================
+EVICT           waits for a pipeline slot and room in the write-back buffer
+EVICT_WAIT      the eviction runs, the slot is invalidated and a dirty victim
+                goes to the write-back buffer
+READ            waits until no write-back of the line is pending, then reads it
+DATA            waits for the two beats of the line read
+INSTALL         waits for a pipeline slot
+INSTALL_WAIT    the line is written as clean
+REPLAY          the chain runs, oldest first, one operation per cycle
+=============== ===============================================================
+
+A register is freed in the cycle after the last operation of its chain has
+executed. Replays are issued speculatively from a cursor, and only an executed
+replay leaves the chain. A replayed operation whose line is not the installed
+one (two lines on one slot) turns the register to its own line, and the
+replays behind it are dropped and run again after the next install.
+
+Line reads of registers that hold a miss-handler operation carry the
+host-class bit (tag bit 7) to the DRAM port. They go ahead of the other
+background reads there, take no read-data credit and use sixteen read IDs of
+their own. A background register becomes host-class when a miss-handler
+operation parks behind it.
+
+Dirty victims wait in an eight-line write-back buffer (``u_wb``) until their
+write is answered. Lines are written in buffer order with tag 2. A register
+whose line is in the buffer does not read DRAM until that line's write
+response has arrived, so no read of a line passes its pending write.
+
+Responses return in execute order, one per cycle, with the client's tag.
+Operations on different lines can therefore be answered out of request order.
+Every client keeps at most one unanswered operation per tag, and matches
+responses by tag.
+
+With a DRAM round trip of 100 cycles, 64 lookups of distinct lines that all
+miss finish in 463 cycles, with 24 line reads in flight (``make test
+TESTS=map_rate``). The target is about 64 x 120 / 16 = 480 cycles.
+
+The checkpoint writer does not yet read L2P lines through the mapping. Note
+that an operation that meets a pending write-back waits for the write response
+instead of taking the line from the buffer.
 
 The block manager hands out pages of the open block of each stream and die,
 erases blocks whose counts are both zero once they are closed, keeps the free
