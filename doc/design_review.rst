@@ -214,3 +214,40 @@ garbage collector and power-loss rules added DR-13 to DR-17.
      - For a resident frame every valid cache line wins over the NAND data, and
        only beats that no valid line covers are poisoned, as in a fill.
      - ``top_dr17_resident_uncorr`` in ``make test-long`` passes (16 of 16 source blocks collected, 808 uncorrectable reads, no poisoned read beat). A clean frame with lines missing is still copied from NAND alone, so its valid lines take the poison (known issue)
+   * - DR-18
+     - The evictor cleans F (mapped at P0) to P1. The update of F to P1 waits
+       behind miss-handler lookups at the mapping while the page writer clears
+       F's dirty bits. F's way is replaced, a new read of F looks up P0 ahead of
+       the update and fills old data as clean. A GC merge has the same window.
+     - high
+     - The page writer and the collector clear dirty bits and CLEANING, and
+       release a pin, only after the mapping has answered the frame's update or
+       CAS. Operations on one mapping line take effect in the order the mapping
+       accepted them, across all clients.
+     - ``iol_release_chk`` (bound at the top level) in every top-level test;
+       ``map_seed1``, ``map_lines16`` and ``map_lines32`` check every answer
+       against a model applied in acceptance order
+   * - DR-19
+     - Mapping line B, dirty and holding F to P1, is evicted while its write
+       waits for the DRAM port. A lookup of F misses, reads B from DRAM ahead of
+       the write and returns P0, and the stale line later overwrites the new one.
+       A checkpoint copy reading DRAM takes the same stale line.
+     - high
+     - Dirty victims wait in a write-back buffer until their write is answered,
+       and a line whose write-back is pending is not read from DRAM until then.
+       The checkpoint writer does not read through the mapping yet.
+     - ``map_wb_hold`` (write responses held 300 to 600 cycles, 1,274 fills
+       waited for their own write-back); the unit's DRAM model fails any read of
+       a line with an unanswered write
+   * - DR-20
+     - GC holds most miss registers and 64 host reads all miss the mapping cache.
+       The last read's die has just resumed a GC program, so its lookup wait of
+       about 3,800 cycles plus tSUS + MRR + tR exceeds the read-miss bound.
+     - high
+     - 24 miss registers, at most 8 for background clients. Miss-handler
+       lookups are granted first and their line reads are host-class at the
+       DRAM port.
+     - ``map_rate`` (64 lookups that all miss finish in 463 cycles against about
+       480). ``top_dr10_read_around`` in ``make test-long`` still fails, with a
+       worst read of 9,039 cycles against the harness's 8,900 (it was 9,593
+       before), and is a known issue
