@@ -224,9 +224,11 @@ garbage collector and power-loss rules added DR-13 to DR-17.
        release a pin, only after the mapping has answered the frame's update or
        CAS. Operations on one mapping line take effect in the order the mapping
        accepted them, across all clients.
-     - ``iol_release_chk`` (bound at the top level) in every top-level test;
-       ``map_seed1``, ``map_lines16`` and ``map_lines32`` check every answer
-       against a model applied in acceptance order
+     - ``iol_release_chk``, bound at the top level, held in ``top_eviction``,
+       ``top_flush``, ``top_power_fail``, ``top_program_fail``,
+       ``top_dr3_gc_pin`` and ``top_media_poison``. ``map_seed1``,
+       ``map_lines16`` and ``map_lines32`` check every answer against a model
+       applied in acceptance order
    * - DR-19
      - Mapping line B, dirty and holding F to P1, is evicted while its write
        waits for the DRAM port. A lookup of F misses, reads B from DRAM ahead of
