@@ -39,9 +39,10 @@ garbage collector and power-loss rules added DR-13 to DR-17.
        before the copy reads it. A hit's DRAM read can also race the replacement's
        write of the same line.
      - high
-     - GC copies only frames with every line valid and no fill pending, and pins the
-       way until its last read. The DRAM port holds a write behind an in-flight read
-       of the same line, as well as a read behind a write.
+     - GC copies from the cache only a clean frame with no fill pending, and pins
+       the way until its program has succeeded and its CAS is done. The DRAM port
+       holds a write behind an in-flight read of the same line, as well as a read
+       behind a write.
      - ``top_dr3_gc_pin`` (passes) and ``dram_seed1`` (the DRAM model refuses a read over a write in flight and the reverse); ``make model`` (host_line, copy path)
    * - DR-4
      - A fill takes F's address from L2P, GC then moves F and the old block is erased
@@ -212,5 +213,8 @@ garbage collector and power-loss rules added DR-13 to DR-17.
        the dirty line's, including beats the cache held correctly.
      - medium
      - For a resident frame every valid cache line wins over the NAND data, and
-       only beats that no valid line covers are poisoned, as in a fill.
-     - ``top_dr17_resident_uncorr`` in ``make test-long`` passes (16 of 16 source blocks collected, 808 uncorrectable reads, no poisoned read beat). A clean frame with lines missing is still copied from NAND alone, so its valid lines take the poison (known issue)
+       only beats that no valid line covers are poisoned, as in a fill. A clean
+       frame is pinned whatever its valid mask, a partly dirty one is merged under
+       CLEANING, and a frame with a fill pending is probed again once the fill has
+       closed.
+     - ``gc_seed1``, ``gc_disturb`` and ``gc_small`` (partly valid clean frames copied over their valid lines, frames with a fill pending merged once it closed); ``dir_sets4_seed1`` (pins of partly valid ways); ``top_dr17_resident_uncorr`` in ``make test-long`` (not run on this RTL)

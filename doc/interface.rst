@@ -205,6 +205,9 @@ uncorrectable or fails its CRC, unless a valid line or a written byte of the
 cache covers it. A
 read-around returns SLVERR on such a beat as well. Poison is written back to
 NAND with the frame, so it survives cleaning, relocation and eviction.
+Garbage collection follows the same rule. When it relocates a frame that is
+resident in the cache, every valid line is taken from the cache, and only
+beats that no valid line covers are poisoned if the NAND copy is lost.
 
 A read miss whose mapping is stale on four NAND reads in a row (the spare
 beats name another LFN, or the page is erased) gives up: every beat of the

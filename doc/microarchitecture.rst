@@ -137,7 +137,7 @@ Flag            Meaning
                 that were invalid at commit are refused
 ``CLEANING``    a cleaning or GC merge owns the frame
 ``REDIRTY``     a host write or a fill close dirtied a line while ``CLEANING``
-``PINNED``      a GC copy is reading the frame from the cache
+``PINNED``      a GC copy takes the frame's valid lines from the cache
 ``POISON``      the frame has poisoned beats in the DRAM poison map
 =============== ===================================================================
 
@@ -187,7 +187,7 @@ Code                From     Action and response
 ``DOP_CLEAN_DONE``  pgw, GC  by set and way: clears ``CLEANING``; clears the dirty mask unless ``REDIRTY``
                              is set or ``DFLAG_KEEP_DIRTY`` is given; clears ``REDIRTY``.
 ``DOP_PROBE``       GC       by LFN: returns presence, way, masks and flags; with ``DFLAG_PIN`` pins the
-                             way if all lines are valid, it is clean and has no flag set.
+                             way if it is clean and has no flag set other than ``POISON``.
 ``DOP_UNPIN``       GC       by set and way: clears ``PINNED``.
 ``DOP_RELOAD``      power    installs a frame with the given valid and dirty masks (recovery).
 ``DOP_FLUSH_SCAN``  evictor  set in ``lfn``: as ``CLEAN_PICK``, but answers ``DRSP_DECLINED`` when the only
@@ -200,7 +200,8 @@ The following details complete the table.
   for their fill. It counts as a dirty line, makes the frame dirty, survives
   ``DOP_CLEAN_DONE``, and is reported in ``dmask``.
 * ``POISON`` blocks neither replacement nor cleaning. The other five flags
-  block both, and ``DFLAG_PIN`` pins only a way with no flag at all.
+  block both, and ``DFLAG_PIN`` pins only a way that none of them is set on.
+  The valid mask does not matter, so a partly valid clean frame is pinned too.
 * ``DOP_FLUSH_SCAN`` answers ``DRSP_DECLINED`` whenever the set has dirty ways
   but each of them carries a blocking flag, so that a flush also waits for a
   cleaning or merge in progress.
@@ -596,11 +597,22 @@ on the victim address.
 Probe result                             Data           vmask  Sequence  Directory
 ======================================== ============== ====== ========= ===================
 absent                                   NAND           none   source    none
-clean, all lines valid, no flag          cache way      all    source    pinned until done
-clean with lines missing, or flagged     NAND           none   source    none
+clean, no flag but ``POISON``            cache lines    valid  source    pinned until done
+                                         over NAND      mask
+``FILLQ`` or ``FILLING`` set             none until the                   probed again every
+                                         fill closes                      32 cycles
 dirty, no blocking flag                  cache lines    valid  fresh     ``CLEANING`` set by
                                          over NAND      mask             ``DOP_CLEAN_START``
+``CLEANING`` set by the evictor          NAND           none   source    none
 ======================================== ============== ====== ========= ===================
+
+A copy of a resident frame takes every line in its valid mask from the cache
+way and reads only the other lines from NAND. A pinned copy carries the way's
+``POISON`` flag in ``gc_job_poison``, so that the page writer keeps the poison of
+those lines. A frame whose fill is still pending is not copied until the fill
+has closed, because its valid lines are known only then. A frame that the
+evictor is cleaning is copied from NAND alone. Its dirty lines go to NAND with
+the cleaning, whose mapping update replaces the copy or makes its CAS fail.
 
 A dirty frame is cleaned by the collector itself on the GC stream, so the GC
 reserve serves it. After ``DOP_CLEAN_START`` sets ``CLEANING``, the context
@@ -612,7 +624,7 @@ sends ``DOP_CLEAN_DONE`` with ``DFLAG_KEEP_DIRTY`` and releases its reader count
 A clean start answered ``DRSP_ABSENT`` or ``DRSP_REFUSED`` falls back to a copy
 from NAND. A job without ``gc_job_clean`` gets no directory operation from the
 page writer. A pinned way is unpinned with ``DOP_UNPIN`` after its
-``pgw_gc_done``.
+``pgw_gc_done``, which the page writer sends once the CAS has been answered.
 
 Jobs go to the page writer in bursts of up to one page pair (eight frames) from
 one victim, because the page writer closes its open GC page pair as soon as a
@@ -643,15 +655,14 @@ Rules
    reader count raised by the mapping check covers the NAND reads, the frame's
    valid count covers the time up to its CAS, and the block manager holds the
    victim until ``gc_vic_done``.
-6. For a merge whose NAND source is uncorrectable after every retry level, the
-   page writer poisons only the beats that no valid cache line covers (DR-17).
+6. For a copy of a resident frame, pinned or merged, whose NAND source is
+   uncorrectable after every retry level, the page writer poisons only the
+   beats that no valid cache line covers (DR-17). The pin or ``CLEANING`` is
+   held across the reads of those lines and until the CAS is answered.
 
 Limitations
 ~~~~~~~~~~~
 
-* A clean resident frame with lines missing is copied from NAND alone. If its
-  source is uncorrectable, the copy is poisoned in lines that the cache still
-  holds clean, and those lines read as poisoned once the way is replaced.
 * A relocation whose spare beats are uncorrectable or fail the CRC cannot keep
   its source's sequence number and takes a fresh one. If its CAS then loses to
   a cleaning, the stale copy carries a newer number than the winner until the

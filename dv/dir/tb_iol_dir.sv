@@ -293,6 +293,7 @@ module tb_iol_dir;
   int             lines_expected;
   int             frames_expected;
   int             seen_redirty_close;
+  int             seen_partial_pin;
   int             run_cycles;
   bit             reset_seen;
 
@@ -587,8 +588,9 @@ module tb_iol_dir;
           e.code = DRSP_ABSENT;
         end else begin
           way_t w = m_way[set][hit];
-          if (op.flags[DFLAG_PIN] && (&w.vmask) && w.dmask == 0 && w.flags == 0) begin
+          if (op.flags[DFLAG_PIN] && w.dmask == 0 && (w.flags & BUSY_FLAGS) == 0) begin
             m_way[set][hit].flags[WFLAG_PINNED] = 1;
+            if (!(&w.vmask)) seen_partial_pin++;
           end
           e.code = DRSP_DONE;
           report(e, set, hit);
@@ -1206,8 +1208,8 @@ module tb_iol_dir;
              seen_rsp[DOP_FLUSH_SCAN][DRSP_DECLINED], seen_rsp[DOP_CLEAN_START][DRSP_DONE],
              seen_rsp[DOP_CLEAN_START][DRSP_REFUSED]);
     $display(
-        "fills %0d (%0d redirty), probes %0d, reloads %0d, demands %0d, same-set neighbours %0d, resets %0d",
-        seen_rsp[DOP_FILL_CLOSE][DRSP_DONE], seen_redirty_close, seen_rsp[DOP_PROBE][DRSP_DONE],
+        "fills %0d (%0d redirty), probes %0d (%0d pins of partly valid ways), reloads %0d, demands %0d, same-set neighbours %0d, resets %0d",
+        seen_rsp[DOP_FILL_CLOSE][DRSP_DONE], seen_redirty_close, seen_rsp[DOP_PROBE][DRSP_DONE], seen_partial_pin,
         seen_rsp[DOP_RELOAD][DRSP_DONE], seen_demand, seen_bypass, resets_done);
     if (seen_rsp[DOP_HREAD][DRSP_HIT] == 0 || seen_rsp[DOP_HREAD][DRSP_MISS] == 0 ||
         seen_rsp[DOP_HWRITE][DRSP_HIT] == 0 || seen_rsp[DOP_HWRITE][DRSP_MISS] == 0 ||
@@ -1220,6 +1222,7 @@ module tb_iol_dir;
         seen_rsp[DOP_CLEAN_DONE][DRSP_DONE] == 0 || seen_demand == 0 || seen_redirty_close == 0 ||
         seen_event[MEV_PART_MERGE] == 0 || seen_event[MEV_READ_WAIT] == 0 ||
         seen_rsp[DOP_CLEAN_START][DRSP_DONE] == 0 || seen_rsp[DOP_UNPIN][DRSP_DONE] == 0 ||
+        seen_partial_pin == 0 ||
         seen_rsp[DOP_FLUSH_SCAN][DRSP_DECLINED] == 0 || seen_rsp[DOP_RELOAD][DRSP_DONE] == 0)) begin
       fail("some result kinds never occurred");
     end

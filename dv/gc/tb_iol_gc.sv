@@ -284,6 +284,7 @@ module tb_iol_gc;
   bit frame_left[int];
   bit frame_done[int];
   bit frame_pinned_job[int];
+  bit frame_fill_pending[int];
   bit frame_clean_job[int];
   logic [LINE_MASK_W-1:0] frame_job_vmask[int];
   int kind_count[KINDS];
@@ -354,7 +355,8 @@ module tb_iol_gc;
                 K_FULL_DIRTY: entry.dmask = ALL_LINES;
                 K_BUSY: begin
                   entry.dmask = 64'h10;
-                  entry.flags[($urandom%2)?WFLAG_FILLQ : WFLAG_CLEANING] = 1'b1;
+                  frame_fill_pending[lfn] = $urandom % 2;
+                  entry.flags[frame_fill_pending[lfn]?WFLAG_FILLQ : WFLAG_CLEANING] = 1'b1;
                 end
                 default: ;
               endcase
@@ -552,9 +554,14 @@ module tb_iol_gc;
       DOP_PROBE: begin
         check(gc_dop_flags[DFLAG_PIN], "probe asks for a pin");
         if (!present) rsp.code = DRSP_ABSENT;
-        else if (&dir[lfn].vmask && dir[lfn].dmask == 0 && dir[lfn].flags == 0) begin
+        else if (dir[lfn].dmask == 0 && !busy_flags(dir[lfn].flags)) begin
           dir[lfn].flags[WFLAG_PINNED] = 1'b1;
           rsp.flags = dir[lfn].flags;
+        end else if ((dir[lfn].flags[WFLAG_FILLQ] || dir[lfn].flags[WFLAG_FILLING]) && chance(30)) begin
+          // The pending fill closes after this answer and makes its lines valid
+          dir[lfn].flags[WFLAG_FILLQ] = 1'b0;
+          dir[lfn].flags[WFLAG_FILLING] = 1'b0;
+          dir[lfn].vmask = dir[lfn].vmask | dir[lfn].dmask | {$urandom, $urandom};
         end
       end
       DOP_CLEAN_START: begin
@@ -730,7 +737,7 @@ module tb_iol_gc;
     check(gc_job_src_valid && gc_job_src_pfa == frame_src[lfn], "job names the victim address");
     check(gc_job_die == gc_job_src_pfa[PFA_DIE_LSB+:DIE_W], "job stays on the victim's die");
     frame_clean_job[lfn]  = gc_job_clean;
-    frame_pinned_job[lfn] = !gc_job_clean && gc_job_vmask == ALL_LINES;
+    frame_pinned_job[lfn] = !gc_job_clean && gc_job_vmask != '0;
     frame_job_vmask[lfn]  = gc_job_vmask;
     if (gc_job_clean) begin
       check(dir.exists(lfn) && dir[lfn].gc_cleaning, "merge holds CLEANING");
@@ -742,14 +749,18 @@ module tb_iol_gc;
     end else begin
       bit seq_known = !nand_uncorr[frame_src[lfn]] && !nand_bad_crc[frame_src[lfn]];
       check(gc_job_seq_valid == seq_known, "relocation keeps a readable source number");
-      check(!gc_job_poison, "only a merge reads the poison map");
       check(!seq_known || gc_job_seq == nand_seq[frame_src[lfn]],
             "relocation carries its source number");
-      if (gc_job_vmask == ALL_LINES) begin
+      if (gc_job_vmask != '0) begin
         check(dir.exists(lfn) && dir[lfn].flags[WFLAG_PINNED], "cache copy holds a pin");
         check(dir.exists(lfn) && gc_job_way == dir[lfn].way, "cache copy names the pinned way");
+        check(dir.exists(lfn) && (gc_job_vmask & ~dir[lfn].vmask) == '0,
+              "cache copy takes only valid lines");
+        check(dir.exists(lfn) && gc_job_poison == dir[lfn].flags[WFLAG_POISON],
+              "cache copy passes the way's poison flag");
       end else begin
-        check(gc_job_vmask == '0, "NAND relocation takes no line from the cache");
+        check(!gc_job_poison, "a copy from NAND alone reads no poison map");
+        check(!(dir.exists(lfn) && dir[lfn].flags[WFLAG_PINNED]), "a copy from NAND alone holds no pin");
       end
     end
     job.lfn   = lfn;
@@ -881,8 +892,19 @@ module tb_iol_gc;
       if (!moved) continue;
       case (kind)
         K_CLEAN_FULL:
-        check(frame_pinned_job[lfn] || dir[lfn].flags[WFLAG_POISON], $sformatf(
+        check(frame_pinned_job[lfn] && frame_job_vmask[lfn] == ALL_LINES, $sformatf(
               "clean resident LFN %0d copied from the cache", lfn));
+        K_CLEAN_PART:
+        check(frame_pinned_job[lfn] && frame_job_vmask[lfn] == dir[lfn].vmask, $sformatf(
+              "partly valid clean LFN %0d copied over its valid lines", lfn));
+        K_BUSY:
+        if (frame_fill_pending[lfn]) begin
+          check(frame_clean_job[lfn] && frame_job_vmask[lfn] == dir[lfn].vmask, $sformatf(
+                "LFN %0d merged once its fill closed", lfn));
+        end else begin
+          check(!frame_clean_job[lfn] && frame_job_vmask[lfn] == '0, $sformatf(
+                "LFN %0d cleaned by another agent relocated from NAND", lfn));
+        end
         K_MERGE, K_RESIDENT_UNCORR:
         check(frame_clean_job[lfn] && frame_job_vmask[lfn] == dir[lfn].vmask, $sformatf(
               "partly dirty LFN %0d merged over its valid lines", lfn));

@@ -98,8 +98,6 @@ module iol_gc_chk #(
   // A job hands over the reader count, and only a merge takes a fresh number
   assert property (@(posedge clk) disable iff (!rst_n) gc_job_valid |-> gc_job_src_valid);
   assert property (@(posedge clk) disable iff (!rst_n) gc_job_valid && gc_job_clean |-> !gc_job_seq_valid);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      gc_job_valid && !gc_job_clean |-> gc_job_vmask == '0 || gc_job_vmask == '1);
 
   // A frame enters a context only when no other context holds its LFN
   assert property (@(posedge clk) disable iff (!rst_n) emit_go |-> !emit_duplicate && !(&frame_busy));
@@ -138,6 +136,7 @@ module iol_gc_frame_chk (
     input logic [3:0] state_q,
     input logic pinned_q,
     input logic clean_q,
+    input logic poison_q,
     input logic [63:0] vmask_q,
     input logic done_match,
     input logic dop_req,
@@ -150,9 +149,10 @@ module iol_gc_frame_chk (
   localparam logic [3:0] FS_UNPIN = 4'd9;
   localparam logic [3:0] DOP_CLEAN_DONE = 4'd6;
 
-  // A pinned copy is never cleaned and copies every line from the cache
+  // Only a pinned or cleaned way gives lines or poison to the copy
   assert property (@(posedge clk) disable iff (!rst_n) pinned_q |-> !clean_q);
-  assert property (@(posedge clk) disable iff (!rst_n) state_q == FS_JOB && pinned_q |-> vmask_q == '1);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == FS_JOB && !pinned_q && !clean_q |-> vmask_q == '0 && !poison_q);
   assert property (@(posedge clk) disable iff (!rst_n)
       dop_req && dop_code == DOP_CLEAN_DONE |-> !pinned_q && clean_q);
 

@@ -952,7 +952,7 @@ module iol_dir (
             report_s2 = 1'b1;
             way_s2 = hit_way_s2;
             word_new_s2 = hit_word_s2;
-            if (s2_flags_q[DFLAG_PIN] && (&hit_vmask) && !hit_dirty && !(|hit_flags)) begin
+            if (s2_flags_q[DFLAG_PIN] && !hit_dirty && !(|(hit_flags & BUSY_FLAGS))) begin
               word_new_s2[FLAG_LSB+WFLAG_PINNED] = 1'b1;
               way_we_s2 = 1'b1;
             end

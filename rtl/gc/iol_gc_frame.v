@@ -114,9 +114,17 @@ module iol_gc_frame (
   localparam [3:0] FS_LEAVE_WAIT = 4'd12;
   localparam [3:0] FS_RELEASE = 4'd13;
   localparam [3:0] FS_RELEASE_WAIT = 4'd14;
+  localparam [3:0] FS_PROBE_HOLD = 4'd15;
+
+  // A frame whose fill is still pending is probed again after this many cycles
+  localparam HOLD_CYCLES = 32;
+  localparam HOLD_W = $clog2(HOLD_CYCLES + 1);
 
   localparam [WFLAG_W-1:0] PIN_ONLY = {{(WFLAG_W - 1) {1'b0}}, 1'b1} << WFLAG_PINNED;
-  localparam [WFLAG_W-1:0] BUSY_FLAGS = ~({{(WFLAG_W - 1) {1'b0}}, 1'b1} << WFLAG_POISON);
+  localparam [WFLAG_W-1:0] POISON_ONLY = {{(WFLAG_W - 1) {1'b0}}, 1'b1} << WFLAG_POISON;
+  localparam [WFLAG_W-1:0] BUSY_FLAGS = ~POISON_ONLY;
+  localparam [WFLAG_W-1:0] FILL_FLAGS = ({{(WFLAG_W - 1) {1'b0}}, 1'b1} << WFLAG_FILLQ) |
+      ({{(WFLAG_W - 1) {1'b0}}, 1'b1} << WFLAG_FILLING);
 
   reg [3:0] state_q;
   reg [VICTIM_W-1:0] victim_q;
@@ -129,9 +137,11 @@ module iol_gc_frame (
   reg clean_q;
   reg poison_q;
   reg pinned_q;
+  reg [HOLD_W-1:0] hold_q;
 
   // Probe outcome
-  wire probe_pinned = (dop_rsp_code == DRSP_DONE) && (dop_rsp_flags == PIN_ONLY);
+  wire probe_pinned = (dop_rsp_code == DRSP_DONE) && ((dop_rsp_flags & BUSY_FLAGS) == PIN_ONLY);
+  wire probe_filling = (dop_rsp_code == DRSP_DONE) && (|(dop_rsp_flags & FILL_FLAGS));
   wire probe_dirty = (dop_rsp_code == DRSP_DONE) && (|dop_rsp_dmask) &&
       !(|(dop_rsp_flags & BUSY_FLAGS));
   wire probe_retry = dop_rsp_code == DRSP_REFUSED;
@@ -139,7 +149,7 @@ module iol_gc_frame (
 
   // Requests
   assign frame_busy = state_q != FS_IDLE;
-  assign frame_early = (state_q != FS_IDLE) && (state_q < FS_JOB);
+  assign frame_early = (state_q != FS_IDLE) && ((state_q < FS_JOB) || (state_q == FS_PROBE_HOLD));
   assign frame_victim = victim_q;
   assign frame_lfn = lfn_q;
 
@@ -160,7 +170,7 @@ module iol_gc_frame (
   assign job_way = way_q;
   assign job_vmask = vmask_q;
   assign job_clean = clean_q;
-  assign job_poison = clean_q && poison_q;
+  assign job_poison = poison_q;
   assign job_seq_valid = !clean_q && seq_good_q;
   assign job_seq = seq_q;
   assign job_src_pfa = pfa_q;
@@ -193,11 +203,18 @@ module iol_gc_frame (
             end else if (probe_pinned) begin
               pinned_q <= 1'b1;
               state_q  <= FS_JOB;
+            end else if (probe_filling) begin
+              state_q <= FS_PROBE_HOLD;
             end else if (probe_dirty) begin
               state_q <= FS_CLEAN;
             end else begin
               state_q <= FS_JOB;
             end
+          end
+        end
+        FS_PROBE_HOLD: begin
+          if (hold_q == {HOLD_W{1'b0}}) begin
+            state_q <= FS_PROBE;
           end
         end
         FS_CLEAN: begin
@@ -271,6 +288,17 @@ module iol_gc_frame (
     end
   end
 
+  // Count down the wait for a pending fill
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= {HOLD_W{1'b0}};
+    end else if ((state_q == FS_PROBE_WAIT) && dop_rsp_valid) begin
+      hold_q <= HOLD_CYCLES[HOLD_W-1:0];
+    end else if (hold_q != {HOLD_W{1'b0}}) begin
+      hold_q <= hold_q - 1'b1;
+    end
+  end
+
   // Context fields
   always @(posedge clk) begin
     if (state_q == FS_IDLE && start) begin
@@ -286,8 +314,9 @@ module iol_gc_frame (
     // Copy the pinned way's valid lines, so that a clean line the cache holds
     // never takes the poison of an uncorrectable source
     if ((state_q == FS_PROBE_WAIT) && dop_rsp_valid && probe_pinned) begin
-      way_q   <= dop_rsp_way;
+      way_q <= dop_rsp_way;
       vmask_q <= dop_rsp_vmask;
+      poison_q <= dop_rsp_flags[WFLAG_POISON];
     end
     if ((state_q == FS_CLEAN_WAIT) && dop_rsp_valid && (dop_rsp_code == DRSP_DONE)) begin
       way_q <= dop_rsp_way;
