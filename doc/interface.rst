@@ -658,9 +658,8 @@ GC_RESERVE or fewer         host-stream programs on the die wait for a free bloc
 
 Collection runs on up to four dies at once, one victim block per die, with up
 to 32 frames in flight. It sends its frames to be programmed in groups of up to
-one page pair. While no die is at GC_RESERVE, a group starts at least 4,096
-cycles after the previous one. Once a die is at GC_RESERVE, groups follow each
-other without a gap. CTRL bit 1 selects the victim policy: 0 takes the
+one page pair, and groups follow each other with no time gap on every die.
+CTRL bit 1 selects the victim policy: 0 takes the
 closed block with the fewest valid frames (greedy), 1 weighs utilization
 against age (cost-benefit). A block whose program failed is taken first and
 retired once its valid data has moved. Clearing CTRL bit 0 stops new victims,

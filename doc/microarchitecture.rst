@@ -630,10 +630,13 @@ Jobs go to the page writer in bursts of up to one page pair (eight frames) from
 one victim, because the page writer closes its open GC page pair as soon as a
 job for another die arrives. A victim starts a burst when eight of its frames
 are ready, or fewer when no more of its frames are coming or every frame
-context is taken. A new burst starts at least 4,096 cycles after the previous
-one unless ``blk_reserve_low`` shows a die at the GC reserve, so that
-collection between the watermarks leaves most of the program stream to host
-cleaning. When GC and evictor jobs both wait, the page writer takes them in turn, so that host cleaning still gets frame contexts while the collector sends bursts without a gap at the GC reserve.
+context is taken. Bursts follow each other with no time gap. The collector
+paces itself only through ``blk_gc_need``, which decides on which dies victims
+are taken, and a victim once taken runs to its end. Wear-leveling victims are
+handled in the same way. The share of program slots left to the host is set by
+the block manager and the die scheduler. When GC and evictor jobs both wait,
+the page writer takes them in turn, so that host cleaning still gets frame
+contexts.
 
 Rules
 ~~~~~
@@ -667,8 +670,6 @@ Limitations
   its source's sequence number and takes a fresh one. If its CAS then loses to
   a cleaning, the stale copy carries a newer number than the winner until the
   block is erased, and recovery in that window could prefer it.
-* The pacing gap is the same on every die, because the collector sees only
-  ``blk_gc_need`` and ``blk_reserve_low`` and no free-block count per die.
 * The collector reads every valid frame of a page pair once from NAND for its
   spare beats, and the page writer reads the holes again, so a relocated frame
   costs two NAND reads.

@@ -1854,7 +1854,6 @@ module iol_top (
       .reg_base_p2l(reg_base_p2l),
       .pwr_stop(pwr_stop),
       .blk_gc_need(blk_gc_need),
-      .blk_reserve_low(blk_reserve_low),
       .gc_vic_valid(gc_vic_valid),
       .blk_gc_vic_ready(blk_gc_vic_ready),
       .gc_vic_die(gc_vic_die),

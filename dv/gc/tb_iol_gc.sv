@@ -44,7 +44,6 @@ module tb_iol_gc;
   logic [BASE_W-1:0] reg_base_p2l;
   logic pwr_stop;
   logic [NUM_DIES-1:0] blk_gc_need;
-  logic blk_reserve_low;
   logic gc_vic_valid;
   logic blk_gc_vic_ready;
   logic [DIE_W-1:0] gc_vic_die;
@@ -142,7 +141,6 @@ module tb_iol_gc;
       .reg_base_p2l(reg_base_p2l),
       .pwr_stop(pwr_stop),
       .blk_gc_need(blk_gc_need),
-      .blk_reserve_low(blk_reserve_low),
       .gc_vic_valid(gc_vic_valid),
       .blk_gc_vic_ready(blk_gc_vic_ready),
       .gc_vic_die(gc_vic_die),
@@ -720,12 +718,7 @@ module tb_iol_gc;
   } job_t;
   job_t jobs[$];
   longint unsigned recent_jobs[$];
-  longint unsigned reserve_seen = 0;
-  int paced_jobs = 0;
-
-  always @(posedge clk) begin
-    if (blk_reserve_low) reserve_seen <= cycle;
-  end
+  int busy_windows = 0;
 
   task automatic accept_job();
     int   lfn = gc_job_lfn;
@@ -784,11 +777,7 @@ module tb_iol_gc;
         last_progress = cycle;
         recent_jobs.push_back(cycle);
         while (recent_jobs[0] + 4096 <= cycle) void'(recent_jobs.pop_front());
-        if (cycle - reserve_seen > 8192) begin
-          paced_jobs++;
-          check(recent_jobs.size() <= 2 * FRAMES_PER_PAIR + 1,
-                "bursts paced while no die is at the reserve");
-        end
+        if (recent_jobs.size() > 2 * FRAMES_PER_PAIR + 1) busy_windows++;
       end
       if (jobs.size() != 0) begin
         automatic int pick = $urandom % jobs.size();
@@ -861,12 +850,6 @@ module tb_iol_gc;
     if (rst_n && chance(disturb_percent)) disturb();
   end
 
-  // Dies are at the GC reserve in every other phase, which lifts the pacing gap
-  always @(posedge clk) begin
-    if (!rst_n) blk_reserve_low <= 1'b1;
-    else blk_reserve_low <= (cycle / 20000) % 2 == 0;
-  end
-
   // Stop on a stall
   always @(posedge clk) begin
     if (rst_n && cycle - last_progress > WATCHDOG) begin
@@ -919,8 +902,9 @@ module tb_iol_gc;
     foreach (readers[blk])
       check(readers[blk] == 0, $sformatf("block %0h keeps a reader count", blk));
     check(victims_done == victims_total, "every victim released");
-    check(paced_jobs > 0, "some jobs were checked against the pacing gap");
-    $display("  %0d jobs checked against the pacing gap", paced_jobs);
+    check(busy_windows > 0, "bursts followed each other without a gap");
+    $display("  %0d jobs landed with more than two page pairs in the 4,096 cycles before them",
+             busy_windows);
     for (int k = K_NAND; k < KINDS; k++) begin
       $display("  kind %0d: %0d set up, %0d moved", k, kind_count[k], jobs_seen[k]);
     end

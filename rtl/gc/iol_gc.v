@@ -9,7 +9,6 @@ module iol_gc (
     reg_base_p2l,
     pwr_stop,
     blk_gc_need,
-    blk_reserve_low,
     // victims
     gc_vic_valid,
     blk_gc_vic_ready,
@@ -119,7 +118,6 @@ module iol_gc (
   input [BASE_W-1:0] reg_base_p2l;
   input pwr_stop;
   input [NUM_DIES-1:0] blk_gc_need;
-  input blk_reserve_low;
 
   output gc_vic_valid;
   input blk_gc_vic_ready;
@@ -643,23 +641,17 @@ module iol_gc (
     end
   end
 
-  // Pace bursts by a gap unless a die is down to the GC reserve
-  localparam BURST_GAP = 4096;
-  localparam GAP_W = 13;
-  reg [GAP_W-1:0] gap_q;
-
   reg burst_active_q;
   reg [VICTIM_W-1:0] burst_victim_q;
   reg [BURST_W-1:0] burst_sent_q;
   reg [VICTIM_W-1:0] burst_next;
 
-  wire burst_open = !burst_active_q && (|victim_eligible) &&
-      (blk_reserve_low || (gap_q == {GAP_W{1'b0}}));
+  wire burst_open = !burst_active_q && (|victim_eligible);
 
   // Serve the lowest victim context first, so that one victim empties and
   // frees its block before the others instead of all of them finishing late.
   // A victim with a whole page pair ready goes ahead of partial groups, because
-  // a partial group still costs a page pair program and a pacing gap. The
+  // a partial group still costs the program of a whole page pair. The
   // victim of the previous burst goes last, so that two dies share the reads
   // and programs of consecutive bursts.
   wire [VICTIMS-1:0] burst_candidates = (|victim_full) ? victim_full : victim_eligible;
@@ -723,14 +715,7 @@ module iol_gc (
       burst_active_q <= 1'b0;
       burst_victim_q <= {VICTIM_W{1'b0}};
       burst_sent_q <= {BURST_W{1'b0}};
-      gap_q <= {GAP_W{1'b0}};
     end else begin
-      if (burst_open) begin
-        gap_q <= BURST_GAP[GAP_W-1:0];
-      end else if (gap_q != {GAP_W{1'b0}}) begin
-        gap_q <= gap_q - 1'b1;
-      end
-
       if (!job_valid_q || pgw_gc_job_ready) begin
         job_valid_q <= |job_request;
       end
