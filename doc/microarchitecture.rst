@@ -672,7 +672,11 @@ Limitations
   block is erased, and recovery in that window could prefer it.
 * The collector reads every valid frame of a page pair once from NAND for its
   spare beats, and the page writer reads the holes again, so a relocated frame
-  costs two NAND reads.
+  costs two NAND reads. The first read is made before the probe, so a merged
+  or fully dirty frame, which takes a fresh sequence number, is read for
+  nothing. One read would be enough if the page writer took the source's
+  sequence number from the spare beats of its own hole read and wrote it into
+  the page pair's record before the program.
 * A CRC error of a hole packet in the same cycle as a confirmed uncorrectable
   loss of another frame is not logged.
 
