@@ -275,8 +275,7 @@ the highest erase count of a free block of each die is at most WEAR_DELTA above
 the lowest count of a closed block, with the states read from BLOCK_INFO and
 the counts taken from the NAND model. During the traffic the spread can stay
 above WEAR_DELTA + 1 for as long as the forced moves take, because every cold
-block at the lowest count must move before that count rises, at one group per
-4,096 cycles. The peak is printed against WEAR_DELTA + 2 and is not a pass
+block at the lowest count must move before that count rises. The peak is printed against WEAR_DELTA + 2 and is not a pass
 criterion.
 
 ================ =========================================================== ======================
@@ -301,8 +300,9 @@ recovery_time    90 % of ``LOGICAL_FRAMES`` written one line each, a flush   Cou
 ================ =========================================================== ======================
 
 In CI both wear tests run 56 passes, and wear_level turns CTRL bit 2 off once
-the traffic ends. Collection paces the forced moves at one group per 4,096
-cycles, so leveling every cold block at rest takes over two million cycles.
+the traffic ends. Leveling every cold block at rest took over two million
+cycles while collection paced the forced moves at one group per 4,096 cycles,
+and it has not been measured since the gap was removed.
 The full runs (``make test-long TESTS="top_wear_level_full
 top_wear_level_off_full"``) take their passes from the slowest case, in which
 the free pool hands out the other blocks of a die in turn. Each of them must
