@@ -206,7 +206,7 @@ garbage collector and power-loss rules added DR-13 to DR-17.
      - GC cleans a fully dirty frame itself on the GC stream (CLEANING set,
        fresh sequence number, CAS on the victim address after a second check),
        so the GC reserve serves it. The old NAND copy is still not read.
-     - ``make model`` (host_line: the GC cleans the frame); ``top_dr16_dirty_victim`` in ``make test-long`` finishes its three rounds at the reserve (17 blocks reclaimed), then its read-back stops with 64 reads outstanding (known issue, not analysed)
+     - ``make model`` (host_line: the GC cleans the frame); ``top_dr16_dirty_victim`` in ``make test-long`` passed on the RTL before the latest collector changes (three rounds at the reserve, 17 blocks reclaimed, 2,592 frames read back in 3,533,959 cycles) and was not run on this RTL
    * - DR-17
      - A resident frame has clean valid lines and one dirty line, and its NAND
        source is uncorrectable at every level. The merge poisons every beat but

@@ -157,7 +157,7 @@ In short:
 | Issue | Effect |
 | --- | --- |
 | Journal pages and checkpoints in NAND are not built | recovery scans every used block, so its time grows with the data in NAND (about three minutes for a full NAND at the product size, by arithmetic); flush_ack does not wait for a journal page, and the erase gate of the journal is not needed by this recovery and is not built |
-| Garbage collector top-level tests | `top_gc`, `top_dr8_reserve` and `top_dr17_resident_uncorr` pass now (the last two after harness faults were fixed); `top_dr16_dirty_victim` finishes its rounds at the reserve but its read-back stops with 64 reads outstanding (not analysed); `top_miss_gc` missed the read bound while GC runs on the previous RTL and was not rerun; `top_r2_2_merge_cas`, `top_r2_6_gc_durable`, `top_dr15_merge_seq` and `top_write_amp` have not been run to an end on this RTL |
+| Garbage collector top-level tests | `top_gc`, `top_dr8_reserve` and `top_dr17_resident_uncorr` pass now (the last two after harness faults were fixed); `top_dr16_dirty_victim` passed on the RTL before the latest collector changes (the read-back stall listed earlier did not recur) and was not run on this RTL; `top_miss_gc` missed the read bound while GC runs on the previous RTL and was not rerun; `top_r2_2_merge_cas`, `top_r2_6_gc_durable`, `top_dr15_merge_seq` and `top_write_amp` have not been run to an end on this RTL |
 | Power-loss tests not run to an end on this RTL | `top_power_suspended_relocation`, `top_accept_power`, `top_r2_3_no_stale_copy`, `top_dr15_image_vs_merge`, `top_dr13_journal_gate`, three drain-bound variants; `top_power_reserve_budget` stops before its drain because the free pool never reaches the reserve with GC off |
 | Drain bound with cleaning in flight | at the fast timings a drain that starts while the page writer holds about ten staged page pairs waits for their streams: `top_power_fail_in_recovery` took 21,276 and 26,393 cycles against 17,000, and the CI test `top_power_cut_random` missed the same way on this RTL (19,584 cycles at one of its cuts, listed); the CI timings leave room for it |
 | Read-miss bound at the CI timings | `top_miss_bound` reports 9,130 cycles against 8,900, but a cycle-by-cycle trace showed two older misses of the same die ahead of that read, where the specification's bound is 10,900: the harness counts the reads ahead only at the NAND port, where a die holds two host reads, and this count is not fixed yet. Read-arounds missed by 693 cycles on the previous RTL (not rerun), because the mapping serves the miss handler's lookups one at a time |
