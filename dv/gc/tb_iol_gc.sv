@@ -44,7 +44,6 @@ module tb_iol_gc;
   logic [BASE_W-1:0] reg_base_p2l;
   logic pwr_stop;
   logic [NUM_DIES-1:0] blk_gc_need;
-  logic blk_reserve_low;
   logic gc_vic_valid;
   logic blk_gc_vic_ready;
   logic [DIE_W-1:0] gc_vic_die;
@@ -142,7 +141,6 @@ module tb_iol_gc;
       .reg_base_p2l(reg_base_p2l),
       .pwr_stop(pwr_stop),
       .blk_gc_need(blk_gc_need),
-      .blk_reserve_low(blk_reserve_low),
       .gc_vic_valid(gc_vic_valid),
       .blk_gc_vic_ready(blk_gc_vic_ready),
       .gc_vic_die(gc_vic_die),
@@ -284,6 +282,7 @@ module tb_iol_gc;
   bit frame_left[int];
   bit frame_done[int];
   bit frame_pinned_job[int];
+  bit frame_fill_pending[int];
   bit frame_clean_job[int];
   logic [LINE_MASK_W-1:0] frame_job_vmask[int];
   int kind_count[KINDS];
@@ -354,7 +353,8 @@ module tb_iol_gc;
                 K_FULL_DIRTY: entry.dmask = ALL_LINES;
                 K_BUSY: begin
                   entry.dmask = 64'h10;
-                  entry.flags[($urandom%2)?WFLAG_FILLQ : WFLAG_CLEANING] = 1'b1;
+                  frame_fill_pending[lfn] = $urandom % 2;
+                  entry.flags[frame_fill_pending[lfn]?WFLAG_FILLQ : WFLAG_CLEANING] = 1'b1;
                 end
                 default: ;
               endcase
@@ -552,9 +552,14 @@ module tb_iol_gc;
       DOP_PROBE: begin
         check(gc_dop_flags[DFLAG_PIN], "probe asks for a pin");
         if (!present) rsp.code = DRSP_ABSENT;
-        else if (&dir[lfn].vmask && dir[lfn].dmask == 0 && dir[lfn].flags == 0) begin
+        else if (dir[lfn].dmask == 0 && !busy_flags(dir[lfn].flags)) begin
           dir[lfn].flags[WFLAG_PINNED] = 1'b1;
           rsp.flags = dir[lfn].flags;
+        end else if ((dir[lfn].flags[WFLAG_FILLQ] || dir[lfn].flags[WFLAG_FILLING]) && chance(30)) begin
+          // The pending fill closes after this answer and makes its lines valid
+          dir[lfn].flags[WFLAG_FILLQ] = 1'b0;
+          dir[lfn].flags[WFLAG_FILLING] = 1'b0;
+          dir[lfn].vmask = dir[lfn].vmask | dir[lfn].dmask | {$urandom, $urandom};
         end
       end
       DOP_CLEAN_START: begin
@@ -713,12 +718,7 @@ module tb_iol_gc;
   } job_t;
   job_t jobs[$];
   longint unsigned recent_jobs[$];
-  longint unsigned reserve_seen = 0;
-  int paced_jobs = 0;
-
-  always @(posedge clk) begin
-    if (blk_reserve_low) reserve_seen <= cycle;
-  end
+  int busy_windows = 0;
 
   task automatic accept_job();
     int   lfn = gc_job_lfn;
@@ -730,7 +730,7 @@ module tb_iol_gc;
     check(gc_job_src_valid && gc_job_src_pfa == frame_src[lfn], "job names the victim address");
     check(gc_job_die == gc_job_src_pfa[PFA_DIE_LSB+:DIE_W], "job stays on the victim's die");
     frame_clean_job[lfn]  = gc_job_clean;
-    frame_pinned_job[lfn] = !gc_job_clean && gc_job_vmask == ALL_LINES;
+    frame_pinned_job[lfn] = !gc_job_clean && gc_job_vmask != '0;
     frame_job_vmask[lfn]  = gc_job_vmask;
     if (gc_job_clean) begin
       check(dir.exists(lfn) && dir[lfn].gc_cleaning, "merge holds CLEANING");
@@ -742,14 +742,18 @@ module tb_iol_gc;
     end else begin
       bit seq_known = !nand_uncorr[frame_src[lfn]] && !nand_bad_crc[frame_src[lfn]];
       check(gc_job_seq_valid == seq_known, "relocation keeps a readable source number");
-      check(!gc_job_poison, "only a merge reads the poison map");
       check(!seq_known || gc_job_seq == nand_seq[frame_src[lfn]],
             "relocation carries its source number");
-      if (gc_job_vmask == ALL_LINES) begin
+      if (gc_job_vmask != '0) begin
         check(dir.exists(lfn) && dir[lfn].flags[WFLAG_PINNED], "cache copy holds a pin");
         check(dir.exists(lfn) && gc_job_way == dir[lfn].way, "cache copy names the pinned way");
+        check(dir.exists(lfn) && (gc_job_vmask & ~dir[lfn].vmask) == '0,
+              "cache copy takes only valid lines");
+        check(dir.exists(lfn) && gc_job_poison == dir[lfn].flags[WFLAG_POISON],
+              "cache copy passes the way's poison flag");
       end else begin
-        check(gc_job_vmask == '0, "NAND relocation takes no line from the cache");
+        check(!gc_job_poison, "a copy from NAND alone reads no poison map");
+        check(!(dir.exists(lfn) && dir[lfn].flags[WFLAG_PINNED]), "a copy from NAND alone holds no pin");
       end
     end
     job.lfn   = lfn;
@@ -773,11 +777,7 @@ module tb_iol_gc;
         last_progress = cycle;
         recent_jobs.push_back(cycle);
         while (recent_jobs[0] + 4096 <= cycle) void'(recent_jobs.pop_front());
-        if (cycle - reserve_seen > 8192) begin
-          paced_jobs++;
-          check(recent_jobs.size() <= 2 * FRAMES_PER_PAIR + 1,
-                "bursts paced while no die is at the reserve");
-        end
+        if (recent_jobs.size() > 2 * FRAMES_PER_PAIR + 1) busy_windows++;
       end
       if (jobs.size() != 0) begin
         automatic int pick = $urandom % jobs.size();
@@ -850,12 +850,6 @@ module tb_iol_gc;
     if (rst_n && chance(disturb_percent)) disturb();
   end
 
-  // Dies are at the GC reserve in every other phase, which lifts the pacing gap
-  always @(posedge clk) begin
-    if (!rst_n) blk_reserve_low <= 1'b1;
-    else blk_reserve_low <= (cycle / 20000) % 2 == 0;
-  end
-
   // Stop on a stall
   always @(posedge clk) begin
     if (rst_n && cycle - last_progress > WATCHDOG) begin
@@ -881,8 +875,19 @@ module tb_iol_gc;
       if (!moved) continue;
       case (kind)
         K_CLEAN_FULL:
-        check(frame_pinned_job[lfn] || dir[lfn].flags[WFLAG_POISON], $sformatf(
+        check(frame_pinned_job[lfn] && frame_job_vmask[lfn] == ALL_LINES, $sformatf(
               "clean resident LFN %0d copied from the cache", lfn));
+        K_CLEAN_PART:
+        check(frame_pinned_job[lfn] && frame_job_vmask[lfn] == dir[lfn].vmask, $sformatf(
+              "partly valid clean LFN %0d copied over its valid lines", lfn));
+        K_BUSY:
+        if (frame_fill_pending[lfn]) begin
+          check(frame_clean_job[lfn] && frame_job_vmask[lfn] == dir[lfn].vmask, $sformatf(
+                "LFN %0d merged once its fill closed", lfn));
+        end else begin
+          check(!frame_clean_job[lfn] && frame_job_vmask[lfn] == '0, $sformatf(
+                "LFN %0d cleaned by another agent relocated from NAND", lfn));
+        end
         K_MERGE, K_RESIDENT_UNCORR:
         check(frame_clean_job[lfn] && frame_job_vmask[lfn] == dir[lfn].vmask, $sformatf(
               "partly dirty LFN %0d merged over its valid lines", lfn));
@@ -897,8 +902,9 @@ module tb_iol_gc;
     foreach (readers[blk])
       check(readers[blk] == 0, $sformatf("block %0h keeps a reader count", blk));
     check(victims_done == victims_total, "every victim released");
-    check(paced_jobs > 0, "some jobs were checked against the pacing gap");
-    $display("  %0d jobs checked against the pacing gap", paced_jobs);
+    check(busy_windows > 0, "bursts followed each other without a gap");
+    $display("  %0d jobs landed with more than two page pairs in the 4,096 cycles before them",
+             busy_windows);
     for (int k = K_NAND; k < KINDS; k++) begin
       $display("  kind %0d: %0d set up, %0d moved", k, kind_count[k], jobs_seen[k]);
     end
