@@ -80,6 +80,11 @@ is complete, looked up again in the cycle after the burst moves on, so that
 the R pick has no buffer lookup behind its arbiter. A line that completes in
 the very cycle its burst moves onto it costs that burst one idle cycle.
 
+WREADY is high only while the write-buffer line of the next beat has been
+allocated. It comes from registers. The line of the next beat is compared with
+the allocation pointer a cycle ahead, once for each outcome of that cycle's
+allocation, and the registered allocation selects the result.
+
 Line table
 ~~~~~~~~~~
 
@@ -96,8 +101,10 @@ ahead of an older miss. Other lines are picked round robin, reads and writes in 
 its entry. Because both buffers are allocated in circular order, the oldest
 flagged entry of a kind is the first one at or after the allocation pointer,
 and a priority pick from that pointer finds it. The pick is made a cycle
-before the retry, and a retry waits one cycle after a new refusal of its kind,
-so that a late refusal of an older entry is not passed over. A picked line
+before the retry. A refusal of the previous cycle is held in a register of
+its own and compared with that pick by age, so that a late refusal of an older
+entry is not passed over and the directory response stays off the priority
+pick. A picked line
 waits for one cycle when a new read line arrives, and then goes ahead of the
 next one, so that the pick stage never waits for the read's hazard check.
 Retries alternate between the

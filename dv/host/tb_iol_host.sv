@@ -982,7 +982,7 @@ module tb_iol_host;
         bit take;
         int idx;
         take = k ? dut.u_table.take_retry_write : dut.u_table.take_retry_read;
-        idx  = k ? int'(dut.u_table.w_retry_idx_q) : int'(dut.u_table.r_retry_idx_q);
+        idx  = k ? int'(dut.u_table.w_retry_sel) : int'(dut.u_table.r_retry_sel);
         if (take) begin
           int want;
           want = oldest_refused(k);

@@ -57,13 +57,17 @@ module iol_host_chk #(
     input logic [          5:0] hst_wfull_idx,
     input logic                 w_last,
     input logic                 w_err,
+    input logic                 w_line_ready,
+    input logic [          8:0] w_alloc_seq,
+    input logic [          8:0] w_line_seq,
     input logic                 r_acc,
     input logic                 r_acc_pending,
     input logic                 r_wait,
     input logic                 w_acc,
     input logic                 w_acc_pending,
     input logic                 w_wait,
-    input logic                 retry_take
+    input logic                 retry_take,
+    input logic                 retry_flagged
 );
 
   localparam logic [2:0] DRSP_AROUND = 3'd2;
@@ -147,6 +151,10 @@ module iol_host_chk #(
   a_retry_gap :
   assert property (@(posedge clk) disable iff (!rst_n) retry_take |=> !retry_take [* 7]);
 
+  // A retry takes an entry that is still flagged as refused
+  a_retry_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n) retry_take |-> retry_flagged);
+
   // Latency events name a defined path
   a_lat_path :
   assert property (@(posedge clk) disable iff (!rst_n) hst_lat_valid |-> hst_lat_path != 2'd3);
@@ -160,6 +168,14 @@ module iol_host_chk #(
   a_wlast :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axi_wvalid && s_axi_wready |-> s_axi_wlast == w_last);
+
+  // The early judgement of the write line matches the allocation pointer
+  logic [8:0] w_line_gap;
+  assign w_line_gap = w_alloc_seq - w_line_seq;
+
+  a_wline_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_line_ready == (!w_line_gap[8] && (w_line_gap != 9'd0)));
 
   // Error log codes
   a_err_code :
@@ -203,6 +219,9 @@ bind iol_host iol_host_chk #(
 ) u_iol_host_chk (
     .w_last(u_wr.w_last),
     .w_err(u_wr.wi_err),
+    .w_line_ready(u_wr.line_ready),
+    .w_alloc_seq(u_wr.hst_walloc_seq),
+    .w_line_seq(u_wr.w_line_q),
     .r_acc(u_rsplit.acc),
     .r_acc_pending(u_rsplit.pend_q[u_rsplit.acc_slot]),
     .r_wait(u_rsplit.cur_valid_q && u_rsplit.conflict),
@@ -210,5 +229,7 @@ bind iol_host iol_host_chk #(
     .w_acc_pending(u_wsplit.pend_q[u_wsplit.acc_slot]),
     .w_wait(u_wsplit.cur_valid_q && u_wsplit.conflict),
     .retry_take(u_table.take_retry),
+    .retry_flagged(u_table.take_retry_write ? u_table.w_refused_q[u_table.w_retry_sel] :
+        u_table.r_refused_q[u_table.r_retry_sel]),
     .*
 );

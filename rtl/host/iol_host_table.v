@@ -242,6 +242,20 @@ module iol_host_table (
   wire r_any = |r_ready;
   wire w_any = |w_ready;
 
+  // Compare entry ages from the allocation pointer
+  function older_entry;
+    input [RTAG_W-1:0] first;
+    input [RTAG_W-1:0] second;
+    input [RTAG_W-1:0] pointer;
+    reg first_old;
+    reg second_old;
+    begin
+      first_old   = (first >= pointer);
+      second_old  = (second >= pointer);
+      older_entry = (first_old != second_old) ? first_old : (first < second);
+    end
+  endfunction
+
   // Oldest refused operation of each kind, counted from the allocation pointer
   reg [RLINES-1:0] r_age_mask;
   reg [WLINES-1:0] w_age_mask;
@@ -255,17 +269,11 @@ module iol_host_table (
     end
   end
 
-  // Refusals of this cycle join the flags that the next pick sees
-  wire r_refuse_now = rsp_refused && !rsp_write;
-  wire w_refuse_now = rsp_refused && rsp_write;
-  wire [RLINES-1:0] r_refused_now = r_refused_q |
-      ({{(RLINES - 1) {1'b0}}, r_refuse_now} << dir_hst_rsp_tag[RTAG_W-1:0]);
-  wire [WLINES-1:0] w_refused_now = w_refused_q |
-      ({{(WLINES - 1) {1'b0}}, w_refuse_now} << rsp_widx);
-  wire [RLINES-1:0] r_old_req = r_refused_now & r_age_mask;
-  wire [WLINES-1:0] w_old_req = w_refused_now & w_age_mask;
-  wire [RLINES-1:0] r_retry_req = (|r_old_req) ? r_old_req : r_refused_now;
-  wire [WLINES-1:0] w_retry_req = (|w_old_req) ? w_old_req : w_refused_now;
+  // Oldest flagged entry of each kind
+  wire [RLINES-1:0] r_old_req = r_refused_q & r_age_mask;
+  wire [WLINES-1:0] w_old_req = w_refused_q & w_age_mask;
+  wire [RLINES-1:0] r_retry_req = (|r_old_req) ? r_old_req : r_refused_q;
+  wire [WLINES-1:0] w_retry_req = (|w_old_req) ? w_old_req : w_refused_q;
   wire [RLINES-1:0] r_retry_grant = r_retry_req & (~r_retry_req + {{(RLINES - 1) {1'b0}}, 1'b1});
   wire [WLINES-1:0] w_retry_grant = w_retry_req & (~w_retry_req + {{(WLINES - 1) {1'b0}}, 1'b1});
 
@@ -277,8 +285,24 @@ module iol_host_table (
   reg [WTAG_W-1:0] w_retry_idx_q;
   reg r_retry_valid_q;
   reg w_retry_valid_q;
-  wire r_retry_any = r_retry_valid_q;
-  wire w_retry_any = w_retry_valid_q;
+
+  // A refusal reaches the pick through its own register and one age compare, to keep the
+  // directory response off the priority pick.
+  reg r_late_valid_q;
+  reg w_late_valid_q;
+  reg [RTAG_W-1:0] r_late_idx_q;
+  reg [WTAG_W-1:0] w_late_idx_q;
+
+  wire r_late_first = r_late_valid_q && (!r_retry_valid_q || older_entry(
+      r_late_idx_q, r_retry_idx_q, hst_ralloc_ptr
+  ));
+  wire w_late_first = w_late_valid_q && (!w_retry_valid_q || older_entry(
+      {1'b0, w_late_idx_q}, {1'b0, w_retry_idx_q}, {1'b0, hst_walloc_ptr}
+  ));
+  wire r_retry_any = r_retry_valid_q || r_late_valid_q;
+  wire w_retry_any = w_retry_valid_q || w_late_valid_q;
+  wire [RTAG_W-1:0] r_retry_sel = r_late_first ? r_late_idx_q : r_retry_idx_q;
+  wire [WTAG_W-1:0] w_retry_sel = w_late_first ? w_late_idx_q : w_retry_idx_q;
 
   // The pick stage yields once to every new read line, blocked or not, so that it does not
   // wait for the read's hazard check. A pick that has yielded goes first in the next cycle, and
@@ -368,10 +392,10 @@ module iol_host_table (
         pick_retry_q <= take_retry;
         if (take_retry_write) begin
           pick_write_q <= 1'b1;
-          pick_idx_q   <= {1'b0, w_retry_idx_q};
+          pick_idx_q   <= {1'b0, w_retry_sel};
         end else if (take_retry_read) begin
           pick_write_q <= 1'b0;
-          pick_idx_q   <= r_retry_idx_q;
+          pick_idx_q   <= r_retry_sel;
         end else if (take_read) begin
           pick_write_q <= 1'b0;
           pick_idx_q   <= r_grant_idx;
@@ -398,17 +422,25 @@ module iol_host_table (
       w_retry_idx_q   <= {WTAG_W{1'b0}};
       r_retry_valid_q <= 1'b0;
       w_retry_valid_q <= 1'b0;
+      r_late_valid_q  <= 1'b0;
+      w_late_valid_q  <= 1'b0;
+      r_late_idx_q    <= {RTAG_W{1'b0}};
+      w_late_idx_q    <= {WTAG_W{1'b0}};
     end else begin
       r_retry_idx_q   <= r_retry_idx;
       w_retry_idx_q   <= w_retry_idx;
-      r_retry_valid_q <= |r_refused_now;
-      w_retry_valid_q <= |w_refused_now;
+      r_retry_valid_q <= |r_refused_q;
+      w_retry_valid_q <= |w_refused_q;
+      r_late_valid_q  <= rsp_refused && !rsp_write;
+      w_late_valid_q  <= rsp_refused && rsp_write;
+      r_late_idx_q    <= dir_hst_rsp_tag[RTAG_W-1:0];
+      w_late_idx_q    <= rsp_widx;
     end
   end
 
   // Byte mask of a picked write, read while the pick is registered
   assign hst_bm_rd_en  = take_retry_write || take_write;
-  assign hst_bm_rd_idx = take_retry_write ? w_retry_idx_q : w_grant_idx;
+  assign hst_bm_rd_idx = take_retry_write ? w_retry_sel : w_grant_idx;
 
   // Directory operation register
   reg dop_write_q;
@@ -472,7 +504,7 @@ module iol_host_table (
         end else begin
           if (rsp_refused && !rsp_write && (dir_hst_rsp_tag[RTAG_W-1:0] == i[RTAG_W-1:0])) begin
             r_refused_q[i] <= 1'b1;
-          end else if (take_retry_read && (r_retry_idx_q == i[RTAG_W-1:0])) begin
+          end else if (take_retry_read && (r_retry_sel == i[RTAG_W-1:0])) begin
             r_refused_q[i] <= 1'b0;
           end
           if (hst_rdone_valid && (hst_rdone_idx == i[RTAG_W-1:0])) begin
@@ -536,7 +568,7 @@ module iol_host_table (
           end
           if (rsp_refused && rsp_write && (rsp_widx == i[WTAG_W-1:0])) begin
             w_refused_q[i] <= 1'b1;
-          end else if (take_retry_write && (w_retry_idx_q == i[WTAG_W-1:0])) begin
+          end else if (take_retry_write && (w_retry_sel == i[WTAG_W-1:0])) begin
             w_refused_q[i] <= 1'b0;
           end
           if ((cpl0 && (w_wait_q[i] == rsp_widx)) || (cpl1 && (w_wait_q[i] == drm_hwr_tag))) begin

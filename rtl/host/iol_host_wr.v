@@ -152,15 +152,27 @@ module iol_host_wr (
   reg [7:0] w_k_q;
   reg [7:0] w_left_q;
   reg [WSEQ_W-1:0] w_base_q;
-  reg [WSEQ_W-1:0] w_seq_q;
+  reg [WSEQ_W-1:0] w_line_q;
+  reg w_alloc_q;
+  reg w_ready_q;
+  reg w_ready_alloc_q;
+
+  // A line is allocated once the allocation pointer has passed it
+  function seq_passed;
+    input [WSEQ_W-1:0] gap;
+    begin
+      seq_passed = !gap[WSEQ_W-1] && (gap != {WSEQ_W{1'b0}});
+    end
+  endfunction
 
   wire cur_beat = w_started_q ? w_beat_q : wi_beat;
   wire cur_first = !w_started_q;
   wire [7:0] cur_k = w_started_q ? w_k_q : 8'd0;
   wire [7:0] cur_left = w_started_q ? w_left_q : wi_len;
-  wire [WSEQ_W-1:0] line_seq = w_started_q ? w_seq_q : w_base_q;
-  wire [WSEQ_W-1:0] seq_ahead = hst_walloc_seq - line_seq;
-  wire line_ready = !seq_ahead[WSEQ_W-1] && (seq_ahead != {WSEQ_W{1'b0}});
+
+  // WREADY is taken from flops. The line of the next beat is judged a cycle ahead, once with
+  // and once without an allocation in that cycle, and the allocation picks between the two.
+  wire line_ready = w_alloc_q ? w_ready_alloc_q : w_ready_q;
 
   assign s_axi_wready = hst_open && winfo_valid && (wi_err || line_ready);
 
@@ -170,11 +182,36 @@ module iol_host_wr (
   wire w_leave = cur_beat;
   wire wrap_odd = (wi_kmask != 8'hff) && wi_beat;
   wire [7:0] k_next = (cur_k + 1'b1) & wi_kmask;
-  wire [WTAG_W-1:0] line_idx = line_seq[WTAG_W-1:0];
+  wire [WTAG_W-1:0] line_idx = w_line_q[WTAG_W-1:0];
 
   assign winfo_pop = w_take && w_last;
   assign hst_wfull_valid = w_store && ((w_leave && !(wrap_odd && cur_first)) || w_last);
   assign hst_wfull_idx = line_idx;
+
+  // Line of the next beat after a take
+  wire [WSEQ_W-1:0] base_next = wi_err ? w_base_q : (w_base_q + wi_nlines);
+  wire [WSEQ_W-1:0] line_step = w_leave ? (w_base_q + {1'b0, k_next}) : w_line_q;
+  wire [WSEQ_W-1:0] line_take = w_last ? base_next : line_step;
+
+  // Judge both candidate lines before the take selects one
+  wire [WSEQ_W-1:0] gap_hold = hst_walloc_seq - w_line_q;
+  wire [WSEQ_W-1:0] gap_take = hst_walloc_seq - line_take;
+  wire ready_hold = seq_passed(gap_hold);
+  wire ready_hold_alloc = seq_passed(gap_hold + 1'b1);
+  wire ready_take = seq_passed(gap_take);
+  wire ready_take_alloc = seq_passed(gap_take + 1'b1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_alloc_q       <= 1'b0;
+      w_ready_q       <= 1'b0;
+      w_ready_alloc_q <= 1'b0;
+    end else begin
+      w_alloc_q       <= hst_walloc_valid;
+      w_ready_q       <= w_take ? ready_take : ready_hold;
+      w_ready_alloc_q <= w_take ? ready_take_alloc : ready_hold_alloc;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -183,19 +220,17 @@ module iol_host_wr (
       w_k_q       <= 8'd0;
       w_left_q    <= 8'd0;
       w_base_q    <= {WSEQ_W{1'b0}};
-      w_seq_q     <= {WSEQ_W{1'b0}};
+      w_line_q    <= {WSEQ_W{1'b0}};
     end else if (w_take) begin
+      w_line_q <= line_take;
       if (w_last) begin
         w_started_q <= 1'b0;
-        if (!wi_err) begin
-          w_base_q <= w_base_q + wi_nlines;
-        end
+        w_base_q    <= base_next;
       end else begin
         w_started_q <= 1'b1;
         w_beat_q    <= !cur_beat;
         w_left_q    <= cur_left - 1'b1;
         w_k_q       <= w_leave ? k_next : cur_k;
-        w_seq_q     <= w_leave ? (w_base_q + {1'b0, k_next}) : line_seq;
       end
     end
   end
