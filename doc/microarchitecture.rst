@@ -293,7 +293,12 @@ SLVERR, and the error log gets one entry with code 6 and the LFN.
 
 Lookups and NAND reads of entries go out oldest first, in the order in which
 the entries opened (an age matrix). Releases go ahead of lookups, because a
-finished read waits for its release before its fill.
+finished read waits for its release before its fill. The oldest waiting entry
+of each port is picked a cycle ahead into a register, which keeps the age
+matrix off the request registers. A pick goes out only while it is still the
+oldest waiting entry, so an older entry that starts to wait late costs one
+idle cycle and keeps its turn. A new entry therefore reaches each of the two
+ports one cycle later than it would without the pick register.
 
 A read-around takes no entry: it looks up L2P, reads the frame and sends only
 the requested line to the host on ``mis_hrd`` (two beats). ``mis_hrd_err`` is

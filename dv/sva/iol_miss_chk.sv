@@ -65,7 +65,7 @@ module iol_miss_chk #(
     input logic                            s0_hit,
     input logic [$clog2(MISS_ENTRIES)-1:0] s0_hit_id,
     input logic [        MISS_ENTRIES-1:0] ent_free_vec,
-    input logic [                     3:0] ent_state_q  [MISS_ENTRIES],
+    input logic [                     3:0] ent_state_q   [MISS_ENTRIES],
     input logic                            s1_wait,
     input logic [                     6:0] s1_rtag_q,
     input logic                            s1_orphan,
@@ -94,7 +94,11 @@ module iol_miss_chk #(
     input logic [        MISS_ENTRIES-1:0] ent_lookup_vec,
     input logic [        MISS_ENTRIES-1:0] ent_nrd_vec,
     input logic [        MISS_ENTRIES-1:0] lookup_oldest,
-    input logic [        MISS_ENTRIES-1:0] nrd_oldest
+    input logic [        MISS_ENTRIES-1:0] nrd_oldest,
+    input logic [        MISS_ENTRIES-1:0] lookup_pick_q,
+    input logic [        MISS_ENTRIES-1:0] nrd_pick_q,
+    input logic                            lookup_take,
+    input logic                            nrd_take_ent
 
 );
 
@@ -133,10 +137,18 @@ module iol_miss_chk #(
   ));
   // Entry ages form one order, so exactly one waiting entry is the oldest
   a_lookup_oldest_one :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (|ent_lookup_vec) |-> $onehot(lookup_oldest));
+  assert property (@(posedge clk) disable iff (!rst_n) (|ent_lookup_vec) |-> $onehot(
+      lookup_oldest
+  ));
   a_nrd_oldest_one :
   assert property (@(posedge clk) disable iff (!rst_n) (|ent_nrd_vec) |-> $onehot(nrd_oldest));
+
+  // The registered pick that goes out is the oldest waiting entry of this cycle
+  a_lookup_pick_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_take |-> lookup_pick_q == lookup_oldest);
+  a_nrd_pick_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) nrd_take_ent |-> nrd_pick_q == nrd_oldest);
 
   a_dmq_held :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -428,6 +428,8 @@ module iol_miss (
   reg  [MISS_ENTRIES-1:0] ent_job_vec;
   reg  [MISS_ENTRIES-1:0] lookup_oldest;
   reg  [MISS_ENTRIES-1:0] nrd_oldest;
+  reg  [MISS_ENTRIES-1:0] lookup_after;
+  reg  [MISS_ENTRIES-1:0] nrd_after;
   wire [MISS_ENTRIES-1:0] release_grant;
   wire [MISS_ENTRIES-1:0] job_grant;
 
@@ -449,6 +451,34 @@ module iol_miss (
       nrd_oldest[e] = ent_nrd_vec[e] && !(|(ent_nrd_vec & ent_older_q[e]));
     end
   end
+
+  // Pick a cycle ahead of the request registers
+  // A pick goes out only while it is still the oldest waiting entry, so an older entry that
+  // starts to wait late costs a cycle and keeps its place. The pick made without the current one
+  // is loaded when the current one goes out, to keep a request in every cycle.
+  reg [MISS_ENTRIES-1:0] lookup_pick_q;
+  reg [EID_W-1:0] lookup_pick_id_q;
+  reg [AGE_W-1:0] lookup_pick_age_q;
+  reg [MISS_ENTRIES-1:0] nrd_pick_q;
+  reg [EID_W-1:0] nrd_pick_id_q;
+  reg [AGE_W-1:0] nrd_pick_age_q;
+
+  wire [MISS_ENTRIES-1:0] lookup_rest = ent_lookup_vec & ~lookup_pick_q;
+  wire [MISS_ENTRIES-1:0] nrd_rest = ent_nrd_vec & ~nrd_pick_q;
+
+  always @(*) begin
+    for (e = 0; e < MISS_ENTRIES; e = e + 1) begin
+      lookup_after[e] = lookup_rest[e] && !(|(lookup_rest & ent_older_q[e]));
+      nrd_after[e] = nrd_rest[e] && !(|(nrd_rest & ent_older_q[e]));
+    end
+  end
+
+  wire [EID_W-1:0] lookup_oldest_id = lowest_entry(lookup_oldest);
+  wire [EID_W-1:0] lookup_after_id = lowest_entry(lookup_after);
+  wire [EID_W-1:0] nrd_oldest_id = lowest_entry(nrd_oldest);
+  wire [EID_W-1:0] nrd_after_id = lowest_entry(nrd_after);
+  wire lookup_go = |(lookup_pick_q & lookup_oldest);
+  wire nrd_go = |(nrd_pick_q & nrd_oldest);
 
   wire aro_map_valid;
   wire aro_map_take;
@@ -474,11 +504,12 @@ module iol_miss (
   wire map_free = !map_valid_q || map_mis_ready;
   wire map_ent_req = |ent_map_vec;
   wire map_release = |ent_release_vec;
-  wire [EID_W-1:0] lookup_id = lowest_entry(lookup_oldest);
-  wire map_aro_older = aro_first(ent_age_q[lookup_id], aro_map_age);
-  wire map_pick_aro = aro_map_valid && (!map_ent_req || (!map_release && map_aro_older));
-  wire map_take_ent = map_free && map_ent_req && !map_pick_aro;
-  wire [EID_W-1:0] map_id = lowest_entry(map_release ? release_grant : lookup_oldest);
+  wire map_aro_older = aro_first(lookup_pick_age_q, aro_map_age);
+  wire map_pick_aro = aro_map_valid &&
+      (!map_ent_req || (!map_release && lookup_go && map_aro_older));
+  wire map_take_ent = map_free && (map_release || lookup_go) && !map_pick_aro;
+  wire lookup_take = map_take_ent && !map_release;
+  wire [EID_W-1:0] map_id = map_release ? lowest_entry(release_grant) : lookup_pick_id_q;
   wire [ES_W-1:0] map_id_state = ent_state_q[map_id];
   wire [INDEX_W-1:0] map_index = {{(INDEX_W - EID_W) {1'b0}}, map_id};
 
@@ -528,10 +559,10 @@ module iol_miss (
 
   wire               nrd_free = !nrd_valid_q || sch_mis_nrd_ready;
   wire               nrd_ent_req = |ent_nrd_vec;
-  wire [  EID_W-1:0] nrd_id = lowest_entry(nrd_oldest);
-  wire               nrd_aro_older = aro_first(ent_age_q[nrd_id], aro_nrd_age);
-  wire               nrd_pick_aro = aro_nrd_valid && (!nrd_ent_req || nrd_aro_older);
-  wire               nrd_take_ent = nrd_free && nrd_ent_req && !nrd_pick_aro;
+  wire [  EID_W-1:0] nrd_id = nrd_pick_id_q;
+  wire               nrd_aro_older = aro_first(nrd_pick_age_q, aro_nrd_age);
+  wire               nrd_pick_aro = aro_nrd_valid && (!nrd_ent_req || (nrd_go && nrd_aro_older));
+  wire               nrd_take_ent = nrd_free && nrd_go && !nrd_pick_aro;
   wire [INDEX_W-1:0] nrd_index = {{(INDEX_W - EID_W) {1'b0}}, nrd_id};
 
   assign aro_nrd_take = nrd_free && nrd_pick_aro;
@@ -555,6 +586,37 @@ module iol_miss (
     end else if (nrd_take_ent) begin
       nrd_pfa_q <= ent_pfa_q[nrd_id];
       nrd_tag_q <= {NCLIENT_FILL, nrd_index};
+    end
+  end
+
+  // Load the picks
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_pick_q     <= {MISS_ENTRIES{1'b0}};
+      lookup_pick_id_q  <= {EID_W{1'b0}};
+      lookup_pick_age_q <= {AGE_W{1'b0}};
+      nrd_pick_q        <= {MISS_ENTRIES{1'b0}};
+      nrd_pick_id_q     <= {EID_W{1'b0}};
+      nrd_pick_age_q    <= {AGE_W{1'b0}};
+    end else begin
+      if (lookup_take) begin
+        lookup_pick_q     <= lookup_after;
+        lookup_pick_id_q  <= lookup_after_id;
+        lookup_pick_age_q <= ent_age_q[lookup_after_id];
+      end else begin
+        lookup_pick_q     <= lookup_oldest;
+        lookup_pick_id_q  <= lookup_oldest_id;
+        lookup_pick_age_q <= ent_age_q[lookup_oldest_id];
+      end
+      if (nrd_take_ent) begin
+        nrd_pick_q     <= nrd_after;
+        nrd_pick_id_q  <= nrd_after_id;
+        nrd_pick_age_q <= ent_age_q[nrd_after_id];
+      end else begin
+        nrd_pick_q     <= nrd_oldest;
+        nrd_pick_id_q  <= nrd_oldest_id;
+        nrd_pick_age_q <= ent_age_q[nrd_oldest_id];
+      end
     end
   end
 
