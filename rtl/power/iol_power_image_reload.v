@@ -134,6 +134,7 @@ module iol_power_image_reload (
   localparam [ST_W-1:0] ST_FINISH = 5'd25;
   localparam [ST_W-1:0] ST_ABORT = 5'd26;
   localparam [ST_W-1:0] ST_LINE_SEND = 5'd27;
+  localparam [ST_W-1:0] ST_HOME_CHECK = 5'd28;
 
   input clk;
   input rst_n;
@@ -533,8 +534,10 @@ module iol_power_image_reload (
   wire set_full = set_fill_q[unit_set][WAY_W];
 
   // Compare with the sequence number of the current home
+  // The number is registered before the compare, to keep DRAM read data off the state.
+  reg [SEQ_W-1:0] home_seq_q;
   wire [SEQ_W-1:0] home_seq = dmr_data[unit_lfn_q[1:0]*SEQ_W+:SEQ_W];
-  wire home_older = (image_seq_q > home_seq);
+  wire home_older = (image_seq_q > home_seq_q);
 
   // Header of the current packed position
   wire [63:0] header = ram_rd_data[64*pos_q[1:0]+:64];
@@ -641,6 +644,7 @@ module iol_power_image_reload (
       old_vmask_q <= {LINE_MASK_W{1'b0}};
       old_dmask_q <= {LINE_MASK_W{1'b0}};
       old_poison_q <= 1'b0;
+      home_seq_q <= {SEQ_W{1'b0}};
       pmap_old_q <= {POISON_W{1'b0}};
       line_beat_q <= {DATA_W{1'b0}};
       line_second_q <= 1'b0;
@@ -785,11 +789,15 @@ module iol_power_image_reload (
           end
           ST_HOME_WAIT: begin
             if (dmr_valid) begin
-              st_q <= home_older ? ST_PROBE : ST_UNIT_END;
-              dec_valid_q <= 1'b1;
-              dec_lfn_q <= unit_lfn_q;
-              dec_install_q <= home_older;
+              home_seq_q <= home_seq;
+              st_q <= ST_HOME_CHECK;
             end
+          end
+          ST_HOME_CHECK: begin
+            st_q <= home_older ? ST_PROBE : ST_UNIT_END;
+            dec_valid_q <= 1'b1;
+            dec_lfn_q <= unit_lfn_q;
+            dec_install_q <= home_older;
           end
 
           // Find or choose the way
