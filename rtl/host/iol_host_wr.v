@@ -504,19 +504,29 @@ module iol_host_wr (
   end
 
   // Write latency, AW handshake to B valid
-  // B turns valid the cycle after its pick, so one cycle is added to the time at the pick.
+  // B turns valid the cycle after its pick, so one cycle is added to the time at the pick. The
+  // burst's start, its wraps and the time at the pick are registered first, and the interval is
+  // computed a cycle later, to keep the subtract off the B arbiter.
   reg [LAT_W-1:0] b_start_q[0:BURSTS-1];
   reg [EPOCH_W-1:0] b_epoch_q[0:BURSTS-1];
+  reg lat_pick_q;
+  reg [LAT_W-1:0] lat_start_q;
+  reg [EPOCH_W-1:0] lat_epoch_q;
+  reg [LAT_W-1:0] lat_time_q;
   reg wlat_valid_q;
   reg [LAT_W-1:0] wlat_cycles_q;
 
-  wire [LAT_W-1:0] pick_elapsed = hst_time - b_start_q[b_idx] + 1'b1;
-  wire pick_saturated = (b_epoch_q[b_idx] >= EPOCH_OLD) ||
-      ((b_epoch_q[b_idx] != {EPOCH_W{1'b0}}) && (hst_time >= b_start_q[b_idx])) ||
-      (pick_elapsed == {LAT_W{1'b0}});
+  wire [LAT_W-1:0] lat_elapsed = lat_time_q - lat_start_q + 1'b1;
+  wire lat_saturated = (lat_epoch_q >= EPOCH_OLD) ||
+      ((lat_epoch_q != {EPOCH_W{1'b0}}) && (lat_time_q >= lat_start_q)) ||
+      (lat_elapsed == {LAT_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      lat_pick_q    <= 1'b0;
+      lat_start_q   <= {LAT_W{1'b0}};
+      lat_epoch_q   <= {EPOCH_W{1'b0}};
+      lat_time_q    <= {LAT_W{1'b0}};
       wlat_valid_q  <= 1'b0;
       wlat_cycles_q <= {LAT_W{1'b0}};
       for (i = 0; i < BURSTS; i = i + 1) begin
@@ -524,9 +534,15 @@ module iol_host_wr (
         b_epoch_q[i] <= {EPOCH_W{1'b0}};
       end
     end else begin
-      wlat_valid_q <= b_pick;
+      lat_pick_q <= b_pick;
       if (b_pick) begin
-        wlat_cycles_q <= pick_saturated ? {LAT_W{1'b1}} : pick_elapsed;
+        lat_start_q <= b_start_q[b_idx];
+        lat_epoch_q <= b_epoch_q[b_idx];
+        lat_time_q  <= hst_time;
+      end
+      wlat_valid_q <= lat_pick_q;
+      if (lat_pick_q) begin
+        wlat_cycles_q <= lat_saturated ? {LAT_W{1'b1}} : lat_elapsed;
       end
       for (i = 0; i < BURSTS; i = i + 1) begin
         if (hst_aw_acc && (free_idx_q == i[BURST_IDX_W-1:0])) begin
