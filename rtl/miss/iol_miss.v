@@ -456,12 +456,8 @@ module iol_miss (
   // A pick goes out only while it is still the oldest waiting entry, so an older entry that
   // starts to wait late costs a cycle and keeps its place. The pick made without the current one
   // is loaded when the current one goes out, to keep a request in every cycle.
-  reg [MISS_ENTRIES-1:0] lookup_pick_q;
-  reg [EID_W-1:0] lookup_pick_id_q;
-  reg [AGE_W-1:0] lookup_pick_age_q;
-  reg [MISS_ENTRIES-1:0] nrd_pick_q;
-  reg [EID_W-1:0] nrd_pick_id_q;
-  reg [AGE_W-1:0] nrd_pick_age_q;
+  reg  [MISS_ENTRIES-1:0] lookup_pick_q;
+  reg  [MISS_ENTRIES-1:0] nrd_pick_q;
 
   wire [MISS_ENTRIES-1:0] lookup_rest = ent_lookup_vec & ~lookup_pick_q;
   wire [MISS_ENTRIES-1:0] nrd_rest = ent_nrd_vec & ~nrd_pick_q;
@@ -473,10 +469,20 @@ module iol_miss (
     end
   end
 
-  wire [EID_W-1:0] lookup_oldest_id = lowest_entry(lookup_oldest);
-  wire [EID_W-1:0] lookup_after_id = lowest_entry(lookup_after);
-  wire [EID_W-1:0] nrd_oldest_id = lowest_entry(nrd_oldest);
-  wire [EID_W-1:0] nrd_after_id = lowest_entry(nrd_after);
+  wire [EID_W-1:0] lookup_pick_id = lowest_entry(lookup_pick_q);
+  wire [EID_W-1:0] nrd_pick_id = lowest_entry(nrd_pick_q);
+  reg  [AGE_W-1:0] lookup_pick_age;
+  reg  [AGE_W-1:0] nrd_pick_age;
+
+  // Select the ages of the picks by their one-hot vectors
+  always @(*) begin
+    lookup_pick_age = {AGE_W{1'b0}};
+    nrd_pick_age = {AGE_W{1'b0}};
+    for (e = 0; e < MISS_ENTRIES; e = e + 1) begin
+      lookup_pick_age = lookup_pick_age | (ent_age_q[e] & {AGE_W{lookup_pick_q[e]}});
+      nrd_pick_age = nrd_pick_age | (ent_age_q[e] & {AGE_W{nrd_pick_q[e]}});
+    end
+  end
   wire lookup_go = |(lookup_pick_q & lookup_oldest);
   wire nrd_go = |(nrd_pick_q & nrd_oldest);
 
@@ -504,12 +510,12 @@ module iol_miss (
   wire map_free = !map_valid_q || map_mis_ready;
   wire map_ent_req = |ent_map_vec;
   wire map_release = |ent_release_vec;
-  wire map_aro_older = aro_first(lookup_pick_age_q, aro_map_age);
+  wire map_aro_older = aro_first(lookup_pick_age, aro_map_age);
   wire map_pick_aro = aro_map_valid &&
       (!map_ent_req || (!map_release && lookup_go && map_aro_older));
   wire map_take_ent = map_free && (map_release || lookup_go) && !map_pick_aro;
   wire lookup_take = map_take_ent && !map_release;
-  wire [EID_W-1:0] map_id = map_release ? lowest_entry(release_grant) : lookup_pick_id_q;
+  wire [EID_W-1:0] map_id = map_release ? lowest_entry(release_grant) : lookup_pick_id;
   wire [ES_W-1:0] map_id_state = ent_state_q[map_id];
   wire [INDEX_W-1:0] map_index = {{(INDEX_W - EID_W) {1'b0}}, map_id};
 
@@ -559,8 +565,8 @@ module iol_miss (
 
   wire               nrd_free = !nrd_valid_q || sch_mis_nrd_ready;
   wire               nrd_ent_req = |ent_nrd_vec;
-  wire [  EID_W-1:0] nrd_id = nrd_pick_id_q;
-  wire               nrd_aro_older = aro_first(nrd_pick_age_q, aro_nrd_age);
+  wire [  EID_W-1:0] nrd_id = nrd_pick_id;
+  wire               nrd_aro_older = aro_first(nrd_pick_age, aro_nrd_age);
   wire               nrd_pick_aro = aro_nrd_valid && (!nrd_ent_req || (nrd_go && nrd_aro_older));
   wire               nrd_take_ent = nrd_free && nrd_go && !nrd_pick_aro;
   wire [INDEX_W-1:0] nrd_index = {{(INDEX_W - EID_W) {1'b0}}, nrd_id};
@@ -590,33 +596,15 @@ module iol_miss (
   end
 
   // Load the picks
+  // Only the one-hot picks are registered, and the take selects between them last, because the
+  // take arrives late behind the read-around ages.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lookup_pick_q     <= {MISS_ENTRIES{1'b0}};
-      lookup_pick_id_q  <= {EID_W{1'b0}};
-      lookup_pick_age_q <= {AGE_W{1'b0}};
-      nrd_pick_q        <= {MISS_ENTRIES{1'b0}};
-      nrd_pick_id_q     <= {EID_W{1'b0}};
-      nrd_pick_age_q    <= {AGE_W{1'b0}};
+      lookup_pick_q <= {MISS_ENTRIES{1'b0}};
+      nrd_pick_q    <= {MISS_ENTRIES{1'b0}};
     end else begin
-      if (lookup_take) begin
-        lookup_pick_q     <= lookup_after;
-        lookup_pick_id_q  <= lookup_after_id;
-        lookup_pick_age_q <= ent_age_q[lookup_after_id];
-      end else begin
-        lookup_pick_q     <= lookup_oldest;
-        lookup_pick_id_q  <= lookup_oldest_id;
-        lookup_pick_age_q <= ent_age_q[lookup_oldest_id];
-      end
-      if (nrd_take_ent) begin
-        nrd_pick_q     <= nrd_after;
-        nrd_pick_id_q  <= nrd_after_id;
-        nrd_pick_age_q <= ent_age_q[nrd_after_id];
-      end else begin
-        nrd_pick_q     <= nrd_oldest;
-        nrd_pick_id_q  <= nrd_oldest_id;
-        nrd_pick_age_q <= ent_age_q[nrd_oldest_id];
-      end
+      lookup_pick_q <= lookup_take ? lookup_after : lookup_oldest;
+      nrd_pick_q    <= nrd_take_ent ? nrd_after : nrd_oldest;
     end
   end
 

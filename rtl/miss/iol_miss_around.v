@@ -207,6 +207,21 @@ module iol_miss_around (
       .grant  (as_nrd_grant)
   );
 
+  // Ages of the granted slots
+  // The one-hot grants select the ages directly, to keep the encoder off the age compare in the
+  // parent.
+  reg [AGE_W-1:0] as_map_age;
+  reg [AGE_W-1:0] as_nrd_age;
+
+  always @(*) begin
+    as_map_age = {AGE_W{1'b0}};
+    as_nrd_age = {AGE_W{1'b0}};
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      as_map_age = as_map_age | (as_age_q[s] & {AGE_W{as_map_grant[s]}});
+      as_nrd_age = as_nrd_age | (as_age_q[s] & {AGE_W{as_nrd_grant[s]}});
+    end
+  end
+
   wire [ASLOT_W-1:0] as_rsp_slot = aro_rsp_index[ASLOT_W-1:0];
   wire [ASLOT_W-1:0] as_done_slot = rx_done_index[ASLOT_W-1:0];
   wire               as_start_zero = as_send_q == SS_IDLE && !as_pend_q && (|as_zero_vec);
@@ -327,8 +342,8 @@ module iol_miss_around (
   assign aro_nrd_valid = |as_nrd_vec;
   assign aro_nrd_pfa = as_pfa_q[as_nrd_slot];
   assign aro_nrd_tag = {NCLIENT_AROUND, as_nrd_slot};
-  assign aro_map_age = as_age_q[as_map_slot];
-  assign aro_nrd_age = as_age_q[as_nrd_slot];
+  assign aro_map_age = as_map_age;
+  assign aro_nrd_age = as_nrd_age;
 
   assign aro_rx_lfn = as_lfn_q[rx_index[ASLOT_W-1:0]];
   assign aro_rx_line = as_line_q[rx_index[ASLOT_W-1:0]];
