@@ -115,30 +115,37 @@ other units followed.
 | Recovery after a drain of 256 frames, CI timings | none given | 802,356 cycles | `make test` (`top_drain_256`) |
 | Recovery after a drain at D = 4,096, CI timings | none given | 3,283,967 cycles | `make test-long` (`top_drain_4096`) |
 | Erase count spread with wear leveling, 8 dies of 16 blocks of 8 pages | the rule of the specification | CI version (WEAR_DELTA 1, 32 passes): peak spread 2 on every die during the hot traffic, 9 of 72 cold blocks moved; the full run (WEAR_DELTA 2, 100 passes) moved all 72 cold blocks with a peak spread of 5 on the previous version and has not been run with its final check at rest (Known issues) | `make test` (`top_wear_level`), `make test-long` (`top_wear_level_full`) |
-| Synthesis at the product size, slow corner | 2.5 ns | met by the estimate before placement with 82 ps to spare; 862,898 cells, 186,370 flops, 2,754 register-file macros | `make synth` |
+| Synthesis at the product size, slow corner | 2.5 ns | met by the estimate before placement with 59 ps to spare; 864,494 cells, 186,561 flops, 2,754 register-file macros | `make synth` |
 | Proofs | every proof passes | block manager to depth 37 in 245 to 287 s, miss replay (unbounded) in 277 and 290 s and once over 300 s, die scheduler read bound (unbounded) in 108 to 248 s, run side by side with a limit of 600 s each (300 s before, when a CI run of this version timed out on two proofs) | `make formal` |
 | Protocol models | no error | not run on this version; the models did not change, and their last run gave 15 configurations as expected | `make model` |
 | Write amplification at 90 % fill with 12 % spare area | none given | not measured | `make test-long` (`top_write_amp_full`) |
 
 The synthesis figure is an estimate before placement, and it lists only the
-four latest paths of each kind. Five paths in it have less than 100 ps of
-slack: the host write engine's `w_started_q` into WREADY (82 ps), a miss
-handler entry's state into the registered mapping and NAND request of the
-oldest entry (83, 91 and 96 ps, from the age order added in this version), and
-the directory's stage-3 tag into the host table's retry index (95 ps). None of
-them has a pipeline stage yet, and they stand in the known issues. The host
-read engine's ready flags and the AW inputs into the write splitter are
-pipelined now and no longer among the latest paths. The estimate varies by
-about 40 ps between runs of unchanged logic, so the block manager's path into
-the wear register (70 ps in the previous version) and DRAM read data into the
-image reload's state (89 ps) may still be under 100 ps although they are not
-listed. The host AR inputs into the read splitter's conflict flags had 113 ps in this
-run and 53 to 103 ps in runs of the host interface alone. That path is not
-pipelined,
-because a stage there would add a cycle to every hit, and hits already take
-the 8 cycles that the specification allows. Place and route,
-the equivalence check of the routed netlist and the gate-level test
-(`make pnr`) are not built.
+four latest paths of each kind. The paths that had less than 100 ps of slack
+in the previous version have a pipeline stage now. WREADY is taken from
+registers, with 262 ps of slack in this run against 82 ps before. The line
+table takes a new refusal into its retry pick through a register of its own.
+The miss handler picks the oldest entry of each port into a register a cycle
+before its request registers load. The image reload registers the home's
+sequence number before its 64-bit compare, and the write engine computes a
+burst's latency a cycle after the B pick. None of these paths is among the
+latest of this run. Because the run lists paths between registers only down
+to 66 ps of slack, it does not show whether each of them has reached 100 ps.
+
+These paths have less than 100 ps of slack in the last `make synth` run:
+
+| Path | Slack | State |
+| --- | --- | --- |
+| Directory, stage-2 forwarded data into the stage-3 response dirty mask | 59 ps | no pipeline stage or written reason yet |
+| Host read engine, output queue head into the read latency | 64 ps | no pipeline stage yet; the write latency got the same kind of stage in this version |
+| Block manager, stage-1 die into the read enable of the block table RAM | 66 ps | no pipeline stage yet |
+| Host AR inputs into the read splitter's conflict flags | 73 to 89 ps | not pipelined, because a stage there would add a cycle to every read hit, and hits already take the 8 cycles that the specification allows |
+
+The first three were not among the latest paths of the previous run, whose
+fourth latest path between registers had 96 ps of slack, and none of their
+logic changed since. The estimate therefore varies by more than the 40 ps
+seen before between runs. Place and route, the equivalence check of the
+routed netlist and the gate-level test (`make pnr`) are not built.
 
 | Coverage | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -163,7 +170,7 @@ In short:
 | Drain bound with cleaning in flight | at the fast timings a drain that starts while the page writer holds about ten staged page pairs waits for their streams: `top_power_fail_in_recovery` took 21,276 and 26,393 cycles against 17,000, and the CI test `top_power_cut_random` missed the same way on this RTL (19,584 cycles at one of its cuts, listed); the CI timings leave room for it |
 | Read-miss bound at the CI timings | `top_miss_bound` reports 9,130 cycles against 8,900, but a cycle-by-cycle trace showed two older misses of the same die ahead of that read, where the specification's bound is 10,900: the harness counts the reads ahead only at the NAND port, where a die holds two host reads, and this count is not fixed yet. Read-arounds missed by 693 cycles on the previous RTL (not rerun), because the mapping serves the miss handler's lookups one at a time |
 | Wear leveling while hot traffic runs | forced moves are paced like any collection (one group per 4,096 cycles), so the erase count spread stays above WEAR_DELTA until every cold block at the lowest count has moved |
-| Paths with less than 100 ps of slack before placement | five listed paths, and two from the previous version that the estimate no longer lists, have no pipeline stage or written reason yet (Measured results) |
+| Paths with less than 100 ps of slack before placement | three paths of the last synthesis run have no pipeline stage or written reason yet: the directory's stage-3 response mask, the host read latency and the block table RAM's read enable (Measured results); the estimate lists only four paths of each kind, so further paths under 100 ps may not be shown |
 | Block manager count events | the block manager takes count events for one block at most every other cycle, and its 16-entry count queue has no back-pressure, so a burst of events for a single block at the mapping's full rate could overflow it; seen only in a unit test with its own traffic |
 | Journal and checkpoint tests | the tests written for the journal and checkpoints (`top_flush_durable`, `top_ckpt_cycle`, `top_recovery_after_drain_ckpt`, `top_power_fail_early`, `top_recovery_fill` and their long versions) run in `make test-long` and fail on this design, which builds neither |
 | Sequence limit | the page writer has the input that holds fresh sequence numbers below the journal's durable limit, tied to all ones until the journal writer exists |
