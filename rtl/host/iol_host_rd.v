@@ -445,7 +445,9 @@ module iol_host_rd (
 
   // Read latency, AR handshake to the first R beat valid
   // A burst index stays taken until its last beat pops from the output queue, because the
-  // latency fields of a burst are read there.
+  // latency fields of a burst are read there. The start, wraps and time of a first beat are
+  // registered first, and the interval is computed a cycle later, to keep the subtract off the
+  // output queue head. The event leaves one cycle later to match.
   wire [BURST_IDX_W-1:0] head_idx = outq_head[OUTQ_W-1-:BURST_IDX_W];
   wire head_first = outq_head[OUTQ_W-1-BURST_IDX_W];
   reg [BURSTS-1:0] b_miss_q;
@@ -453,38 +455,71 @@ module iol_host_rd (
   reg [EPOCH_W-1:0] b_epoch_q[0:BURSTS-1];
   reg [LAT_W-1:0] b_lat_q[0:BURSTS-1];
   reg head_seen_q;
+  reg lat_first_q;
+  reg [BURST_IDX_W-1:0] lat_first_idx_q;
+  reg [LAT_W-1:0] lat_start_q;
+  reg [EPOCH_W-1:0] lat_epoch_q;
+  reg [LAT_W-1:0] lat_time_q;
+  reg lat_end_q;
+  reg [BURST_IDX_W-1:0] lat_end_idx_q;
+  reg lat_end_miss_q;
   reg rlat_valid_q;
   reg rlat_miss_q;
   reg [LAT_W-1:0] rlat_cycles_q;
 
   wire first_shown = s_axi_rvalid && head_first && !head_seen_q;
   wire burst_end = outq_pop && s_axi_rlast;
-  wire [LAT_W-1:0] head_elapsed = hst_time - b_start_q[head_idx];
-  wire head_saturated = (b_epoch_q[head_idx] >= EPOCH_OLD) ||
-      ((b_epoch_q[head_idx] != {EPOCH_W{1'b0}}) && (hst_time >= b_start_q[head_idx]));
-  wire [LAT_W-1:0] head_lat = head_saturated ? {LAT_W{1'b1}} : head_elapsed;
+  wire [LAT_W-1:0] first_elapsed = lat_time_q - lat_start_q;
+  wire first_saturated = (lat_epoch_q >= EPOCH_OLD) ||
+      ((lat_epoch_q != {EPOCH_W{1'b0}}) && (lat_time_q >= lat_start_q));
+  wire [LAT_W-1:0] first_lat = first_saturated ? {LAT_W{1'b1}} : first_elapsed;
+  wire end_first = lat_first_q && (lat_first_idx_q == lat_end_idx_q);
   wire [RTAG_W-1:0] replay_tag = mis_hst_replay_tag;
   wire [BURST_IDX_W-1:0] replay_owner = l_owner_q[replay_tag];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      b_hold_q      <= {BURSTS{1'b0}};
-      b_miss_q      <= {BURSTS{1'b0}};
-      head_seen_q   <= 1'b0;
-      rlat_valid_q  <= 1'b0;
-      rlat_miss_q   <= 1'b0;
-      rlat_cycles_q <= {LAT_W{1'b0}};
+      b_hold_q        <= {BURSTS{1'b0}};
+      b_miss_q        <= {BURSTS{1'b0}};
+      head_seen_q     <= 1'b0;
+      lat_first_q     <= 1'b0;
+      lat_first_idx_q <= {BURST_IDX_W{1'b0}};
+      lat_start_q     <= {LAT_W{1'b0}};
+      lat_epoch_q     <= {EPOCH_W{1'b0}};
+      lat_time_q      <= {LAT_W{1'b0}};
+      lat_end_q       <= 1'b0;
+      lat_end_idx_q   <= {BURST_IDX_W{1'b0}};
+      lat_end_miss_q  <= 1'b0;
+      rlat_valid_q    <= 1'b0;
+      rlat_miss_q     <= 1'b0;
+      rlat_cycles_q   <= {LAT_W{1'b0}};
       for (i = 0; i < BURSTS; i = i + 1) begin
         b_start_q[i] <= {LAT_W{1'b0}};
         b_epoch_q[i] <= {EPOCH_W{1'b0}};
         b_lat_q[i]   <= {LAT_W{1'b0}};
       end
     end else begin
-      head_seen_q  <= s_axi_rvalid && !s_axi_rready;
-      rlat_valid_q <= burst_end;
+      head_seen_q <= s_axi_rvalid && !s_axi_rready;
+
+      // Register the first beat and the burst end
+      lat_first_q <= first_shown;
+      if (first_shown) begin
+        lat_first_idx_q <= head_idx;
+        lat_start_q     <= b_start_q[head_idx];
+        lat_epoch_q     <= b_epoch_q[head_idx];
+        lat_time_q      <= hst_time;
+      end
+      lat_end_q <= burst_end;
       if (burst_end) begin
-        rlat_miss_q   <= b_miss_q[head_idx];
-        rlat_cycles_q <= first_shown ? head_lat : b_lat_q[head_idx];
+        lat_end_idx_q  <= head_idx;
+        lat_end_miss_q <= b_miss_q[head_idx];
+      end
+
+      // Send the event a cycle after the end
+      rlat_valid_q <= lat_end_q;
+      if (lat_end_q) begin
+        rlat_miss_q   <= lat_end_miss_q;
+        rlat_cycles_q <= end_first ? first_lat : b_lat_q[lat_end_idx_q];
       end
       for (i = 0; i < BURSTS; i = i + 1) begin
         if (hst_ar_acc && (free_idx_q == i[BURST_IDX_W-1:0])) begin
@@ -503,8 +538,8 @@ module iol_host_rd (
           if (hst_time_wrap && (b_epoch_q[i] < EPOCH_OLD)) begin
             b_epoch_q[i] <= b_epoch_q[i] + 1'b1;
           end
-          if (first_shown && (head_idx == i[BURST_IDX_W-1:0])) begin
-            b_lat_q[i] <= head_lat;
+          if (lat_first_q && (lat_first_idx_q == i[BURST_IDX_W-1:0])) begin
+            b_lat_q[i] <= first_lat;
           end
         end
       end
