@@ -115,7 +115,7 @@ other units followed.
 | Recovery after a drain of 256 frames, CI timings | none given | 802,356 cycles | `make test` (`top_drain_256`) |
 | Recovery after a drain at D = 4,096, CI timings | none given | 3,283,967 cycles | `make test-long` (`top_drain_4096`) |
 | Erase count spread with wear leveling, 8 dies of 16 blocks of 8 pages | the rule of the specification | CI version (WEAR_DELTA 1, 32 passes): peak spread 2 on every die during the hot traffic, 9 of 72 cold blocks moved; the full run (WEAR_DELTA 2, 100 passes) moved all 72 cold blocks with a peak spread of 5 on the previous version and has not been run with its final check at rest (Known issues) | `make test` (`top_wear_level`), `make test-long` (`top_wear_level_full`) |
-| Synthesis at the product size, slow corner | 2.5 ns | met by the estimate before placement with 59 ps to spare; 864,494 cells, 186,561 flops, 2,754 register-file macros | `make synth` |
+| Synthesis at the product size, slow corner | 2.5 ns | met by the estimate before placement with 47 ps to spare; 863,071 cells, 186,626 flops, 2,754 register-file macros | `make synth` |
 | Proofs | every proof passes | block manager to depth 37 in 245 to 287 s, miss replay (unbounded) in 277 and 290 s and once over 300 s, die scheduler read bound (unbounded) in 108 to 248 s, run side by side with a limit of 600 s each (300 s before, when a CI run of this version timed out on two proofs) | `make formal` |
 | Protocol models | no error | not run on this version; the models did not change, and their last run gave 15 configurations as expected | `make model` |
 | Write amplification at 90 % fill with 12 % spare area | none given | not measured | `make test-long` (`top_write_amp_full`) |
@@ -123,29 +123,34 @@ other units followed.
 The synthesis figure is an estimate before placement, and it lists only the
 four latest paths of each kind. The paths that had less than 100 ps of slack
 in the previous version have a pipeline stage now. WREADY is taken from
-registers, with 262 ps of slack in this run against 82 ps before. The line
+registers, with 271 ps of slack in the last run against 82 ps before. The line
 table takes a new refusal into its retry pick through a register of its own.
 The miss handler picks the oldest entry of each port into a register a cycle
 before its request registers load. The image reload registers the home's
-sequence number before its 64-bit compare, and the write engine computes a
-burst's latency a cycle after the B pick. None of these paths is among the
-latest of this run. Because the run lists paths between registers only down
-to 66 ps of slack, it does not show whether each of them has reached 100 ps.
+sequence number before its 64-bit compare, and the host computes the write and
+read latencies a cycle after the B pick and the first R beat. Of these, only
+the retry pick is among the latest paths of the last run, now from the
+allocation pointer instead of the directory response. Because that run lists
+paths between registers only down to 64 ps of slack, it does not show whether
+each of the others has reached 100 ps.
 
 These paths have less than 100 ps of slack in the last `make synth` run:
 
 | Path | Slack | State |
 | --- | --- | --- |
-| Directory, stage-2 forwarded data into the stage-3 response dirty mask | 59 ps | no pipeline stage or written reason yet |
-| Host read engine, output queue head into the read latency | 64 ps | no pipeline stage yet; the write latency got the same kind of stage in this version |
-| Block manager, stage-1 die into the read enable of the block table RAM | 66 ps | no pipeline stage yet |
-| Host AR inputs into the read splitter's conflict flags | 73 to 89 ps | not pipelined, because a stage there would add a cycle to every read hit, and hits already take the 8 cycles that the specification allows |
+| Host read splitter, current line into the line table's directory operation address | 47 ps | no pipeline stage or written reason yet |
+| Host read splitter, allocation pointer into the line table's retry pick | 48 ps | no pipeline stage yet; the pointer's age mask could be registered, but whether a line allocated two cycles ago can already be refused has not been checked |
+| Block manager, wear-leveling shadow RAM into the closed-block flags | 56 ps | no pipeline stage yet |
+| Power-loss drain, CRC buffer into the commit record CRC | 64 ps | no pipeline stage yet |
+| Host AR inputs into the read splitter's conflict flags | 77 to 94 ps | not pipelined, because a stage there would add a cycle to every read hit, and hits already take the 8 cycles that the specification allows |
 
-The first three were not among the latest paths of the previous run, whose
-fourth latest path between registers had 96 ps of slack, and none of their
-logic changed since. The estimate therefore varies by more than the 40 ps
-seen before between runs. Place and route, the equivalence check of the
-routed netlist and the gate-level test (`make pnr`) are not built.
+The run before the read latency stage listed other paths under 100 ps
+instead: the directory's stage-2 forwarded data into its stage-3 response
+dirty mask (59 ps), the read latency (64 ps) and the block manager's stage-1
+die into the read enable of the block table RAM (66 ps). Paths whose logic did
+not change come and go between runs, so the estimate varies by more than the
+40 ps seen before. Place and route, the equivalence check of the routed
+netlist and the gate-level test (`make pnr`) are not built.
 
 | Coverage | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -170,7 +175,7 @@ In short:
 | Drain bound with cleaning in flight | at the fast timings a drain that starts while the page writer holds about ten staged page pairs waits for their streams: `top_power_fail_in_recovery` took 21,276 and 26,393 cycles against 17,000, and the CI test `top_power_cut_random` missed the same way on this RTL (19,584 cycles at one of its cuts, listed); the CI timings leave room for it |
 | Read-miss bound at the CI timings | `top_miss_bound` reports 9,130 cycles against 8,900, but a cycle-by-cycle trace showed two older misses of the same die ahead of that read, where the specification's bound is 10,900: the harness counts the reads ahead only at the NAND port, where a die holds two host reads, and this count is not fixed yet. Read-arounds missed by 693 cycles on the previous RTL (not rerun), because the mapping serves the miss handler's lookups one at a time |
 | Wear leveling while hot traffic runs | forced moves are paced like any collection (one group per 4,096 cycles), so the erase count spread stays above WEAR_DELTA until every cold block at the lowest count has moved |
-| Paths with less than 100 ps of slack before placement | three paths of the last synthesis run have no pipeline stage or written reason yet: the directory's stage-3 response mask, the host read latency and the block table RAM's read enable (Measured results); the estimate lists only four paths of each kind, so further paths under 100 ps may not be shown |
+| Paths with less than 100 ps of slack before placement | four paths of the last synthesis run and two of the run before it have no pipeline stage or written reason yet (Measured results); the estimate lists only four paths of each kind, so further paths under 100 ps may not be shown |
 | Block manager count events | the block manager takes count events for one block at most every other cycle, and its 16-entry count queue has no back-pressure, so a burst of events for a single block at the mapping's full rate could overflow it; seen only in a unit test with its own traffic |
 | Journal and checkpoint tests | the tests written for the journal and checkpoints (`top_flush_durable`, `top_ckpt_cycle`, `top_recovery_after_drain_ckpt`, `top_power_fail_early`, `top_recovery_fill` and their long versions) run in `make test-long` and fail on this design, which builds neither |
 | Sequence limit | the page writer has the input that holds fresh sequence numbers below the journal's durable limit, tied to all ones until the journal writer exists |
