@@ -80,6 +80,11 @@ is complete, looked up again in the cycle after the burst moves on, so that
 the R pick has no buffer lookup behind its arbiter. A line that completes in
 the very cycle its burst moves onto it costs that burst one idle cycle.
 
+WREADY is high only while the write-buffer line of the next beat has been
+allocated. It comes from registers. The line of the next beat is compared with
+the allocation pointer a cycle ahead, once for each outcome of that cycle's
+allocation, and the registered allocation selects the result.
+
 Line table
 ~~~~~~~~~~
 
@@ -96,8 +101,10 @@ ahead of an older miss. Other lines are picked round robin, reads and writes in 
 its entry. Because both buffers are allocated in circular order, the oldest
 flagged entry of a kind is the first one at or after the allocation pointer,
 and a priority pick from that pointer finds it. The pick is made a cycle
-before the retry, and a retry waits one cycle after a new refusal of its kind,
-so that a late refusal of an older entry is not passed over. A picked line
+before the retry. A refusal of the previous cycle is held in a register of
+its own and compared with that pick by age, so that a late refusal of an older
+entry is not passed over and the directory response stays off the priority
+pick. A picked line
 waits for one cycle when a new read line arrives, and then goes ahead of the
 next one, so that the pick stage never waits for the read's hazard check.
 Retries alternate between the
@@ -287,7 +294,12 @@ SLVERR, and the error log gets one entry with code 6 and the LFN.
 
 Lookups and NAND reads of entries go out oldest first, in the order in which
 the entries opened (an age matrix). Releases go ahead of lookups, because a
-finished read waits for its release before its fill.
+finished read waits for its release before its fill. The oldest waiting entry
+of each port is picked a cycle ahead into a register, which keeps the age
+matrix off the request registers. A pick goes out only while it is still the
+oldest waiting entry, so an older entry that starts to wait late costs one
+idle cycle and keeps its turn. A new entry therefore reaches each of the two
+ports one cycle later than it would without the pick register.
 
 A read-around takes no entry: it looks up L2P, reads the frame and sends only
 the requested line to the host on ``mis_hrd`` (two beats). ``mis_hrd_err`` is
