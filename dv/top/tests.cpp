@@ -5,6 +5,8 @@
 #include <algorithm>
 #include <cmath>
 
+#include "miss_bound.h"
+
 namespace iol {
 
 namespace {
@@ -88,6 +90,7 @@ int64_t hit_extra(Env& env, const HostTxn& t) {
 }
 
 void bring_up(Env& env) {
+  if (env.now() == 0) use_geometry(env);
   std::printf("cycle %llu: reset\n", (unsigned long long)env.now());
   env.reset();
   env.wait_port_open();
@@ -112,70 +115,6 @@ struct LatencyStats {
     for (const auto& [value, n] : histogram) std::printf(" %lld:%llu", (long long)value, (unsigned long long)n);
     std::printf("\n");
   }
-};
-
-// Per-die host reads queued, for the miss bound
-class MissBound {
- public:
-  explicit MissBound(Env& env) : env_(env), depth_(env.config.nand.dies, 0) {
-    env.nand.on_host_read_issue = [this](int die, int tag, uint64_t now) {
-      host_tags_.insert(key(die, tag));
-      ++depth_[die];
-      note(now);
-    };
-    env.nand.on_read_complete = [this](int die, int tag, uint64_t now) {
-      if (host_tags_.erase(key(die, tag))) --depth_[die];
-      note(now);
-    };
-    env.host.on_read_done = [this](HostTxn& t) { check(t); };
-  }
-  ~MissBound() {
-    env_.nand.on_host_read_issue = nullptr;
-    env_.nand.on_read_complete = nullptr;
-    env_.host.on_read_done = nullptr;
-  }
-
-  uint64_t checked = 0;
-  uint64_t worst = 0;
-  uint64_t worst_bound = 0;
-  uint64_t misses = 0;
-
- private:
-  static uint64_t key(int die, int tag) { return (uint64_t(die) << 8) | uint64_t(tag); }
-  void note(uint64_t now) {
-    int peak = *std::max_element(depth_.begin(), depth_.end());
-    history_.push_back({now, peak});
-  }
-  int peak_since(uint64_t start) const {
-    int peak = 1;
-    for (auto it = history_.rbegin(); it != history_.rend(); ++it) {
-      peak = std::max(peak, it->second);
-      if (it->first < start) break;
-    }
-    return peak;
-  }
-  void check(HostTxn& t) {
-    TimingSet ts = timing_set(env_.config.ci_timing);
-    uint64_t latency = t.done - t.ordered;
-    uint64_t q = uint64_t(peak_since(t.ordered) - 1);
-    uint64_t bound = ts.t_read * (1 + q) + ts.t_suspend + ts.min_run + 1500;
-    ++checked;
-    if (latency > uint64_t(env_.config.dram.latency) * 4) ++misses;
-    if (latency > worst) {
-      worst = latency;
-      worst_bound = bound;
-    }
-    if (latency > bound)
-      failures().fail(strf("read at %llx took %llu cycles, bound %llu with %llu host reads ahead",
-                           (unsigned long long)t.burst.addr, (unsigned long long)latency, (unsigned long long)bound,
-                           (unsigned long long)q));
-    if (history_.size() > 100000) history_.erase(history_.begin(), history_.begin() + 50000);
-  }
-
-  Env& env_;
-  std::vector<int> depth_;
-  std::unordered_set<uint64_t> host_tags_;
-  std::deque<std::pair<uint64_t, int>> history_;
 };
 
 // Register checks ------------------------------------------------------------
@@ -818,13 +757,23 @@ void test_recovery(Env& env) {
 
 // GC and scheduling ----------------------------------------------------------
 
+// GC_LOW and GC_HIGH three and two blocks below the blocks of a die, so that GC runs from the start
 void gc_setup(Env& env) {
   bring_up(env);
+  uint32_t blocks = uint32_t(env.config.nand.blocks);
   env.apb_write(kRegGcReserve, 4);
-  env.apb_write(kRegGcLow, 29);
-  env.apb_write(kRegGcHigh, 30);
+  env.apb_write(kRegGcLow, blocks - 3);
+  env.apb_write(kRegGcHigh, blocks - 2);
   env.apb_write(kRegFrameBudget, 512);
   env.apb_write(kRegFrameHigh, 128);
+}
+
+// Put GC back to its reset thresholds, or a quarter and half of the blocks of
+// a die where those are fewer, so that no victim starts once the traffic ends
+void gc_rest(Env& env) {
+  uint32_t blocks = uint32_t(env.config.nand.blocks);
+  env.apb_write(kRegGcLow, std::min<uint32_t>(8, blocks / 4));
+  env.apb_write(kRegGcHigh, std::min<uint32_t>(16, blocks / 2));
 }
 
 // Overwrite a small logical range so that NAND fills with stale frames
@@ -846,8 +795,9 @@ void test_gc(Env& env) {
   Ctx t(env);
   gc_setup(env);
   uint32_t free_before = env.apb_read(kRegFreeBlocks);
-  gc_load(t, 3000, 15000, 0.2);
+  gc_load(t, 3000, int(plusarg_number(env, "ops", 15000)), 0.2);
   t.idle();
+  gc_rest(env);
   uint32_t free_after = env.apb_read(kRegFreeBlocks);
   std::printf("free blocks %u before, %u after; NAND erases %llu, of blocks that held data %llu\n", free_before,
               free_after, (unsigned long long)env.nand.erases, (unsigned long long)env.nand.reclaim_erases);
@@ -866,7 +816,7 @@ void test_miss_bound(Env& env) {
   t.idle();
   env.flush(50 * env.config.watchdog);
   t.displace(70000, 2048);
-  MissBound bound(env);
+  MissBoundCheck bound(env);
   for (int i = 0; i < 6000; ++i) {
     if (i % 3 == 0)
       t.read_line(cold[t.rng().below(cold.size())], int(t.rng().below(64)));
@@ -874,9 +824,8 @@ void test_miss_bound(Env& env) {
       gc_load(t, 3000, 1, 0.0);
   }
   t.idle();
-  std::printf("miss bound: %llu reads checked, %llu slow ones, worst %llu cycles against %llu\n",
-              (unsigned long long)bound.checked, (unsigned long long)bound.misses, (unsigned long long)bound.worst,
-              (unsigned long long)bound.worst_bound);
+  bound.finish();
+  bound.print("miss bound");
   env.check(bound.misses > 100, "too few reads reached the NAND");
 }
 
@@ -957,13 +906,14 @@ void test_dr10_read_around(Env& env) {
   t.idle();
   env.flush(50 * env.config.watchdog);
   t.displace(90000, 2048);
-  MissBound bound(env);
+  MissBoundCheck bound(env);
   for (int round = 0; round < 4; ++round) {
     for (int i = 0; i < 64; ++i) env.host.read(t.id(), Ctx::addr(cold[round * 64 + i], 1), 2);
     t.idle();
   }
-  std::printf("read-around: %llu reads checked, worst %llu cycles against %llu\n", (unsigned long long)bound.checked,
-              (unsigned long long)bound.worst, (unsigned long long)bound.worst_bound);
+  bound.finish();
+  bound.print("read-around");
+  env.check(bound.misses > 0, "no read reached the NAND");
 }
 
 void test_dr11_hit_fairness(Env& env) {
@@ -1046,8 +996,9 @@ void test_r2_1_partial_clean(Env& env) {
 void test_r2_2_merge_cas(Env& env) {
   Ctx t(env);
   gc_setup(env);
-  gc_load(t, 2000, 30000, 0.1);
+  gc_load(t, 2000, int(plusarg_number(env, "ops", 30000)), 0.1);
   t.idle();
+  gc_rest(env);
   env.flush(50 * env.config.watchdog);
   env.reset();
   env.wait_port_open();
@@ -1117,10 +1068,11 @@ void test_r2_5_sequence(Env& env) {
 void test_r2_6_gc_durable(Env& env) {
   Ctx t(env);
   gc_setup(env);
-  gc_load(t, 2000, 20000, 0.1);
+  int ops = int(plusarg_number(env, "ops", 20000));
+  gc_load(t, 2000, ops, 0.1);
   t.idle();
   env.flush(50 * env.config.watchdog);
-  gc_load(t, 2000, 10000, 0.0);
+  gc_load(t, 2000, ops / 2, 0.0);
   env.run(t.rng().range(1000, 20000));
   env.reset();
   env.wait_port_open();

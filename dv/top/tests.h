@@ -30,4 +30,7 @@ inline uint64_t plusarg_number(const Env& env, const char* name, uint64_t fallba
 }
 inline bool plusarg_flag(const Env& env, const char* name) { return env.config.plusargs.count(name) != 0; }
 
+// Rebuild the models for the geometry of +dies, +blocks, +pages and +logical_frames, before the first cycle
+void use_geometry(Env& env);
+
 }  // namespace iol

@@ -6,21 +6,6 @@
 #include "tests.h"
 
 namespace iol {
-namespace {
-
-constexpr uint32_t kCtrlGcEnable = 1u << 0;
-constexpr uint32_t kCtrlWearLeveling = 1u << 2;
-constexpr int kEraseCountMax = 0xfff;
-constexpr int kBlockStateFree = 0;
-constexpr int kBlockStateClosed = 2;
-constexpr int kBlockStateErasing = 3;
-constexpr int kBlockStateBad = 5;
-
-int log2_exact(uint64_t value) {
-  int bits = 0;
-  while ((1ull << bits) < value) ++bits;
-  return bits;
-}
 
 // Rebuild the models for the geometry the test row gives the design. The
 // environment is built for the shared test geometry before the test starts,
@@ -38,6 +23,22 @@ void use_geometry(Env& env) {
   env.shadow = ShadowMap(logical);
   std::printf("geometry: %d dies on %d channels, %d blocks of %d pages, %llu logical frames\n", nand.dies,
               nand.channels, nand.blocks, nand.pages, (unsigned long long)logical);
+}
+
+namespace {
+
+constexpr uint32_t kCtrlGcEnable = 1u << 0;
+constexpr uint32_t kCtrlWearLeveling = 1u << 2;
+constexpr int kEraseCountMax = 0xfff;
+constexpr int kBlockStateFree = 0;
+constexpr int kBlockStateClosed = 2;
+constexpr int kBlockStateErasing = 3;
+constexpr int kBlockStateBad = 5;
+
+int log2_exact(uint64_t value) {
+  int bits = 0;
+  while ((1ull << bits) < value) ++bits;
+  return bits;
 }
 
 // Compare the geometry registers with the models
