@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cstdlib>
 
+#include "miss_bound.h"
 #include "tests.h"
 
 namespace iol {
@@ -21,6 +22,7 @@ constexpr uint32_t kIrqReserve = 1u << 5;
 constexpr uint32_t kIrqUncorrectable = 1u << 6;
 constexpr int kErrCodeUncorrectable = 1;
 constexpr int kErrCodeRetried = 2;
+constexpr int kLinesPerFrame = 64;
 
 // Traffic helpers over one environment
 class Bench {
@@ -86,11 +88,20 @@ class Bench {
   }
 };
 
+// Take the geometry of the test row, and check that the design was built for it
 void bring_up(Env& env) {
+  if (env.now() == 0) use_geometry(env);
   std::printf("cycle %llu: reset\n", (unsigned long long)env.now());
   env.reset();
   env.wait_port_open();
   env.apply_timing_registers();
+  uint32_t geometry = env.apb_read(kRegGeometry);
+  env.check(int(geometry & 0xff) == env.config.nand.dies &&
+                (1 << ((geometry >> 16) & 0xf)) == env.config.nand.blocks &&
+                (1 << ((geometry >> 24) & 0xf)) == env.config.nand.pages,
+            strf("GEOMETRY %08x differs from the NAND model's geometry; the row's parameters and plusargs differ",
+                 geometry));
+  env.throw_if_failed();
 }
 
 void set_gc(Env& env, uint32_t low, uint32_t high, uint32_t reserve) {
@@ -364,129 +375,6 @@ class SequenceCheck {
   std::unordered_map<uint32_t, std::unordered_map<uint64_t, uint64_t>> copies_;
 };
 
-// Miss bound per read, with the reads queued ahead on its own die
-//
-// A NAND read issued this long before a host read cannot still be busy when
-// the host read arrives, because no read takes longer than the bound.
-constexpr uint64_t kReadHorizon = 400000;
-
-class MissCheck {
- public:
-  MissCheck(Env& env, NandWatch& watch) : env_(env), watch_(watch), per_die_(env.config.nand.dies) {
-    watch.on_read_issue = [this](const NandRead& r, uint64_t) {
-      auto record = watch_.reads.back();
-      if (r.host) per_die_[r.die].push_back(record);
-      all_.push_back(record);
-    };
-    env.host.on_read_done = [this](HostTxn& t) { take(t); };
-  }
-  ~MissCheck() { env_.host.on_read_done = nullptr; }
-
-  uint64_t checked = 0;
-  uint64_t misses = 0;
-  uint64_t worst = 0;
-  uint64_t worst_bound = 0;
-  uint64_t worst_q = 0;
-  uint64_t over = 0;
-  uint64_t host_side_larger = 0;
-  std::map<uint64_t, uint64_t> q_histogram;
-
-  // Check every read against its bound once all reads are in
-  void finish() {
-    TimingSet ts = timing_set(env_.config.ci_timing);
-    std::vector<std::vector<const Record*>> by_die(per_die_.size());
-    for (const auto& r : records_)
-      if (r.die >= 0) by_die[r.die].push_back(&r);
-    for (auto& v : by_die)
-      std::sort(v.begin(), v.end(), [](const Record* x, const Record* y) { return x->ordered < y->ordered; });
-    for (const auto& m : records_) {
-      uint64_t q = m.q_port;
-      if (m.die >= 0) {
-        // Count host reads that needed NAND on the die, accepted earlier and still open at this AR
-        uint64_t q_host = 0;
-        for (const Record* r : by_die[m.die]) {
-          if (r->ordered >= m.ordered) break;
-          if (r->done > m.ordered) ++q_host;
-        }
-        if (q_host > q) {
-          q = q_host;
-          ++host_side_larger;
-        }
-        ++q_histogram[q];
-      }
-      uint64_t bound = ts.t_read * (1 + q) + ts.t_suspend + ts.min_run + 1500;
-      ++checked;
-      if (m.latency > worst) {
-        worst = m.latency;
-        worst_bound = bound;
-        worst_q = q;
-      }
-      if (m.latency > bound && ++over <= 10)
-        std::printf("read of LFN %u at cycle %llu took %llu cycles, bound %llu with %llu host reads ahead on die %d\n",
-                    m.lfn, (unsigned long long)m.ordered, (unsigned long long)m.latency, (unsigned long long)bound,
-                    (unsigned long long)q, m.die);
-    }
-  }
-
-  void print(const char* what) const {
-    std::printf("%s: %llu reads checked, %llu served by a NAND read, %llu over the bound; worst %llu cycles against "
-                "%llu (q %llu); the host-side count of q was the larger for %llu reads\n",
-                what, (unsigned long long)checked, (unsigned long long)misses, (unsigned long long)over,
-                (unsigned long long)worst, (unsigned long long)worst_bound, (unsigned long long)worst_q,
-                (unsigned long long)host_side_larger);
-    std::printf("%s: misses by reads queued ahead:", what);
-    for (const auto& [q, n] : q_histogram) std::printf(" q%llu:%llu", (unsigned long long)q, (unsigned long long)n);
-    std::printf("\n");
-  }
-
- private:
-  struct Record {
-    uint32_t lfn;
-    uint64_t ordered;
-    uint64_t done;
-    uint64_t latency;
-    int die;
-    uint64_t q_port;
-  };
-
-  void take(HostTxn& t) {
-    uint32_t lfn = uint32_t((t.burst.addr >> 12) & ((1ull << 29) - 1));
-
-    // Find the first NAND read that carried the frame in the read's window
-    std::shared_ptr<NandRead> served;
-    for (auto it = all_.rbegin(); it != all_.rend(); ++it) {
-      const auto& r = *it;
-      if (r->issued + kReadHorizon < t.ordered) break;
-      if (r->completed < t.ordered || r->completed > t.done) continue;
-      if (std::find(r->lfns.begin(), r->lfns.end(), lfn) == r->lfns.end()) continue;
-      if (!served || r->issued < served->issued) served = r;
-    }
-
-    // Count host reads on its die issued before it and still busy at the AR
-    Record rec{lfn, t.ordered, t.done, t.done - t.ordered, -1, 0};
-    if (served) {
-      ++misses;
-      rec.die = served->die;
-      for (const auto& r : per_die_[served->die])
-        if (r != served && r->issued < served->issued && (!r->completed || r->completed > t.ordered)) ++rec.q_port;
-    }
-    records_.push_back(rec);
-
-    // Forget NAND reads that can no longer matter
-    uint64_t horizon = t.done > 2 * kReadHorizon ? t.done - 2 * kReadHorizon : 0;
-    while (!all_.empty() && all_.front()->completed && all_.front()->completed < horizon) all_.pop_front();
-    for (auto& d : per_die_)
-      while (!d.empty() && d.front()->completed && d.front()->completed < horizon) d.pop_front();
-    watch_.prune(2 * kReadHorizon);
-  }
-
-  Env& env_;
-  NandWatch& watch_;
-  std::vector<std::deque<std::shared_ptr<NandRead>>> per_die_;
-  std::deque<std::shared_ptr<NandRead>> all_;
-  std::deque<Record> records_;
-};
-
 // Shared scenarios -------------------------------------------------------------
 
 // Wait until background cleaning has brought the dirty frames down
@@ -513,9 +401,15 @@ struct Field {
   std::vector<uint64_t> stale;
 };
 
-Field build_field(Bench& b, uint64_t base, int count = 4608, int keep_every = 2) {
+Field build_field(Bench& b, uint64_t base, int keep_every = 2) {
   Env& env = b.env;
   Field f;
+
+  // Four block rows at most, and the field starts at LFN 0 where the base is out of range
+  const NandConfig& nand = env.config.nand;
+  uint64_t row = uint64_t(nand.dies) * uint64_t(nand.pages) * kFramesPerPair;
+  int count = int(plusarg_number(env, "field_frames", std::min<uint64_t>(4608, 4 * row)));
+  if (base + uint64_t(count) > env.config.logical_frames) base = 0;
   gc_enable(env, false);
   env.apb_write(kRegFrameHigh, kFieldFrameHigh);
   std::printf("cycle %llu: writing %d frames from LFN %llu, keeping every %d-th\n", (unsigned long long)env.now(), count,
@@ -560,8 +454,12 @@ void gc_start(Env& env) {
   gc_enable(env, true);
 }
 
-// Put GC back to its reset thresholds so the bridge can go quiet
-void gc_settle(Env& env) { set_gc(env, 8, 16, 4); }
+// Put GC back to its reset thresholds so the bridge can go quiet, or to a
+// quarter and half of the blocks of a die where those are fewer
+void gc_settle(Env& env) {
+  uint32_t blocks = uint32_t(env.config.nand.blocks);
+  set_gc(env, std::min<uint32_t>(8, blocks / 4), std::min<uint32_t>(16, blocks / 2), std::min<uint32_t>(4, blocks / 8));
+}
 
 // GC took 1.6 million cycles for its first 16 erases in the GC field at the
 // fast timings, so the wait is well above that.
@@ -707,7 +605,8 @@ void test_dr8_reserve(Env& env) {
   uint32_t most_dirty = 0;
   uint32_t fewest_free = ~0u;
   bool at_reserve = false;
-  for (int i = 0; i < 3000; ++i) {
+  int writes = int(plusarg_number(env, "writes", 3000));
+  for (int i = 0; i < writes; ++i) {
     b.write_frame(f.stale[b.rng().below(f.stale.size())]);
     if (i % 500 == 499) {
       uint32_t dirty = env.apb_read(kRegDirtyFrames);
@@ -889,6 +788,117 @@ void test_dr17_resident_uncorr(Env& env) {
   std::printf("poisoned read beats: %llu\n", (unsigned long long)env.ref.slverr_reads);
 }
 
+// DR-17 with a frame whose clean lines are only partly valid: lines 0 to 23
+// are valid and clean in the cache, the rest were never held, and the NAND
+// source is lost while the collector relocates the frame
+void test_dr17_partial_valid(Env& env) {
+  constexpr int kValidLines = 24;
+  constexpr int kTargetEvery = 8;
+  constexpr int kLostBeats = (kLinesPerFrame - kValidLines) * 2;
+  Bench b(env);
+  NandWatch watch(env);
+  bring_up(env);
+  gc_enable(env, false);
+  env.apb_write(kRegFrameHigh, kFieldFrameHigh);
+  const NandConfig& nand = env.config.nand;
+  uint64_t row = uint64_t(nand.dies) * uint64_t(nand.pages) * kFramesPerPair;
+  uint64_t count = std::min<uint64_t>(plusarg_number(env, "field_frames", 4 * row), env.config.logical_frames);
+
+  // Host reads that reach the NAND fill a target whole, so it no longer qualifies
+  std::set<uint64_t> filled;
+  watch.on_read_done = [&](const NandRead& r, uint64_t) {
+    if (r.host)
+      for (uint32_t lfn : r.lfns) filled.insert(lfn);
+  };
+
+  // Write lines 0 to 23 of every eighth frame and one line of each other frame
+  std::vector<uint64_t> targets, others;
+  std::printf("cycle %llu: writing %llu frames, lines 0 to %d of every %d-th\n", (unsigned long long)env.now(),
+              (unsigned long long)count, kValidLines - 1, kTargetEvery);
+  for (uint64_t lfn = 0; lfn < count; ++lfn) {
+    b.room(32);
+    if (lfn % kTargetEvery == 0) {
+      targets.push_back(lfn);
+      env.host.write_random(b.id(), Bench::addr(lfn, 0), kValidLines * 2, b.rng(), false);
+    } else {
+      others.push_back(lfn);
+      env.host.write_random(b.id(), Bench::addr(lfn, int(lfn % kLinesPerFrame)), 2, b.rng(), false);
+    }
+  }
+  b.idle();
+  wait_cleaned(env, kFieldFrameHigh);
+
+  // Rewrite the others whole, so that the targets' blocks go stale, and read a
+  // valid line of every target now and then to keep it resident
+  for (size_t k = 0; k < others.size(); ++k) {
+    b.write_frame(others[k]);
+    if (k % 128 == 127)
+      for (uint64_t lfn : targets) b.read_line(lfn, int(b.rng().below(kValidLines)));
+  }
+  b.idle();
+  wait_cleaned(env, kFieldFrameHigh);
+  env.wait_quiet(2000, b.long_wait());
+
+  // Keep the targets whose line 0 still hits, and break their sources for good
+  std::vector<uint64_t> resident;
+  std::map<uint64_t, std::pair<int, int>> source_of;
+  for (uint64_t lfn : targets) {
+    if (filled.count(lfn)) continue;
+    uint64_t reads = env.nand.host_reads;
+    auto t = env.host.read(b.id(), Bench::addr(lfn, 0), 2);
+    env.wait_until([&] { return t->done != 0; }, b.long_wait(), "a read of a target's valid line");
+    uint32_t pfa = 0;
+    if (env.nand.host_reads != reads || filled.count(lfn) || !env.shadow.lookup(uint32_t(lfn), &pfa)) continue;
+    resident.push_back(lfn);
+    source_of[lfn] = {Pfa::die(pfa), Pfa::block(pfa)};
+    env.nand.set_read_fault(pfa, 8);
+    env.ref.mark_suspect_lines(lfn, ~0ull << kValidLines);
+  }
+  watch.on_read_done = nullptr;
+  std::printf("cycle %llu: %zu of %zu targets resident with %d valid clean lines; their sources are now lost\n",
+              (unsigned long long)env.now(), resident.size(), targets.size(), kValidLines);
+  env.check(resident.size() >= targets.size() / 4, "too few targets stayed resident");
+  env.throw_if_failed();
+
+  // Collect until every source block of a resident target has been erased
+  std::set<std::pair<int, int>> sources;
+  for (const auto& [lfn, where] : source_of) sources.insert(where);
+  gc_start(env);
+  env.wait_until(
+      [&] {
+        for (auto [die, block] : sources)
+          if (env.nand.erase_count(die, block) < 2) return false;
+        return true;
+      },
+      gc_wait(env), "GC to erase every source block of a target");
+  gc_settle(env);
+  std::printf("cycle %llu: %zu source blocks collected, %llu uncorrectable NAND reads\n",
+              (unsigned long long)env.now(), sources.size(), (unsigned long long)env.nand.uncorrectable_reads);
+  env.check(env.nand.uncorrectable_reads > 0, "GC never read a lost source");
+
+  // Valid lines keep their data and every other beat is poisoned, first from
+  // the cache and then from the relocated copy
+  for (int pass = 0; pass < 2; ++pass) {
+    if (pass == 1) b.displace(others);
+    int wrong = 0;
+    for (uint64_t lfn : resident) {
+      auto t = b.read_frame(lfn);
+      b.idle();
+      if (t->slverr_beats != kLostBeats && ++wrong <= 4)
+        std::printf("LFN %llu: %d beats SLVERR, expected the %d beats of lines %d to 63\n", (unsigned long long)lfn,
+                    t->slverr_beats, kLostBeats, kValidLines);
+    }
+    std::printf("cycle %llu: %s: %d of %zu targets with a wrong count of poisoned beats\n",
+                (unsigned long long)env.now(), pass ? "after displacement" : "while resident", wrong,
+                resident.size());
+    env.check(wrong == 0, strf("%d targets did not return SLVERR on exactly the %d beats that no valid line covers (%s)",
+                               wrong, kLostBeats, pass ? "after displacement" : "while resident"));
+  }
+  env.wait_quiet(5000, b.long_wait());
+  int faults = env.check_invariants();
+  env.check(faults == 0, strf("%d mapping invariant faults", faults));
+}
+
 // Corner cases of the requirements ---------------------------------------------
 
 // A host write lands on a frame that GC is relocating
@@ -1048,7 +1058,6 @@ void test_miss_gc(Env& env) {
   bool full = plusarg_flag(env, "full");
   uint64_t wanted = plusarg_number(env, "misses", full ? 20000 : 2000);
   Bench b(env, {0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15});
-  NandWatch watch(env);
   bring_up(env);
   std::printf("miss bound under GC: %llu misses wanted (%s run)\n", (unsigned long long)wanted,
               full ? "full" : "short");
@@ -1071,20 +1080,24 @@ void test_miss_gc(Env& env) {
   b.idle();
 
   // Measure: two cold reads for every 4 KiB write
-  MissCheck check(env, watch);
+  MissBoundCheck check(env);
   uint64_t erase_mark = env.nand.reclaim_erases;
   uint64_t last_report = 0;
-  while (check.misses < wanted) {
+  uint64_t read_mark = env.nand.host_reads;
+
+  // Host-class NAND reads stand for the misses until the check runs at the end
+  while (env.nand.host_reads - read_mark < wanted) {
     b.room(48);
     for (int k = 0; k < 2; ++k)
       env.host.read(b.id(), Bench::addr(cold[b.rng().below(cold.size())], int(b.rng().below(64))), 2);
     uint64_t lfn = hot_base + b.rng().below(hot_span);
     b.lfns.insert(lfn);
     env.host.write_random(b.id(), Bench::addr(lfn, 0), kBeatsPerFrame, b.rng(), false);
-    if (check.misses >= last_report + 500) {
-      last_report = check.misses;
-      std::printf("cycle %llu: %llu misses seen, %llu blocks erased\n", (unsigned long long)env.now(),
-                  (unsigned long long)check.misses, (unsigned long long)(env.nand.reclaim_erases - erase_mark));
+    uint64_t misses = env.nand.host_reads - read_mark;
+    if (misses >= last_report + 500) {
+      last_report = misses;
+      std::printf("cycle %llu: %llu host-class NAND reads, %llu blocks erased\n", (unsigned long long)env.now(),
+                  (unsigned long long)misses, (unsigned long long)(env.nand.reclaim_erases - erase_mark));
     }
   }
   b.idle();
@@ -1163,6 +1176,146 @@ void test_write_amp(Env& env) {
   env.check(faults == 0, strf("%d mapping invariant faults", faults));
 }
 
+// Free blocks of every die from the block states in BLOCK_INFO
+std::vector<int> free_per_die(Env& env) {
+  std::vector<int> free(size_t(env.config.nand.dies), 0);
+  for (int die = 0; die < env.config.nand.dies; ++die)
+    for (int block = 0; block < env.config.nand.blocks; ++block) {
+      env.apb_write(kRegBlockSelect, (uint32_t(die) << 11) | uint32_t(block));
+      env.run(16);
+      if (int((env.apb_read(kRegBlockInfo) >> 16) & 0xf) == kBlockStateFree) ++free[size_t(die)];
+    }
+  return free;
+}
+
+// Steady state at 90 % logical fill with 12 % spare area: random 4 KiB
+// writes after a warm-up, with the RESERVE interrupt watched on the pin
+void test_gc_steady(Env& env) {
+  Bench b(env, {0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15});
+  NandWatch watch(env);
+  bring_up(env);
+  const NandConfig& nand = env.config.nand;
+  uint64_t logical = env.config.logical_frames;
+  uint64_t physical = uint64_t(nand.dies) * uint64_t(nand.blocks) * uint64_t(nand.pages) * kFramesPerPair;
+  uint64_t fill = logical * 9 / 10;
+  uint64_t warmup = plusarg_number(env, "warmup", physical / 4);
+  uint64_t writes = plusarg_number(env, "writes", 3000);
+  uint64_t sample_every = plusarg_number(env, "sample_every", 500);
+  uint64_t min_cycles = plusarg_number(env, "gc_cycles", 2);
+  uint32_t reserve = uint32_t(plusarg_number(env, "gc_reserve", 1));
+  uint32_t low = uint32_t(plusarg_number(env, "gc_low", 3));
+  uint32_t high = uint32_t(plusarg_number(env, "gc_high", 5));
+  std::printf("steady state: %llu logical of %llu physical frames (%.1f %% spare), %llu frames filled (%.1f %%), "
+              "%llu warm-up and %llu measured 4 KiB writes\n",
+              (unsigned long long)logical, (unsigned long long)physical,
+              100.0 - 100.0 * double(logical) / double(physical), (unsigned long long)fill,
+              100.0 * double(fill) / double(logical), (unsigned long long)warmup, (unsigned long long)writes);
+  env.config.watchdog = kReserveWatchdog;
+  env.apb_write(kRegFrameHigh, kFieldFrameHigh);
+  set_gc(env, low, high, reserve);
+  gc_enable(env, true);
+
+  // Map the filled range with one line a frame
+  for (uint64_t lfn = 0; lfn < fill; ++lfn) {
+    b.room(32);
+    env.host.write_random(b.id(), Bench::addr(lfn, int(lfn % kLinesPerFrame)), 2, b.rng(), false);
+    if (lfn % 1000 == 999)
+      std::printf("cycle %llu: %llu frames filled, FREE_BLOCKS %u\n", (unsigned long long)env.now(),
+                  (unsigned long long)(lfn + 1), env.apb_read(kRegFreeBlocks));
+  }
+  b.idle();
+  wait_cleaned(env, kFieldFrameHigh);
+  std::printf("cycle %llu: fill done, FREE_BLOCKS %u\n", (unsigned long long)env.now(), env.apb_read(kRegFreeBlocks));
+
+  // Warm up until collection runs on every die
+  auto random_write = [&] {
+    b.room(32);
+    env.host.write_random(b.id(), Bench::addr(b.rng().below(fill), 0), kBeatsPerFrame, b.rng(), false);
+  };
+  for (uint64_t i = 0; i < warmup; ++i) random_write();
+  b.idle();
+  std::printf("cycle %llu: warm-up done, FREE_BLOCKS %u, GC_BLOCKS %u\n", (unsigned long long)env.now(),
+              env.apb_read(kRegFreeBlocks), env.apb_read(kRegGcBlocks));
+
+  // Watch the RESERVE level on irq, the only enabled source
+  auto reserve_cycles = std::make_shared<uint64_t>(0);
+  auto first_reserve = std::make_shared<uint64_t>(0);
+  auto watching = std::make_shared<bool>(true);
+  env.apb_write(kRegIrqEnable, kIrqReserve);
+  env.monitors.push_back([&env, reserve_cycles, first_reserve, watching](uint64_t now) {
+    if (!*watching || !env.pins.misc.irq) return;
+    if (!*reserve_cycles) *first_reserve = now;
+    ++*reserve_cycles;
+  });
+
+  // Count the erases of blocks that held data, die by die
+  std::vector<uint64_t> collected(size_t(nand.dies), 0);
+  watch.on_erase_issue = [&](int die, int block, uint64_t) {
+    if (env.nand.page_programmed(die, block, 0)) ++collected[size_t(die)];
+  };
+
+  // Measure
+  uint64_t start = env.now();
+  uint64_t writes_mark = env.host.writes_done;
+  uint32_t gc_mark = env.apb_read(kRegGcFrames);
+  uint32_t host_mark = env.apb_read(kRegHostFrames);
+  std::vector<int> lowest = free_per_die(env);
+  for (uint64_t i = 0; i < writes; ++i) {
+    random_write();
+    if (i % sample_every != sample_every - 1) continue;
+    std::vector<int> now_free = free_per_die(env);
+    std::string line;
+    for (size_t d = 0; d < now_free.size(); ++d) {
+      lowest[d] = std::min(lowest[d], now_free[d]);
+      line += strf(" %d", now_free[d]);
+    }
+    std::printf("cycle %llu: %llu writes, FREE_BLOCKS %u, free blocks per die%s, %llu cycles at the reserve\n",
+                (unsigned long long)env.now(), (unsigned long long)(i + 1), env.apb_read(kRegFreeBlocks),
+                line.c_str(), (unsigned long long)*reserve_cycles);
+  }
+  b.idle();
+  uint64_t cycles = env.now() - start;
+  uint64_t written = env.host.writes_done - writes_mark;
+  uint32_t gc_frames = env.apb_read(kRegGcFrames) - gc_mark;
+  uint32_t host_frames = env.apb_read(kRegHostFrames) - host_mark;
+  *watching = false;
+  watch.on_erase_issue = nullptr;
+  env.apb_write(kRegIrqEnable, 0);
+
+  // Report
+  double bytes_per_cycle = double(written) * 4096.0 / double(cycles);
+  std::printf("host write throughput: %llu frames in %llu cycles, %.2f bytes per cycle (%.2f GB/s at 400 MHz)\n",
+              (unsigned long long)written, (unsigned long long)cycles, bytes_per_cycle, bytes_per_cycle * 0.4);
+  std::printf("GC_FRAMES %u, HOST_FRAMES %u over the measurement\n", gc_frames, host_frames);
+  if (host_frames)
+    std::printf("write amplification: %.3f\n", double(gc_frames + host_frames) / double(host_frames));
+  std::string line;
+  uint64_t fewest_collected = ~0ull;
+  for (size_t d = 0; d < lowest.size(); ++d) {
+    line += strf(" d%zu %d (%llu collected)", d, lowest[d], (unsigned long long)collected[d]);
+    fewest_collected = std::min(fewest_collected, collected[d]);
+  }
+  std::printf("lowest free blocks per die, GC_RESERVE %u:%s\n", reserve, line.c_str());
+  std::printf("cycles with a die at the reserve: %llu%s\n", (unsigned long long)*reserve_cycles,
+              *reserve_cycles ? strf(", first at cycle %llu", (unsigned long long)*first_reserve).c_str() : "");
+  env.check(host_frames > 0, "HOST_FRAMES did not move during the measurement");
+  env.check(fewest_collected >= min_cycles,
+            strf("a die collected only %llu blocks during the measurement, %llu wanted for a steady state",
+                 (unsigned long long)fewest_collected, (unsigned long long)min_cycles));
+  env.check(*reserve_cycles == 0,
+            strf("a die was at or below GC_RESERVE for %llu cycles after the warm-up (IRQ_STATUS bit 5)",
+                 (unsigned long long)*reserve_cycles));
+
+  // Read back a sample and check the mapping
+  gc_settle(env);
+  uint64_t samples = plusarg_number(env, "read_back", 500);
+  for (uint64_t i = 0; i < samples; ++i) b.read_frame(b.rng().below(fill));
+  b.idle();
+  env.wait_quiet(5000, b.long_wait());
+  int faults = env.check_invariants();
+  env.check(faults == 0, strf("%d mapping invariant faults", faults));
+}
+
 // Registration -------------------------------------------------------------------
 
 TestRegistrar dr3({"dr3_gc_pin", "Where requests meet; DRAM layout", false, test_dr3_gc_pin});
@@ -1171,11 +1324,13 @@ TestRegistrar dr14({"dr14_gc_reprogram", "Faults; Where requests meet", false, t
 TestRegistrar dr15({"dr15_merge_seq", "Spare beats; Power failure; Reset", false, test_dr15_merge_seq});
 TestRegistrar dr16({"dr16_dirty_victim", "Registers; Dirty budgets", false, test_dr16_dirty_victim});
 TestRegistrar dr17({"dr17_resident_uncorr", "Faults; Responses", false, test_dr17_resident_uncorr});
+TestRegistrar dr17_partial({"dr17_partial_valid", "Faults; Responses", false, test_dr17_partial_valid});
 TestRegistrar race({"gc_write_race", "Where requests meet", false, test_gc_write_race});
 TestRegistrar retire({"gc_retire", "Faults; Registers", false, test_gc_retire});
 TestRegistrar uncorr({"gc_uncorr", "Faults; Responses; Error log and interrupt", false, test_gc_uncorr});
 TestRegistrar program_fail({"gc_program_fail", "Faults", false, test_gc_program_fail});
 TestRegistrar miss_gc({"miss_gc", "Latency and bandwidth", true, test_miss_gc});
+TestRegistrar steady({"gc_steady", "Garbage collection; Counters; Interrupts", false, test_gc_steady});
 TestRegistrar write_amp({"write_amp", "Registers; DRAM layout", false, test_write_amp});
 
 }  // namespace
