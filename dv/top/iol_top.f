@@ -11,6 +11,7 @@ dv/top/env.cpp
 dv/top/dut_verilated.cpp
 dv/top/tests.cpp
 dv/top/tests_gc.cpp
+dv/top/tests_map.cpp
 dv/top/tests_power.cpp
 dv/top/tests_path.cpp
 dv/top/tests_wear.cpp
