@@ -203,24 +203,25 @@ program_rate    512 whole dirty frames flushed with DRAM otherwise idle;     NAN
                 page pair
 =============== ============================================================ ============================ =========================
 
-In ``miss_bound`` the harness takes ``q`` as the largest number of host-class
-NAND reads queued on one die while the read was in flight, less one. This is
-never smaller than the count the specification means, so the check can only
-be lenient.
-
-``miss_gc`` counts ``q`` on the read's own die. For each host read it finds the
-NAND read that brought the frame: the earliest read, of either class, whose
-spare beat 0 carries the read's LFN and whose completion falls between the AR
-handshake and the last R beat, and that read's die is the die of the host
-read. ``q`` is the larger of two counts. The port count is the number of
-host-class reads on that die that were accepted at the NAND port before it and
-had not completed at the AR handshake. The host count is the number of host
-reads that were accepted on AR before this one, had not completed at its AR
-handshake and needed a NAND read on the same die, which takes in the reads
-that the bridge still holds inside. A host read with no such NAND read is a hit
-and is held to ``q`` 0. The bounds are checked once the run has ended, when
-every read's die is known. The short run is in CI. The acceptance run is
-``make test-long TESTS=top_miss_gc_full``, which adds ``+full``.
+The read-miss bound counts as ``q`` the reads that the specification puts
+ahead of a miss: the host-class NAND reads of the miss's die that the bridge
+held or had sent when the miss's AR was accepted, and that had not completed
+by then. The harness watches the host port and the NAND command and
+completion queues. A host-class read command is held from the AR of the
+oldest host read, still open when the command is accepted, whose frames
+include one of the LFNs that the NAND model stores in the requested frames. A
+command that no open host read explains, such as a fill for a partial write or
+a read of a stale home, is held from its own acceptance, and the run prints
+how many there were. The die of a host read is the die of the first
+host-class read of one of its frames that was busy while it was open, and
+those reads are its own, not reads ahead. A host read with no such NAND read is
+a hit and is held to ``q`` 0. Reads in flight at a reset are taken as
+completed there. Every read is judged once the traffic has ended, because a
+read held ahead of a miss can reach the NAND port after the miss has finished.
+``miss_bound``, ``miss_gc``, ``dr10_read_around`` and ``dr20_lookup_burst``
+use this count, and each prints its reads by ``q``. The short run of
+``miss_gc`` is in the long list, and its acceptance run is ``make test-long
+TESTS=top_miss_gc_full``, which adds ``+full``.
 
 ``write_amp`` keeps FRAME_HIGH at 64 and takes its readings once the dirty
 frames are down to it, so up to 64 frames of either phase can be counted in
@@ -501,12 +502,22 @@ gc_uncorr            GC sources uncorrectable at every level (poisoned beats   F
                      invariants
 gc_program_fail      with the host quiet, two GC program failures on every     Faults              GC reprogram
                      die, data read back, invariants, failed blocks retired
+dr17_partial_valid   see DR-17 below                                           Faults, Responses   uncorrectable GC source,
+                                                                                                   partly valid frame
+gc_steady            random 4 KiB writes at 90 % logical fill with 12 % spare  Garbage collection, GC at steady state
+                     area: ``irq`` with only IRQ_ENABLE bit 5 set stays low    Counters,
+                     after the warm-up, every die collects at least two        Interrupts
+                     blocks, data read back, invariants; prints host write
+                     throughput, the lowest free blocks per die and the
+                     write amplification
 ==================== ========================================================= =================== ==========================
 
 Every GC test except ``gc`` builds its victim blocks the same way. With GC
 disabled (CTRL bit 0 clear) and FRAME_HIGH at 64, so that cleaning writes the
-frames out as they come, it writes one line of each of 4,608 frames, which
-closes a block on every die, and then rewrites every second frame whole. The
+frames out as they come, it writes one line of each of 4,608 frames (at most four
+rows of blocks across the dies, and from LFN 0 where the usual base is past the
+logical capacity), which closes a block on every die, and then rewrites every
+second frame whole. The
 first blocks then hold the other half of the frames, the kept frames. The test enables GC with GC_LOW and GC_HIGH two and three blocks
 above the free blocks per die (FREE_BLOCKS over 16) and waits until GC has
 erased as many blocks as there are dies, for at most 4,000,000 cycles. It then sets the reset thresholds again,
@@ -515,6 +526,30 @@ mapping invariants once the bridge is quiet. To make a read-back come from
 NAND rather than the cache, a test first reads one line of each rewritten
 frame. Reads of frames that were never written are not used for this, because
 the bridge can answer them without taking a cache way.
+
+The collector tests of the long list also run in CI on the small geometry of
+the wear tests (8 dies of 16 blocks of 8 pages, ``LOGICAL_FRAMES`` 4,352), where
+collection starts within thousands of cycles. Their rows carry the suffix
+``_small``. The victim blocks hold four rows of blocks (2,048 frames), and the
+rows cut the traffic with plusargs: ``+ops`` for ``gc``, ``r2_2_merge_cas``
+and ``r2_6_gc_durable``, ``+writes`` for ``dr8_reserve``, and ``+span`` and
+``+rewrites`` for ``write_amp``. The checks are those of the long rows.
+
+``gc_steady`` runs on a geometry of its own, 8 dies of 32 blocks of 4 pages
+(8,192 physical frames) with ``LOGICAL_FRAMES`` 7,208, which leaves the
+12 % spare area of the requirements. It sets GC_RESERVE 1, GC_LOW 3, GC_HIGH 5
+and FRAME_HIGH 64, maps 90 % of the logical frames with one line each, and
+writes 4 KiB frames at random over them, first a warm-up (1,000 writes in CI)
+and then the measured writes (1,500 in CI, 30,000 in ``top_gc_steady_long``,
+which also wants eight blocks collected on every die). While it measures, ``irq`` is watched every cycle
+with only the RESERVE source enabled, so a die at or below GC_RESERVE for a
+single cycle fails the test. Every 500 writes it reads the state of every
+block through BLOCK_INFO and keeps the lowest count of free blocks (state 0)
+of each die. This count includes one block per die more than FREE_BLOCKS
+counts, which appears to be the drain reserve, and the specification does not
+say which state BLOCK_INFO gives the drain reserve. The write amplification is (GC_FRAMES + HOST_FRAMES) / HOST_FRAMES
+over the measured writes, and the throughput is the frames acknowledged over
+the cycles of the measurement. The requirements give no target for either.
 
 Built path
 ~~~~~~~~~~
@@ -626,6 +661,34 @@ DR-17  dr17_resident_uncorr       Lines 0 to 31 of 288 kept frames are read, the
                                   made uncorrectable at every level and line 40 is written. After
                                   GC has collected a source block and the frames are evicted, lines
                                   0 to 31 and 40 must read back without SLVERR.
+DR-17  dr17_partial_valid         Whole-line writes to lines 0 to 23 of every eighth frame and one
+                                  line of the others, a clean, and whole rewrites of the others while
+                                  lines of the targets are read now and then. The targets that are
+                                  still resident (a read of line 0 reaches no NAND) have their
+                                  sources made uncorrectable at every level, and GC collects every
+                                  source block. Each target must then return data on lines 0 to 23
+                                  and SLVERR on exactly the 80 beats of lines 24 to 63, first from
+                                  the cache and again after it is displaced.
+DR-18  dr18_update_before_release A target frame is written and flushed. When the program that holds
+                                  it completes, 64 read misses on distinct mapping lines, 20 reads
+                                  of other mapped frames of its set (a set is taken as the LFN
+                                  modulo the sets) and a read of the whole target are queued at
+                                  once. The read must return the cleaned data. 24 rounds, then every
+                                  target is read again from NAND and the invariants are checked.
+DR-19  dr19_writeback_order       Batches of 64 frames, each in a mapping line of its own, are
+                                  rewritten and flushed, the directory is emptied through few
+                                  mapping lines, and each frame is read right after misses on five
+                                  frames 16,384 LFNs apart from it (1,024 mapping lines, the same
+                                  place in a cache of 1,024 lines indexed by line number), alongside
+                                  writes to resident lines. Data and invariants are checked. The
+                                  ports do not show whether a lookup met a line waiting in the
+                                  write-back buffer, so the mapping's unit test remains the direct
+                                  check.
+DR-20  dr20_lookup_burst          With GC collecting on every die, a host read is sent to a die
+                                  with a program in its array. When that die resumes, 64 read
+                                  misses on distinct mapping lines are sent at once, the last eight
+                                  on that die. Four bursts, CI timings, every read against the
+                                  read-miss bound.
 ====== ========================== ================================================================
 
 Coverage
