@@ -1124,7 +1124,9 @@ void test_write_amp(Env& env) {
               (unsigned long long)span, (unsigned long long)logical, 100.0 * double(span) / double(logical),
               (unsigned long long)rewrites, full ? "full" : "short");
 
-  // Fill sequentially, then rewrite at random with GC at its reset settings
+  // Fill sequentially, then rewrite at random with GC at its reset settings,
+  // scaled down where a die has too few blocks to reach GC_HIGH
+  gc_settle(env);
   env.apb_write(kRegFrameHigh, kFieldFrameHigh);
   for (uint64_t lfn = 0; lfn < span; ++lfn) {
     b.room(32);
