@@ -822,6 +822,37 @@ about 100 minutes for the whole run on 2 cores. The next run of ``.ci/run``
 prints the CPU sums of the tests and of the planted faults, and they replace
 this estimate.
 
+The rows added for the collector on the small geometry, the steady state and
+the mapping cases were run with ``make test`` (``TESTS`` set) on the committed
+RTL of this version, up to six at a time while the machine carried a load of
+about 35 on 8 cores, so the wall times below are about three times the CPU
+times. ``top_dr20_lookup_burst`` runs in ``make test-long``, because its run
+took 80 % of the step limit.
+
+================================== =========== ========== ==================================
+Test                               Cycles      Run (s)    Result
+================================== =========== ========== ==================================
+``top_gc_small``                   703,748     483        pass
+``top_dr8_reserve_small``          2,057,753   1,329      pass
+``top_dr16_dirty_victim_small``    1,302,310   848        pass
+``top_dr17_resident_uncorr_small`` 1,368,314   869        pass
+``top_gc_uncorr_small``            1,304,693   852        pass, 4,096 poisoned beats
+``top_dr14_gc_reprogram_small``    1,515,469   929        pass, 5 programs failed
+``top_gc_program_fail_small``      1,173,034   508        pass, 13 of 437 GC programs failed
+``top_gc_retire_small``            1,470,000   585        pass
+``top_gc_write_race_small``        not kept    479        pass, 283 writes raced GC reads
+``top_r2_2_merge_cas_small``       2,921,086   1,517      pass
+``top_r2_6_gc_durable_small``      2,928,241   1,353      pass
+``top_write_amp_small``            1,018,183   307        pass, no GC in the short run
+``top_dr17_partial_valid``         534,778     346        fails (known issue)
+``top_gc_steady``                  2,548,694   1,723      fails (known issue)
+``top_dr18_update_before_release`` 1,999,120   1,206      pass
+``top_dr19_writeback_order``       1,505,696   734        pass
+``top_dr20_lookup_burst``          5,525,028   2,879      fails (known issue)
+================================== =========== ========== ==================================
+
+``top_dr15_merge_seq_small`` had not finished when these figures were taken.
+
 Status
 ------
 
