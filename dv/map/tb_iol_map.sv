@@ -165,6 +165,7 @@ module tb_iol_map;
       .map_blk_vc_block(vc_block),
       .map_blk_vc_count(vc_count),
       .map_blk_vc_idle(vc_idle),
+      .blk_map_vc_ready(1'b1),
       .map_ready(map_ready),
       .map_count_idle(),
       .reg_query_block(query_block),

@@ -47,6 +47,7 @@ module tb_iol_map_count;
       .map_blk_vc_block(vc_block),
       .map_blk_vc_count(vc_count),
       .map_blk_vc_idle(vc_idle),
+      .blk_map_vc_ready(1'b1),
       .reg_query_block(query_block),
       .map_query_vcount(query_vcount)
   );

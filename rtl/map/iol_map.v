@@ -96,6 +96,7 @@ module iol_map (
     map_blk_vc_block,
     map_blk_vc_count,
     map_blk_vc_idle,
+    blk_map_vc_ready,
     // status
     map_ready,
     map_count_idle,
@@ -215,6 +216,7 @@ module iol_map (
   output [BLOCK_ID_W-1:0] map_blk_vc_block;
   output [VCOUNT_W-1:0] map_blk_vc_count;
   output map_blk_vc_idle;
+  input blk_map_vc_ready;
 
   output map_ready;
   output map_count_idle;
@@ -721,6 +723,7 @@ module iol_map (
       .map_blk_vc_block(map_blk_vc_block),
       .map_blk_vc_count(map_blk_vc_count),
       .map_blk_vc_idle(map_blk_vc_idle),
+      .blk_map_vc_ready(blk_map_vc_ready),
       .reg_query_block(reg_query_block),
       .map_query_vcount(map_query_vcount)
   );

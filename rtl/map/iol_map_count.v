@@ -16,6 +16,7 @@ module iol_map_count (
     map_blk_vc_block,
     map_blk_vc_count,
     map_blk_vc_idle,
+    blk_map_vc_ready,
     // register query
     reg_query_block,
     map_query_vcount
@@ -38,6 +39,9 @@ module iol_map_count (
   localparam JOB_DEPTH = 8;
   localparam JOB_COUNT_W = $clog2(JOB_DEPTH + 1);
   localparam QUERY_PERIOD = 4'd8;
+  localparam EVENT_W = BLOCK_ID_W + VCOUNT_W + 1;
+  localparam EVENT_DEPTH = 3;
+  localparam EVENT_COUNT_W = $clog2(EVENT_DEPTH + 1);
   localparam [31:0] LAST_ADDR_WIDE = CNT_DEPTH - 1;
   localparam [CNT_ADDR_W-1:0] LAST_ADDR = LAST_ADDR_WIDE[CNT_ADDR_W-1:0];
 
@@ -60,6 +64,7 @@ module iol_map_count (
   output [BLOCK_ID_W-1:0] map_blk_vc_block;
   output [VCOUNT_W-1:0] map_blk_vc_count;
   output map_blk_vc_idle;
+  input blk_map_vc_ready;
 
   input [BLOCK_ID_W-1:0] reg_query_block;
   output [VCOUNT_W-1:0] map_query_vcount;
@@ -95,9 +100,15 @@ module iol_map_count (
   wire sub_valid_c0 = job_out_valid && sub_c0[0];
   wire last_sub_c0 = second_phase_q || !first_used || !second_used;
 
+  // Step only while the event queue has room for this change and the one in stage 1. The
+  // count is registered, so the block manager's ready never reaches the job queue in one cycle.
   reg [3:0] query_age_q;
+  reg step_c1_q;
+  wire [EVENT_COUNT_W-1:0] event_count;
+  wire [EVENT_COUNT_W:0] event_load = {1'b0, event_count} + {{EVENT_COUNT_W{1'b0}}, step_c1_q};
+  wire event_room_c0 = (event_load < EVENT_DEPTH);
   wire query_slot_c0 = !sub_valid_c0 || (query_age_q == QUERY_PERIOD);
-  wire step_c0 = sub_valid_c0 && !query_slot_c0;
+  wire step_c0 = sub_valid_c0 && !query_slot_c0 && event_room_c0;
 
   assign job_out_ready = job_out_valid && (!sub_valid_c0 || (step_c0 && last_sub_c0));
 
@@ -159,7 +170,6 @@ module iol_map_count (
   wire rd_en_c0 = !clearing_q;
 
   // Stage 1 registers
-  reg step_c1_q;
   reg query_c1_q;
   reg [CNT_ADDR_W-1:0] addr_c1_q;
   reg [DELTA_W-1:0] vdelta_c1_q;
@@ -244,45 +254,51 @@ module iol_map_count (
     last_data_q <= wr_data_c1;
   end
 
-  // Send the new counts to the block manager
-  reg vc_valid_q;
-  reg [BLOCK_ID_W-1:0] vc_block_q;
-  reg [VCOUNT_W-1:0] vc_count_q;
-  reg vc_idle_q;
+  // Queue the new counts for the block manager, which can hold them off
+  wire event_push = step_c1_q && !clearing_q;
+  wire unused_event_ready;
+  wire [BLOCK_ID_W-1:0] event_block = {
+    {(DIE_W - DIE_IDX_W) {1'b0}},
+    addr_c1_q[CNT_ADDR_W-1:BLK_IDX_W],
+    {(BLK_W - BLK_IDX_W) {1'b0}},
+    addr_c1_q[BLK_IDX_W-1:0]
+  };
+  wire event_idle = (vcount_new_c1 == {VCOUNT_W{1'b0}}) && (rcount_new_c1 == {RCOUNT_W{1'b0}});
+  wire [EVENT_W-1:0] event_out;
+
+  iol_fifo #(
+      .WIDTH(EVENT_W),
+      .DEPTH(EVENT_DEPTH)
+  ) u_event_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(event_push),
+      .in_ready(unused_event_ready),
+      .in_data({event_block, vcount_new_c1, event_idle}),
+      .out_valid(map_blk_vc_valid),
+      .out_ready(blk_map_vc_ready),
+      .out_data(event_out),
+      .count(event_count)
+  );
+
+  assign map_blk_vc_block = event_out[EVENT_W-1:VCOUNT_W+1];
+  assign map_blk_vc_count = event_out[VCOUNT_W:1];
+  assign map_blk_vc_idle  = event_out[0];
+
+  // Read the register query
   reg [VCOUNT_W-1:0] query_vcount_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      vc_valid_q     <= 1'b0;
-      vc_block_q     <= {BLOCK_ID_W{1'b0}};
-      vc_count_q     <= {VCOUNT_W{1'b0}};
-      vc_idle_q      <= 1'b0;
       query_vcount_q <= {VCOUNT_W{1'b0}};
-    end else begin
-      vc_valid_q <= step_c1_q && !clearing_q;
-      if (step_c1_q) begin
-        vc_block_q <= {
-          {(DIE_W - DIE_IDX_W) {1'b0}},
-          addr_c1_q[CNT_ADDR_W-1:BLK_IDX_W],
-          {(BLK_W - BLK_IDX_W) {1'b0}},
-          addr_c1_q[BLK_IDX_W-1:0]
-        };
-        vc_count_q <= vcount_new_c1;
-        vc_idle_q <= (vcount_new_c1 == {VCOUNT_W{1'b0}}) && (rcount_new_c1 == {RCOUNT_W{1'b0}});
-      end
+    end else if (!clear_done_q) begin
       // Every count reads zero until the clear is done, because the RAM still holds the old counts
-      if (!clear_done_q) begin
-        query_vcount_q <= {VCOUNT_W{1'b0}};
-      end else if (query_c1_q) begin
-        query_vcount_q <= vcount_c1;
-      end
+      query_vcount_q <= {VCOUNT_W{1'b0}};
+    end else if (query_c1_q) begin
+      query_vcount_q <= vcount_c1;
     end
   end
 
-  assign map_blk_vc_valid = vc_valid_q;
-  assign map_blk_vc_block = vc_block_q;
-  assign map_blk_vc_count = vc_count_q;
-  assign map_blk_vc_idle  = vc_idle_q;
   assign map_query_vcount = query_vcount_q;
 
 endmodule
