@@ -7,6 +7,7 @@ module iol_block_formal (
     input logic [11:0] reg_gc_reserve,
     input logic [15:0] reg_wear_delta,
     input logic reg_wear_enable,
+    input logic reg_gc_enable,
     input logic pgw_alloc_valid,
     input logic [1:0] pgw_alloc_stream,
     input logic pwr_alloc_valid,
@@ -71,6 +72,7 @@ module iol_block_formal (
   wire [28:0] pres_pfa = key_pfa(pres_blk_pick, reported_q[pres_blk_pick][PAGE_IDX_W-1:0]);
   wire [28:0] vdone_pfa = key_pfa(vdone_blk, '0);
 
+  wire blk_map_vc_ready;
   wire blk_pgw_alloc_ready;
   wire blk_pgw_alloc_rsp_valid;
   wire blk_pgw_alloc_rsp_ok;
@@ -108,6 +110,7 @@ module iol_block_formal (
       .reg_gc_reserve(reg_gc_reserve),
       .reg_wear_delta(reg_wear_delta),
       .reg_wear_enable(reg_wear_enable),
+      .reg_gc_enable(reg_gc_enable),
       .pgw_alloc_valid(pgw_alloc_valid),
       .blk_pgw_alloc_ready(blk_pgw_alloc_ready),
       .pgw_alloc_stream(pgw_alloc_stream),
@@ -132,6 +135,7 @@ module iol_block_formal (
       .map_blk_vc_block({3'd0, vc_blk[KEY_W-1], 9'd0, vc_blk[BLK_IDX_W-1:0]}),
       .map_blk_vc_count(map_blk_vc_count),
       .map_blk_vc_idle(map_blk_vc_idle),
+      .blk_map_vc_ready(blk_map_vc_ready),
       .blk_ers_valid(blk_ers_valid),
       .sch_ers_ready(sch_ers_ready),
       .blk_ers_pfa(blk_ers_pfa),
@@ -176,37 +180,46 @@ module iol_block_formal (
   // Hold registers constant and a request until it is taken
   logic past_valid_q;
   initial past_valid_q = 1'b0;
-  logic [52:0] regs_q;
+  logic [53:0] regs_q;
   logic pgw_wait_q;
   logic [1:0] pgw_req_q;
   logic pwr_wait_q;
   logic [1:0] pwr_req_q;
   logic vic_wait_q;
   logic vic_req_q;
+  logic vc_wait_q;
+  logic [18:0] vc_req_q;
 
   always @(posedge clk) begin
     past_valid_q <= 1'b1;
-    regs_q <= {reg_gc_low, reg_gc_high, reg_gc_reserve, reg_wear_delta, reg_wear_enable};
+    regs_q <= {
+      reg_gc_low, reg_gc_high, reg_gc_reserve, reg_wear_delta, reg_wear_enable, reg_gc_enable
+    };
     pgw_wait_q <= pgw_alloc_valid && !blk_pgw_alloc_ready;
     pgw_req_q <= pgw_alloc_stream;
     pwr_wait_q <= pwr_alloc_valid && !blk_pwr_alloc_ready;
     pwr_req_q <= pwr_alloc_stream;
     vic_wait_q <= gc_vic_valid && !blk_gc_vic_ready;
     vic_req_q <= gc_vic_policy;
+    vc_wait_q <= map_blk_vc_valid && !blk_map_vc_ready;
+    vc_req_q <= {vc_blk, map_blk_vc_count, map_blk_vc_idle};
   end
 
   always_comb begin
     if (past_valid_q) begin
-      assume (regs_q == {reg_gc_low, reg_gc_high, reg_gc_reserve, reg_wear_delta, reg_wear_enable});
+      assume (regs_q == {
+        reg_gc_low, reg_gc_high, reg_gc_reserve, reg_wear_delta, reg_wear_enable, reg_gc_enable
+      });
+      assume (!vc_wait_q ||
+              (map_blk_vc_valid && vc_req_q == {vc_blk, map_blk_vc_count, map_blk_vc_idle}));
       assume (!pgw_wait_q || (pgw_alloc_valid && pgw_req_q == pgw_alloc_stream));
       assume (!pwr_wait_q || (pwr_alloc_valid && pwr_req_q == pwr_alloc_stream));
       assume (!vic_wait_q || (gc_vic_valid && vic_req_q == gc_vic_policy));
     end
   end
 
-  // Send queued events only into room
+  // Send queued events only into room, except count events, which wait for ready
   always_comb begin
-    assume (!map_blk_vc_valid || u_dut.unused_vc_in_ready);
     assume (!pgw_pres_valid || u_dut.unused_pres_pgw_in_ready);
     assume (!pwr_pres_valid || u_dut.unused_pres_pwr_in_ready);
     assume (!sch_blk_cpl_valid || u_dut.unused_cpl_in_ready);

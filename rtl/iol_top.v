@@ -562,6 +562,7 @@ module iol_top (
   wire [BLOCK_ID_W-1:0] map_blk_vc_block;
   wire [VCOUNT_W-1:0] map_blk_vc_count;
   wire map_blk_vc_idle;
+  wire blk_map_vc_ready;
   wire pwr_alloc_valid;
   wire [STREAM_W-1:0] pwr_alloc_stream;
   wire [DIE_W-1:0] pwr_alloc_die;
@@ -1652,6 +1653,7 @@ module iol_top (
       .map_blk_vc_block(map_blk_vc_block),
       .map_blk_vc_count(map_blk_vc_count),
       .map_blk_vc_idle(map_blk_vc_idle),
+      .blk_map_vc_ready(blk_map_vc_ready),
       .map_ready(map_ready),
       .map_count_idle(map_count_idle),
       .map_err_valid(map_err_valid),
@@ -1673,6 +1675,7 @@ module iol_top (
       .reg_gc_reserve(reg_gc_reserve),
       .reg_wear_delta(reg_wear_delta),
       .reg_wear_enable(reg_wear_enable),
+      .reg_gc_enable(reg_gc_enable),
       .pgw_alloc_valid(pgw_alloc_valid),
       .blk_pgw_alloc_ready(blk_pgw_alloc_ready),
       .pgw_alloc_stream(pgw_alloc_stream),
@@ -1697,6 +1700,7 @@ module iol_top (
       .map_blk_vc_block(map_blk_vc_block),
       .map_blk_vc_count(map_blk_vc_count),
       .map_blk_vc_idle(map_blk_vc_idle),
+      .blk_map_vc_ready(blk_map_vc_ready),
       .blk_ers_valid(blk_ers_valid),
       .sch_ers_ready(sch_ers_ready),
       .blk_ers_pfa(blk_ers_pfa),

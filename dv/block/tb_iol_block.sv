@@ -23,6 +23,8 @@ module tb_iol_block;
   logic rst_n = 1'b1;
   logic [15:0] wear_delta = 16'd256;
   logic wear_enable = 1'b0;
+  logic gc_enable = 1'b0;
+  logic [11:0] gc_reserve = 12'(GC_RESERVE);
   logic [11:0] gc_low = 12'(GC_LOW);
   logic [11:0] gc_high = 12'(GC_HIGH);
 
@@ -53,6 +55,7 @@ module tb_iol_block;
   logic [BLOCK_ID_W-1:0] vc_block;
   logic [VCOUNT_W-1:0] vc_count;
   logic vc_idle;
+  logic vc_ready;
   logic ers_valid;
   logic ers_ready;
   logic [PFA_W-1:0] ers_pfa;
@@ -88,9 +91,10 @@ module tb_iol_block;
       .rst_n(rst_n),
       .reg_gc_low(gc_low),
       .reg_gc_high(gc_high),
-      .reg_gc_reserve(12'(GC_RESERVE)),
+      .reg_gc_reserve(gc_reserve),
       .reg_wear_delta(wear_delta),
       .reg_wear_enable(wear_enable),
+      .reg_gc_enable(gc_enable),
       .pgw_alloc_valid(pgw_alloc_valid),
       .blk_pgw_alloc_ready(pgw_alloc_ready),
       .pgw_alloc_stream(pgw_alloc_stream),
@@ -115,6 +119,7 @@ module tb_iol_block;
       .map_blk_vc_block(vc_block),
       .map_blk_vc_count(vc_count),
       .map_blk_vc_idle(vc_idle),
+      .blk_map_vc_ready(vc_ready),
       .blk_ers_valid(ers_valid),
       .sch_ers_ready(ers_ready),
       .blk_ers_pfa(ers_pfa),
@@ -286,12 +291,14 @@ module tb_iol_block;
   // Emit an action every other cycle at most, the update rate of the mapping
   bit action_gap = 0;
 
+  // A count event the block manager holds off stays on the port, and the next action waits
   always @(posedge clk) begin
-    vc_valid <= 1'b0;
+    automatic bit vc_stalled = vc_valid && !vc_ready;
+    if (!vc_stalled) vc_valid <= 1'b0;
     pgw_pres_valid <= 1'b0;
     pwr_pres_valid <= 1'b0;
     action_gap = !action_gap;
-    if (rst_n && blk_ready && actions.size() != 0 && action_gap) begin
+    if (rst_n && blk_ready && actions.size() != 0 && action_gap && !vc_stalled) begin
       action_t a;
       a = actions.pop_front();
       if (a.pres) begin
@@ -398,12 +405,55 @@ module tb_iol_block;
     end
   endfunction
 
+  // Host pacing model: GC page pairs since the last host page pair, and a victim in progress
+  bit pace_check = 0;
+  int pace_die = -1;
+  bit pace_victim = 0;
+  int pace_pairs = 0;
+  int pace_held = 0;
+  int pace_released = 0;
+
+  function automatic int pool_free(int die);
+    int n = 0;
+    for (int b = 0; b < BLOCKS; b++) if (state[die][b] == M_ERASED && !is_reserve(die, b)) n++;
+    return n;
+  endfunction
+
+  function automatic void check_pace(int die, int stream, bit ok);
+    bit hold = gc_enable && pace_victim && (pace_pairs + pool_free(die) < int'(gc_low));
+    bit room = (cur_block[die][stream] >= 0) || (pool_free(die) > int'(gc_reserve));
+    if (stream == STREAM_HOST) begin
+      if (ok != (room && !hold))
+        fail($sformatf(
+             "host page pair on die %0d %s with %0d GC pairs, %0d free, GC_LOW %0d, victim %0b",
+             die,
+             ok ? "granted" : "refused",
+             pace_pairs,
+             pool_free(die),
+             gc_low,
+             pace_victim
+             ));
+      if (!ok && hold) pace_held++;
+      if (ok && pace_victim && pool_free(die) < int'(gc_low)) pace_released++;
+      if (ok) pace_pairs = 0;
+    end else if (stream == STREAM_GC && ok) begin
+      pace_pairs = (pace_pairs < 4095) ? pace_pairs + 1 : pace_pairs;
+    end
+  endfunction
+
   function automatic void check_alloc(int die, int stream, bit ok, logic [PFA_W-1:0] pfa,
                                       bit from_pwr, int taken);
     int d = int'(pfa[PFA_W-1:PFA_DIE_LSB]);
     int b = int'(pfa[PFA_BLK_LSB+:BLK_W]);
     int p = int'(pfa[PFA_PAGE_LSB+:PAGE_W]);
     progress = cycle;
+    if (pace_check && die == pace_die && !from_pwr) begin
+      check_pace(die, stream, ok);
+      if (!ok) begin
+        stats_refused++;
+        return;
+      end
+    end
     if (!ok) begin
       stats_refused++;
       if (cur_block[die][stream] >= 0)
@@ -643,6 +693,7 @@ module tb_iol_block;
 
   // A forced victim is a retiring block with data, else a closed block of the lowest erase count
   int wear_ask_die = -1;
+  bit pace_ask = 0;
   bit wear_answered = 0;
   int forced_victims = 0;
 
@@ -687,6 +738,11 @@ module tb_iol_block;
         vic_valid <= 1'b1;
         vic_die <= DIE_W'(enum_die);
         vic_policy <= 1'b0;
+      end else if (!vic_valid && !victim_wait && victim_die < 0 && pace_ask) begin
+        vic_valid  <= 1'b1;
+        vic_die    <= DIE_W'(pace_die);
+        vic_policy <= 1'b0;
+        pace_ask   = 0;
       end else if (!vic_valid && !victim_wait && victim_die < 0 && wear_ask_die >= 0 && !wear_answered) begin
         vic_valid  <= 1'b1;
         vic_die    <= DIE_W'(wear_ask_die);
@@ -720,7 +776,8 @@ module tb_iol_block;
           held[d][b] = 1;
           victim_die = d;
           victim_blk = b;
-          victim_due = cycle + $urandom_range(50, 400);
+          victim_due = pace_check ? cycle + 10000000 : cycle + $urandom_range(50, 400);
+          if (pace_check) pace_victim = 1;
         end
       end
       if (enum_return.size() != 0) begin
@@ -736,6 +793,7 @@ module tb_iol_block;
           vic_done_valid <= 1'b1;
           vic_done_pfa   <= {DIE_W'(victim_die), BLK_W'(victim_blk), 14'd0};
           held[victim_die][victim_blk] = 0;
+          if (victim_die == pace_die) pace_victim = 0;
           victim_die = -1;
         end
       end
@@ -801,9 +859,9 @@ module tb_iol_block;
 
 
 
-  // The count and result queues have no ready, so they must never be full when written
+  // The result queues have no ready, so they must never be full when written
   always @(posedge clk)
-    if (rst_n && ((vc_valid && !dut.unused_vc_in_ready) || (pgw_pres_valid && !dut.unused_pres_pgw_in_ready) ||
+    if (rst_n && ((pgw_pres_valid && !dut.unused_pres_pgw_in_ready) ||
                   (pwr_pres_valid && !dut.unused_pres_pwr_in_ready)))
       fail("event queue overflow");
 
@@ -1153,6 +1211,76 @@ module tb_iol_block;
     check_block_info();
   endtask
 
+  // One allocation on the pacing die, checked against the model when it is answered
+  task automatic pace_alloc(int stream);
+    int answered = directed_ok + directed_refused;
+    directed_die = pace_die;
+    directed_stream = stream;
+    while (directed_ok + directed_refused == answered) @(posedge clk);
+    directed_stream = -1;
+    repeat (4) @(posedge clk);
+    while (pgw_req_q.size() != 0 || pgw_alloc_valid) @(posedge clk);
+  endtask
+
+  // Host pacing on the die with the most closed data, with a victim held in progress
+  task automatic pace_test();
+    int most = 0;
+    int wait_cycles = 0;
+    gc_high = 12'(BLOCKS + 1);
+    quiesce();
+    for (int d = 0; d < NUM_DIES; d++) begin
+      int closed = 0;
+      for (int b = 0; b < BLOCKS; b++) if (wear_candidate(d, b)) closed++;
+      if (closed > most && pool_free(d) > GC_RESERVE + 2) begin
+        most = closed;
+        pace_die = d;
+      end
+    end
+    if (pace_die < 0) begin
+      fail("no die with closed data and free blocks for the pacing test");
+      return;
+    end
+    gc_low = 12'(pool_free(pace_die) + 3);
+    gc_enable = 1'b1;
+    pace_check = 1;
+    $display("pace: die %0d, %0d free blocks, GC_LOW %0d", pace_die, pool_free(pace_die), gc_low);
+
+    // Without a victim in progress nothing is held, and the host page pair clears the count
+    pace_alloc(STREAM_HOST);
+    pace_pairs = 0;
+    pace_ask = 1;
+    while (!pace_victim && wait_cycles < 5000) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    if (!pace_victim) begin
+      fail("the pacing die got no victim");
+      return;
+    end
+
+    // Alternate GC and host page pairs, so that the host waits for the deficit every round
+    pace_alloc(STREAM_HOST);
+    for (int step = 0; step < 24; step++) begin
+      pace_alloc(STREAM_GC);
+      pace_alloc(STREAM_HOST);
+    end
+    gc_enable = 1'b0;
+    pace_alloc(STREAM_HOST);
+    gc_enable = 1'b1;
+    victim_due = cycle;
+    while (pace_victim) @(posedge clk);
+    repeat (50) @(posedge clk);
+    pace_alloc(STREAM_HOST);
+    pace_check = 0;
+    $display("pace: %0d host page pairs held, %0d granted after the GC deficit was met", pace_held,
+             pace_released);
+    if (pace_held == 0) fail("no host page pair was held");
+    if (pace_released == 0) fail("no host page pair followed the GC deficit");
+    gc_enable = 1'b0;
+    gc_low = 12'(GC_LOW);
+    gc_high = 12'(GC_HIGH);
+  endtask
+
   initial begin
     #1 rst_n = 1'b0;
     query_block = '0;
@@ -1162,6 +1290,17 @@ module tb_iol_block;
     model_reset();
     if ($test$plusargs("wear")) begin
       wear_level_test();
+      $display("PASS");
+      $finish;
+    end
+    if ($test$plusargs("pace")) begin
+      do_reset();
+      wait_ready();
+      progress   = cycle;
+      traffic_on = 1;
+      while (stats_alloc < PAGES_PER_EPOCH) @(posedge clk);
+      $display("pace: %0d pages of random traffic, %0d victims", stats_alloc, stats_victims);
+      pace_test();
       $display("PASS");
       $finish;
     end

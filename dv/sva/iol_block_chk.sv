@@ -13,9 +13,14 @@ module iol_block_chk #(
     input logic blk_gc_vic_ready,
     input logic blk_pgw_alloc_rsp_valid,
     input logic blk_pwr_alloc_rsp_valid,
-    // queues without ready
+    // count events, held off by ready
     input logic map_blk_vc_valid,
-    input logic unused_vc_in_ready,
+    input logic blk_map_vc_ready,
+    input logic [14:0] map_blk_vc_block,
+    input logic [14:0] map_blk_vc_count,
+    input logic map_blk_vc_idle,
+    input logic [4:0] unused_vc_level,
+    // queues without ready
     input logic pgw_pres_valid,
     input logic unused_pres_pgw_in_ready,
     input logic pwr_pres_valid,
@@ -61,7 +66,10 @@ module iol_block_chk #(
     input logic pool_rotate,
     input logic [BLK_IDX_W:0] die_free,
     input logic [NUM_DIES-1:0] wear_need,
-    input logic [NUM_DIES-1:0] blk_gc_need
+    input logic [NUM_DIES-1:0] blk_gc_need,
+    // host pacing
+    input logic [1:0] p1_stream,
+    input logic [NUM_DIES-1:0] host_hold
 );
 
   localparam logic [2:0] ST_OPEN = 3'd1;
@@ -71,7 +79,10 @@ module iol_block_chk #(
   localparam logic [3:0] OPC_PRES = 4'd1;
   localparam logic [3:0] OPC_ERASE_DONE = 4'd4;
   localparam logic [3:0] OPC_VIC_PICK = 4'd5;
+  localparam logic [3:0] OPC_ALLOC = 4'd2;
   localparam logic [3:0] LIST_BINS = 4'd8;
+  localparam logic [1:0] STREAM_HOST = 2'd0;
+  localparam int VC_DEPTH = 16;
 
   // Shadow of which blocks are erased and unused, and which are open
   bit free_shadow [NUM_DIES*BLOCKS];
@@ -150,9 +161,25 @@ module iol_block_chk #(
       p1_valid_q && p1_code_q == OPC_PRES && tbl_we |->
       t_state == ST_OPEN && (new_state == ST_CLOSED || new_state == ST_RETIRING));
 
+  // The count queue never overflows, and a stalled count event holds its data
+  a_vc_level :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(unused_vc_level) <= VC_DEPTH);
+  a_vc_full_stalls :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(unused_vc_level) == VC_DEPTH |-> !blk_map_vc_ready);
+  a_vc_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      map_blk_vc_valid && !blk_map_vc_ready |=> map_blk_vc_valid && $stable(
+      {map_blk_vc_block, map_blk_vc_count, map_blk_vc_idle}
+  ));
+
+  // A held die gets no host page pair
+  a_host_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p1_valid_q && p1_code_q == OPC_ALLOC && p1_stream == STREAM_HOST && host_hold[d1] |->
+      !alloc_ok);
+
   // Queues without ready never overflow
-  a_vc_room :
-  assert property (@(posedge clk) disable iff (!rst_n) map_blk_vc_valid |-> unused_vc_in_ready);
   a_pres_pgw_room :
   assert property (@(posedge clk) disable iff (!rst_n) pgw_pres_valid |-> unused_pres_pgw_in_ready);
   a_pres_pwr_room :
@@ -194,6 +221,11 @@ module iol_block_chk #(
   c_cold_victim :
   cover property (@(posedge clk) disable iff (!rst_n)
       p1_valid_q && p1_code_q == OPC_VIC_PICK && p1_flag_q && vic_ok);
+  c_vc_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) map_blk_vc_valid && !blk_map_vc_ready);
+  c_host_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      p1_valid_q && p1_code_q == OPC_ALLOC && p1_stream == STREAM_HOST && host_hold[d1]);
   c_refused :
   cover property (@(posedge clk) disable iff (!rst_n) alloc_rsp && !alloc_ok);
   c_erase_failed :

@@ -9,6 +9,7 @@ module iol_block (
     reg_gc_reserve,
     reg_wear_delta,
     reg_wear_enable,
+    reg_gc_enable,
     // page writer
     pgw_alloc_valid,
     blk_pgw_alloc_ready,
@@ -36,6 +37,7 @@ module iol_block (
     map_blk_vc_block,
     map_blk_vc_count,
     map_blk_vc_idle,
+    blk_map_vc_ready,
     // erases
     blk_ers_valid,
     sch_ers_ready,
@@ -91,6 +93,7 @@ module iol_block (
   input [BLK_W:0] reg_gc_reserve;
   input [15:0] reg_wear_delta;
   input reg_wear_enable;
+  input reg_gc_enable;
 
   input pgw_alloc_valid;
   output blk_pgw_alloc_ready;
@@ -118,6 +121,7 @@ module iol_block (
   input [BLOCK_ID_W-1:0] map_blk_vc_block;
   input [VCOUNT_W-1:0] map_blk_vc_count;
   input map_blk_vc_idle;
+  output blk_map_vc_ready;
 
   output blk_ers_valid;
   input sch_ers_ready;
@@ -223,13 +227,12 @@ module iol_block (
 
   // Queue entry widths
   localparam VC_W = BLOCK_ID_W + VCOUNT_W + 1;
+  localparam VC_DEPTH = 16;
   localparam PRES_W = PFA_W + 1;
   localparam CPL_W = NTAG_W + 1;
   localparam ALLOC_W = STREAM_W + DIE_W;
   localparam VIC_W = DIE_W + 1;
   localparam ERS_W = PFA_W + NTAG_W;
-  localparam QUERY_AGE_W = 3;
-  localparam [QUERY_AGE_W-1:0] QUERY_PERIOD = 3'd7;
 
   // Valid-count bin of a closed block
   function [LIST_W-1:0] bin_of;
@@ -304,7 +307,7 @@ module iol_block (
   wire vc_valid;
   wire [VC_W-1:0] vc_data;
   wire vc_pop;
-  wire unused_vc_in_ready;
+  wire [$clog2(VC_DEPTH+1)-1:0] unused_vc_level;
   wire pres_pgw_valid;
   wire [PRES_W-1:0] pres_pgw_data;
   wire pres_pgw_pop;
@@ -368,7 +371,8 @@ module iol_block (
       .vc_valid(vc_valid),
       .vc_data(vc_data),
       .vc_pop(vc_pop),
-      .vc_room(unused_vc_in_ready),
+      .vc_room(blk_map_vc_ready),
+      .vc_level(unused_vc_level),
       .pres_pgw_valid(pres_pgw_valid),
       .pres_pgw_data(pres_pgw_data),
       .pres_pgw_pop(pres_pgw_pop),
@@ -396,32 +400,6 @@ module iol_block (
       .vic_pop(vic_pop)
   );
 
-  // Block state from recovery, one at a time
-  reg mark_q;
-  reg [BLOCK_ID_W-1:0] mark_block_q;
-  reg [1:0] mark_kind_q;
-  wire take_mark;
-  wire [DIE_W-1:0] mark_die = mark_block_q[BLOCK_ID_W-1:BLK_W];
-  wire [BLK_IDX_W-1:0] mark_blk = mark_block_q[BLK_IDX_W-1:0];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mark_q <= 1'b0;
-    end else if (pwr_mark_valid && !mark_q) begin
-      mark_q <= 1'b1;
-    end else if (take_mark) begin
-      mark_q <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pwr_mark_valid && !mark_q) begin
-      mark_block_q <= pwr_mark_block;
-      mark_kind_q  <= pwr_mark_kind;
-    end
-  end
-
-  assign blk_pwr_mark_ready = !mark_q;
   assign blk_table_ready = !init_busy_q;
 
   // Per-die state
@@ -498,37 +476,9 @@ module iol_block (
   reg retry_pwr_q;
   reg [FREE_CNT_W-1:0] retry_tries_q;
 
-  // Same-die operations may follow each other except on one block or on the list heads and free pool
-  function conflict;
-    input [DIE_W-1:0] die;
-    input [BLK_IDX_W-1:0] blk;
-    input serial;
-    input busy;
-    input [DIE_W-1:0] busy_die;
-    input [BLK_IDX_W-1:0] busy_blk;
-    begin
-      conflict = busy && (busy_die == die) && (serial || (busy_blk == blk));
-    end
-  endfunction
-
-  // Queries only read, so they hold no die
-  wire p1_busy = p1_valid_q && (p1_code_q != OPC_QUERY);
-
   // Rotating candidates for erases and drain reserves
   reg [DIE_W-1:0] erase_die_q;
   reg [DIE_W-1:0] reserve_die_q;
-
-  wire [DIE_W-1:0] vc_die = vc_data[VC_W-1:VC_W-DIE_W];
-  wire [DIE_W-1:0] pres_pgw_die = pres_pgw_data[PRES_W-1:PRES_W-DIE_W];
-  wire [DIE_W-1:0] pres_pwr_die = pres_pwr_data[PRES_W-1:PRES_W-DIE_W];
-  wire [DIE_W-1:0] cpl_die = cpl_data[DIE_W:1];
-  wire [DIE_W-1:0] vdone_die = vdone_data[PFA_W-1:PFA_DIE_LSB];
-  wire [DIE_W-1:0] alloc_pgw_die = alloc_pgw_data[DIE_W-1:0];
-  wire [BLK_IDX_W-1:0] vc_blk = vc_data[VCOUNT_W+1+:BLK_IDX_W];
-  wire [BLK_IDX_W-1:0] pres_pgw_blk = pres_pgw_data[PFA_BLK_LSB+1+:BLK_IDX_W];
-  wire [BLK_IDX_W-1:0] pres_pwr_blk = pres_pwr_data[PFA_BLK_LSB+1+:BLK_IDX_W];
-  wire [BLK_IDX_W-1:0] vdone_blk = vdone_data[PFA_BLK_LSB+:BLK_IDX_W];
-  wire [DIE_W-1:0] alloc_pwr_die = alloc_pwr_data[DIE_W-1:0];
 
   // Blank blocks are erased only once recovery has marked the used ones
   // Blocks not yet erased are erased only while their die has fewer than GC_HIGH free blocks,
@@ -545,179 +495,112 @@ module iol_block (
   wire [NUM_DIES-1:0] water_need;
   wire reserve_candidate = !init_busy_q && reserve_needed;
 
-  // A query slot is forced every QUERY_PERIOD cycles, so BLOCK_INFO follows BLOCK_SELECT in time
-  reg [QUERY_AGE_W-1:0] query_age_q;
-  wire force_query = (query_age_q == QUERY_PERIOD);
-  wire run = !init_busy_q && !force_query;
-  wire take_reinsert = reinsert_q;
-  wire take_cpl = run && !take_reinsert && cpl_valid && !conflict(
-      cpl_die, erasing_blk_q[cpl_die], 1'b0, p1_busy, p1_die_q, p1_blk_q
-  );
-  wire take_vc = run && !take_reinsert && !take_cpl && vc_valid && !conflict(
-      vc_die, vc_blk, 1'b0, p1_busy, p1_die_q, p1_blk_q
-  );
-  wire slot_after_vc = run && !take_reinsert && !take_cpl && !take_vc;
-  wire take_pres_pgw = slot_after_vc && pres_pgw_valid && !conflict(
-      pres_pgw_die, pres_pgw_blk, 1'b0, p1_busy, p1_die_q, p1_blk_q
-  );
-  wire take_pres_pwr = slot_after_vc && !take_pres_pgw && pres_pwr_valid && !conflict(
-      pres_pwr_die, pres_pwr_blk, 1'b0, p1_busy, p1_die_q, p1_blk_q
-  );
-  wire slot_after_pres = slot_after_vc && !take_pres_pgw && !take_pres_pwr;
-  wire take_vdone = slot_after_pres && vdone_valid && !conflict(
-      vdone_die, vdone_blk, 1'b0, p1_busy, p1_die_q, p1_blk_q
-  );
-  assign take_mark = slot_after_pres && !take_vdone && mark_q && !conflict(
-      mark_die, mark_blk, 1'b0, p1_busy, p1_die_q, p1_blk_q
-  );
-  // A new allocation waits for a retry and for the allocation ahead of it, so answers stay in order
-  wire alloc_in_p1 = p1_valid_q && (p1_code_q == OPC_ALLOC);
-  wire alloc_slot = slot_after_pres && !take_vdone && !take_mark;
-  wire take_retry = alloc_slot && retry_q && !conflict(
-      retry_die_q, p1_blk_q, 1'b1, p1_busy, p1_die_q, p1_blk_q
-  );
-  wire alloc_open_slot = alloc_slot && !retry_q && !alloc_in_p1;
-  wire take_alloc_pwr = alloc_open_slot && alloc_pwr_valid && !conflict(
-      alloc_pwr_die, p1_blk_q, 1'b1, p1_busy, p1_die_q, p1_blk_q
-  );
-  wire take_alloc_pgw = alloc_open_slot && !take_alloc_pwr && alloc_pgw_valid && !conflict(
-      alloc_pgw_die, p1_blk_q, 1'b1, p1_busy, p1_die_q, p1_blk_q
-  );
-  wire slot_after_alloc = alloc_slot && !take_retry && !take_alloc_pwr && !take_alloc_pgw;
-  wire vic_list_valid = (vic_list_q != LIST_NONE);
-  wire take_vpick = slot_after_alloc && (vic_state_q == VIC_PICK) && !conflict(
-      vic_die_q, p1_blk_q, 1'b1, p1_busy, p1_die_q, p1_blk_q
-  );
-  wire take_erase = slot_after_alloc && !take_vpick && erase_candidate && !conflict(
-      erase_die_q, p1_blk_q, 1'b1, p1_busy, p1_die_q, p1_blk_q
-  );
-  wire take_reserve = slot_after_alloc && !take_vpick && !take_erase && reserve_candidate &&
-      !conflict(
-      reserve_die_q, p1_blk_q, 1'b1, p1_busy, p1_die_q, p1_blk_q
-  );
-  wire take_query = (force_query && !take_reinsert) ||
-      (slot_after_alloc && !take_vpick && !take_erase && !take_reserve);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      query_age_q <= {QUERY_AGE_W{1'b0}};
-    end else if (take_query) begin
-      query_age_q <= {QUERY_AGE_W{1'b0}};
-    end else if (!force_query) begin
-      query_age_q <= query_age_q + 1'b1;
-    end
-  end
-
-  assign cpl_pop = take_cpl;
-  assign vc_pop = take_vc;
-  assign pres_pgw_pop = take_pres_pgw;
-  assign pres_pwr_pop = take_pres_pwr;
-  assign vdone_pop = take_vdone;
-  assign alloc_pwr_pop = take_alloc_pwr;
-  assign alloc_pgw_pop = take_alloc_pgw;
-
-  // Stage 0: select the operation and its block
-  reg p0_valid;
-  reg [OPC_W-1:0] p0_code;
-  reg [DIE_W-1:0] p0_die;
-  reg [BLK_IDX_W-1:0] p0_blk;
-  reg [PAGE_IDX_W-1:0] p0_page;
-  reg p0_flag;
-  reg [STREAM_W-1:0] p0_stream;
-  reg [VCOUNT_W-1:0] p0_count;
-  reg [LIST_W-1:0] p0_list;
-  reg [FREE_CNT_W-1:0] p0_tries;
+  wire erase_fresh = erase_from_init || erase_from_blank;
+  reg [BLK_IDX_W-1:0] erase_blk;
 
   always @(*) begin
-    p0_valid = 1'b1;
-    p0_code = OPC_QUERY;
-    p0_die = reg_query_block[BLOCK_ID_W-1:BLK_W];
-    p0_blk = reg_query_block[BLK_IDX_W-1:0];
-    p0_page = pres_pgw_data[PFA_PAGE_LSB+1+:PAGE_IDX_W];
-    p0_flag = 1'b0;
-    p0_stream = alloc_pgw_data[ALLOC_W-1:DIE_W];
-    p0_count = vc_data[VCOUNT_W:1];
-    p0_list = reinsert_list_q;
-    p0_tries = {FREE_CNT_W{1'b0}};
-    if (take_reinsert) begin
-      p0_code = OPC_INSERT;
-      p0_die  = reinsert_die_q;
-      p0_blk  = reinsert_blk_q;
-    end else if (take_cpl) begin
-      p0_code = OPC_ERASE_DONE;
-      p0_die  = cpl_die;
-      p0_blk  = erasing_blk_q[cpl_die];
-      p0_flag = cpl_data[0];
-    end else if (take_vc) begin
-      p0_code = OPC_VC;
-      p0_die  = vc_die;
-      p0_blk  = vc_data[VCOUNT_W+1+:BLK_IDX_W];
-      p0_flag = vc_data[0];
-    end else if (take_pres_pgw) begin
-      p0_code = OPC_PRES;
-      p0_die  = pres_pgw_die;
-      p0_blk  = pres_pgw_data[PFA_BLK_LSB+1+:BLK_IDX_W];
-      p0_flag = pres_pgw_data[0];
-    end else if (take_pres_pwr) begin
-      p0_code = OPC_PRES;
-      p0_die  = pres_pwr_die;
-      p0_blk  = pres_pwr_data[PFA_BLK_LSB+1+:BLK_IDX_W];
-      p0_page = pres_pwr_data[PFA_PAGE_LSB+1+:PAGE_IDX_W];
-      p0_flag = pres_pwr_data[0];
-    end else if (take_vdone) begin
-      p0_code = OPC_VIC_DONE;
-      p0_die  = vdone_die;
-      p0_blk  = vdone_data[PFA_BLK_LSB+:BLK_IDX_W];
-    end else if (take_mark) begin
-      p0_code = OPC_MARK;
-      p0_die  = mark_die;
-      p0_blk  = mark_blk;
-      p0_list = {2'b00, mark_kind_q};
-    end else if (take_retry) begin
-      p0_code   = OPC_ALLOC;
-      p0_die    = retry_die_q;
-      p0_flag   = retry_pwr_q;
-      p0_stream = retry_stream_q;
-      p0_tries  = retry_tries_q;
-    end else if (take_alloc_pwr) begin
-      p0_code   = OPC_ALLOC;
-      p0_die    = alloc_pwr_die;
-      p0_flag   = 1'b1;
-      p0_stream = alloc_pwr_data[ALLOC_W-1:DIE_W];
-    end else if (take_alloc_pgw) begin
-      p0_code = OPC_ALLOC;
-      p0_die  = alloc_pgw_die;
-    end else if (take_vpick) begin
-      p0_code = OPC_VIC_PICK;
-      p0_die  = vic_die_q;
-      p0_list = vic_list_q;
-      p0_flag = vic_cold_q;
-      if (vic_cold_q) begin
-        p0_blk = vic_cold_blk_q;
-      end else if (vic_list_valid) begin
-        p0_blk = pick_head;
-      end else begin
-        p0_blk = {BLK_IDX_W{1'b0}};
-      end
-    end else if (take_erase) begin
-      p0_code = OPC_ERASE_START;
-      p0_die  = erase_die_q;
-      p0_flag = erase_from_init || erase_from_blank;
-      p0_list = {{(LIST_W - 1) {1'b0}}, erase_from_blank};
-      if (erase_from_init) begin
-        p0_blk = init_ptr_q[erase_die_q][BLK_IDX_W-1:0];
-      end else if (erase_from_blank) begin
-        p0_blk = blank_ptr_q[erase_die_q][BLK_IDX_W-1:0];
-      end else begin
-        p0_blk = erase_head;
-      end
-    end else if (take_reserve) begin
-      p0_code = OPC_RESERVE;
-      p0_die  = reserve_die_q;
-    end else if (!take_query) begin
-      p0_valid = 1'b0;
+    if (erase_from_init) begin
+      erase_blk = init_ptr_q[erase_die_q][BLK_IDX_W-1:0];
+    end else if (erase_from_blank) begin
+      erase_blk = blank_ptr_q[erase_die_q][BLK_IDX_W-1:0];
+    end else begin
+      erase_blk = erase_head;
     end
   end
+
+  // Stage 0: select the operation and its block
+  wire p0_valid;
+  wire [OPC_W-1:0] p0_code;
+  wire [DIE_W-1:0] p0_die;
+  wire [BLK_IDX_W-1:0] p0_blk;
+  wire [PAGE_IDX_W-1:0] p0_page;
+  wire p0_flag;
+  wire [STREAM_W-1:0] p0_stream;
+  wire [VCOUNT_W-1:0] p0_count;
+  wire [LIST_W-1:0] p0_list;
+  wire [FREE_CNT_W-1:0] p0_tries;
+  wire take_retry;
+  wire take_alloc_pgw;
+  wire take_alloc_pwr;
+  wire take_vpick;
+  wire take_reserve;
+
+  iol_block_issue #(
+      .BLOCKS(BLOCKS),
+      .PAGES   (PAGES)
+  ) u_issue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_busy(init_busy_q),
+      .pwr_mark_valid(pwr_mark_valid),
+      .blk_pwr_mark_ready(blk_pwr_mark_ready),
+      .pwr_mark_block(pwr_mark_block),
+      .pwr_mark_kind(pwr_mark_kind),
+      .reg_query_block(reg_query_block),
+      .p1_valid(p1_valid_q),
+      .p1_code(p1_code_q),
+      .p1_die(p1_die_q),
+      .p1_blk(p1_blk_q),
+      .cpl_valid(cpl_valid),
+      .cpl_data(cpl_data),
+      .cpl_blk(erasing_blk_q[cpl_data[DIE_W:1]]),
+      .cpl_pop(cpl_pop),
+      .vc_valid(vc_valid),
+      .vc_data(vc_data),
+      .vc_pop(vc_pop),
+      .pres_pgw_valid(pres_pgw_valid),
+      .pres_pgw_data(pres_pgw_data),
+      .pres_pgw_pop(pres_pgw_pop),
+      .pres_pwr_valid(pres_pwr_valid),
+      .pres_pwr_data(pres_pwr_data),
+      .pres_pwr_pop(pres_pwr_pop),
+      .vdone_valid(vdone_valid),
+      .vdone_data(vdone_data),
+      .vdone_pop(vdone_pop),
+      .alloc_pgw_valid(alloc_pgw_valid),
+      .alloc_pgw_data(alloc_pgw_data),
+      .alloc_pgw_pop(alloc_pgw_pop),
+      .alloc_pwr_valid(alloc_pwr_valid),
+      .alloc_pwr_data(alloc_pwr_data),
+      .alloc_pwr_pop(alloc_pwr_pop),
+      .reinsert_valid(reinsert_q),
+      .reinsert_die(reinsert_die_q),
+      .reinsert_blk(reinsert_blk_q),
+      .reinsert_list(reinsert_list_q),
+      .retry_valid(retry_q),
+      .retry_die(retry_die_q),
+      .retry_stream(retry_stream_q),
+      .retry_pwr(retry_pwr_q),
+      .retry_tries(retry_tries_q),
+      .vic_pick_valid(vic_state_q == VIC_PICK),
+      .vic_die(vic_die_q),
+      .vic_list(vic_list_q),
+      .vic_cold(vic_cold_q),
+      .vic_cold_blk(vic_cold_blk_q),
+      .pick_head(pick_head),
+      .erase_candidate(erase_candidate),
+      .erase_die(erase_die_q),
+      .erase_fresh(erase_fresh),
+      .erase_blank(erase_from_blank),
+      .erase_blk(erase_blk),
+      .reserve_candidate(reserve_candidate),
+      .reserve_die(reserve_die_q),
+      .take_retry(take_retry),
+      .take_alloc_pgw(take_alloc_pgw),
+      .take_alloc_pwr(take_alloc_pwr),
+      .take_vpick(take_vpick),
+      .take_reserve(take_reserve),
+      .p0_valid(p0_valid),
+      .p0_code(p0_code),
+      .p0_die(p0_die),
+      .p0_blk(p0_blk),
+      .p0_page(p0_page),
+      .p0_flag(p0_flag),
+      .p0_stream(p0_stream),
+      .p0_count(p0_count),
+      .p0_list(p0_list),
+      .p0_tries(p0_tries)
+  );
 
   // Block storage
   wire [TBL_ADDR_W-1:0] rd_addr = {p0_die[DIE_IDX_W-1:0], p0_blk};
@@ -838,8 +721,11 @@ module iol_block (
   wire [FREE_CNT_W-1:0] next_tries = p1_tries_q + 1'b1;
   wire pool_spare = next_tries < die_free;
   wire [BLK_W:0] die_free_wide = {{(BLK_W + 1 - FREE_CNT_W) {1'b0}}, die_free};
-  wire pool_allowed = (p1_stream == STREAM_HOST) ? (die_free_wide > reg_gc_reserve) :
-      (die_free != {FREE_CNT_W{1'b0}});
+  wire die_host_room;
+  wire die_any_free;
+  wire [NUM_DIES-1:0] host_hold;
+  wire host_held = (p1_stream == STREAM_HOST) && host_hold[d1];
+  wire pool_allowed = (p1_stream == STREAM_HOST) ? die_host_room : die_any_free;
   wire die_wants = (die_free_wide < reg_gc_high) || !ready_q;
   wire blank_pass = p1_list_q[0];
 
@@ -991,7 +877,9 @@ module iol_block (
         end
         OPC_ALLOC: begin
           alloc_rsp = 1'b1;
-          if (open_index_valid) begin
+          if (host_held) begin
+            alloc_ok = 1'b0;
+          end else if (open_index_valid) begin
             alloc_ok = 1'b1;
             alloc_advance = 1'b1;
           end else if ((p1_stream == STREAM_DRAIN) && die_reserve_valid) begin
@@ -1300,15 +1188,9 @@ module iol_block (
   assign blk_ers_pfa = ers_data[ERS_W-1:NTAG_W];
   assign blk_ers_tag = ers_data[NTAG_W-1:0];
 
-  // The queue fields below are not needed
-  wire unused_inputs = ^{
-    pres_pgw_data[PFA_PAGE_LSB:1],
-    pres_pwr_data[PFA_PAGE_LSB:1],
-    cpl_data[CPL_W-1:DIE_W+1],
-    vdone_data[PFA_BLK_LSB-1:0]
-  };
-
   // Free pools, drain reserves, readiness and GC demand
+  wire [NUM_DIES*FREE_CNT_W-1:0] free_counts;
+
   iol_block_pool #(
       .NUM_DIES(NUM_DIES),
       .BLOCKS  (BLOCKS),
@@ -1329,6 +1211,9 @@ module iol_block (
       .reserve_take(alloc_from_reserve),
       .pop_entry(free_rd),
       .die_free(die_free),
+      .die_host_room(die_host_room),
+      .die_any_free(die_any_free),
+      .free_counts(free_counts),
       .die_reserve_valid(die_reserve_valid),
       .die_reserve_entry(die_reserve_entry),
       .candidate_die(reserve_die_q),
@@ -1342,6 +1227,27 @@ module iol_block (
   );
 
   assign blk_ready = ready_q;
+
+  // Hold host page pairs on a die whose GC falls behind its deficit
+  wire alloc_in_stage1 = p1_valid_q && (p1_code_q == OPC_ALLOC);
+
+  iol_block_pace #(
+      .NUM_DIES(NUM_DIES),
+      .BLOCKS  (BLOCKS)
+  ) u_pace (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_gc_enable(reg_gc_enable),
+      .reg_gc_low(reg_gc_low),
+      .die(d1),
+      .gc_grant(alloc_in_stage1 && alloc_ok && (p1_stream == STREAM_GC)),
+      .host_grant(alloc_in_stage1 && alloc_ok && (p1_stream == STREAM_HOST)),
+      .victim_start(vic_ok),
+      .victim_end(p1_valid_q && (p1_code_q == OPC_VIC_DONE) && t_held),
+      .free_counts(free_counts),
+      .host_hold(host_hold)
+  );
+
   assign blk_gc_need = water_need | (wear_need & {NUM_DIES{ready_q}});
 
   // Erase-count changes: pool entries and departures, and closed blocks entering or leaving a bin

@@ -38,6 +38,7 @@ module iol_block_inputs (
     vc_data,
     vc_pop,
     vc_room,
+    vc_level,
     pres_pgw_valid,
     pres_pgw_data,
     pres_pgw_pop,
@@ -72,6 +73,7 @@ module iol_block_inputs (
   `include "iol_nand.vh"
 
   localparam VC_DEPTH = 16;
+  localparam VC_LEVEL_W = $clog2(VC_DEPTH + 1);
   localparam PRES_DEPTH = 16;
   localparam VC_W = BLOCK_ID_W + VCOUNT_W + 1;
   localparam PRES_W = PFA_W + 1;
@@ -121,6 +123,7 @@ module iol_block_inputs (
   output [VC_W-1:0] vc_data;
   input vc_pop;
   output vc_room;
+  output [VC_LEVEL_W-1:0] vc_level;
   output pres_pgw_valid;
   output [PRES_W-1:0] pres_pgw_data;
   input pres_pgw_pop;
@@ -147,9 +150,7 @@ module iol_block_inputs (
   output [VIC_W-1:0] vic_data;
   input vic_pop;
 
-  // Valid-count events and program results, which have no ready
-  wire [$clog2(VC_DEPTH+1)-1:0] unused_vc_count;
-
+  // Valid-count events, held off by the queue's ready
   iol_fifo #(
       .WIDTH(VC_W),
       .DEPTH(VC_DEPTH)
@@ -162,9 +163,10 @@ module iol_block_inputs (
       .out_valid(vc_valid),
       .out_ready(vc_pop),
       .out_data(vc_data),
-      .count(unused_vc_count)
+      .count(vc_level)
   );
 
+  // Program results, which have no ready
   // Hold a result that closes or retires a block PRES_HOLD cycles and until the count queue is
   // empty. A count event issued before the page's mapping updates can trail the result, and an
   // idle count taken after the close would erase a block whose last page is still being counted.

@@ -19,6 +19,9 @@ module iol_block_pool (
     reserve_take,
     pop_entry,
     die_free,
+    die_host_room,
+    die_any_free,
+    free_counts,
     die_reserve_valid,
     die_reserve_entry,
     // drain reserve candidate
@@ -63,6 +66,9 @@ module iol_block_pool (
   input reserve_take;
   output [ENTRY_W-1:0] pop_entry;
   output [FREE_CNT_W-1:0] die_free;
+  output die_host_room;
+  output die_any_free;
+  output [NUM_DIES*FREE_CNT_W-1:0] free_counts;
   output die_reserve_valid;
   output [ENTRY_W-1:0] die_reserve_entry;
 
@@ -194,6 +200,35 @@ module iol_block_pool (
   end
 
   assign blk_ready = ready_q;
+
+  // Compare every die with the reserve a cycle ahead. A die's count can change only through an
+  // operation on that die in stage 1, which keeps the next allocation for the die out of stage 1,
+  // so the registered compare is exact when an allocation reads it.
+  reg [NUM_DIES-1:0] host_room_q;
+  reg [NUM_DIES-1:0] any_free_q;
+  integer room_index;
+
+  assign die_host_room = host_room_q[die];
+  assign die_any_free = any_free_q[die];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_room_q <= {NUM_DIES{1'b0}};
+      any_free_q  <= {NUM_DIES{1'b0}};
+    end else begin
+      for (room_index = 0; room_index < NUM_DIES; room_index = room_index + 1) begin
+        host_room_q[room_index] <= !die_low[room_index];
+        any_free_q[room_index]  <= (count_q[room_index] != {FREE_CNT_W{1'b0}});
+      end
+    end
+  end
+
+  genvar count_index;
+  generate
+    for (count_index = 0; count_index < NUM_DIES; count_index = count_index + 1) begin : g_counts
+      assign free_counts[count_index*FREE_CNT_W+:FREE_CNT_W] = count_q[count_index];
+    end
+  endgenerate
   assign blk_reserve_low = reserve_low_q;
   assign blk_gc_need = gc_need_q;
 

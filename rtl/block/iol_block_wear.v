@@ -364,8 +364,31 @@ module iol_block_wear (
   assign wear_need = need_q;
   assign cold_blk = closed_blk_q[cold_die];
 
+  // Keep each die's free minimum plus the delta in a register, written with the minimum, so that
+  // stage 1 compares without an adder between the die select and the pool decision
+  reg [CMP_W-1:0] free_limit_q[0:NUM_DIES-1];
+  integer limit_index;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (limit_index = 0; limit_index < NUM_DIES; limit_index = limit_index + 1) begin
+        free_limit_q[limit_index] <= {CMP_W{1'b0}};
+      end
+    end else begin
+      for (limit_index = 0; limit_index < NUM_DIES; limit_index = limit_index + 1) begin
+        if (publish && (walk_die_q == limit_index[DIE_W-1:0])) begin
+          free_limit_q[limit_index] <= widen(next_free_min) + delta_wide;
+        end else if (ev_push_q && (ev_die_q == limit_index[DIE_W-1:0]) &&
+                     (!ev_free_valid || (ev_count_q < ev_free_min))) begin
+          free_limit_q[limit_index] <= widen(ev_count_q) + delta_wide;
+        end else begin
+          free_limit_q[limit_index] <= widen(free_min_q[limit_index]) + delta_wide;
+        end
+      end
+    end
+  end
+
   // A stale minimum is low, so the rule errs toward keeping blocks back
-  assign worn = free_valid_q[worn_die] &&
-      (widen(worn_count) > (widen(free_min_q[worn_die]) + delta_wide));
+  assign worn = free_valid_q[worn_die] && (widen(worn_count) > free_limit_q[worn_die]);
 
 endmodule
