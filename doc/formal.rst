@@ -82,10 +82,11 @@ It asserts, in every cycle after reset:
 * The two allocation response ports never answer in the same cycle.
 
 The neighbours are modelled as follows. Allocation and victim requests hold
-their valid and payload until ready. The watermark registers are constant,
-and so are the wear-leveling registers. Erase counts are two bits wide in the
-harness. Queued events (valid counts, program results, erase completions, victim
-completions) are sent only when their queue has room. A valid count is idle
+their valid and payload until ready, and so do count events. The watermark
+registers are constant, and so are CTRL bit 0 and the wear-leveling registers.
+Erase counts are two bits wide in the harness. The other queued events
+(program results, erase completions, victim completions) are sent only when
+their queue has room. A valid count is idle
 only when it is zero, and counts stay below 16. An erase completes only after
 the scheduler has taken it, once. A program result names a page that was
 granted and not yet reported, in page order, on one port at a time. A victim

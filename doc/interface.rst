@@ -640,29 +640,64 @@ bound at the reset value of FRAME_BUDGET.
 Garbage collection
 ~~~~~~~~~~~~~~~~~~
 
-Garbage collection frees NAND blocks die by die, paced by the free blocks of
-each die and three registers.
+Garbage collection frees NAND blocks die by die. Each die is paced by its own
+free blocks, ``free(d)``, which are the erased blocks in the free pool of die
+``d`` as FREE_BLOCKS counts them (the drain reserve is not included), and by
+three registers.
 
 =========================== ===========================================================
 Free blocks on a die        Behaviour
 =========================== ===========================================================
-below GC_LOW                collection starts on the die while CTRL bit 0 is set
-GC_LOW up to GC_HIGH        collection that has started continues, none starts
 GC_HIGH or more             no new victim is taken on the die, the current one finishes
-GC_RESERVE or fewer         host-stream programs on the die wait for a free block, while
-                            GC, system and drain streams go on
+GC_LOW up to GC_HIGH        collection that has started on the die continues, none starts
+below GC_LOW                collection starts on the die while CTRL bit 0 is set, and
+                            host-stream page pairs on the die are paced (see below)
+GC_RESERVE or fewer         a host-stream page pair that needs a new block on the die
+                            waits for a free block, while GC, system and drain streams
+                            go on
 =========================== ===========================================================
 
 Collection runs on up to four dies at once, one victim block per die, with up
 to 32 frames in flight. It sends its frames to be programmed in groups of up to
-one page pair. While no die is at GC_RESERVE, a group starts at least 4,096
-cycles after the previous one. Once a die is at GC_RESERVE, groups follow each
-other without a gap. CTRL bit 1 selects the victim policy: 0 takes the
-closed block with the fewest valid frames (greedy), 1 weighs utilization
-against age (cost-benefit). A block whose program failed is taken first and
-retired once its valid data has moved. Clearing CTRL bit 0 stops new victims,
-and victims already taken are finished. A die at GC_RESERVE programs nothing
-for the host until collection has freed one of its blocks.
+one page pair, with no time gap between groups, so its pace on a die is set
+only by the host pacing below and by the program slots of the die. CTRL bit 1
+selects the victim policy: 0 takes the closed block with the fewest valid
+frames (greedy), 1 weighs utilization against age (cost-benefit). A block whose
+program failed is taken first and retired once its valid data has moved.
+Clearing CTRL bit 0 stops new victims, and victims already taken are finished.
+
+Host pacing
+"""""""""""
+
+Below GC_LOW the host and the collector share the program slots of a die in
+proportion to the die's deficit, ``deficit(d) = GC_LOW - free(d)``. The block
+manager counts, for each die, the GC-stream page pairs allocated on the die
+since the last host-stream page pair allocated on it. The count saturates at
+4,095, and every host-stream page pair allocated on the die clears it. A
+host-stream page pair on die ``d`` is refused while all of these hold when the
+allocation is decided:
+
+- CTRL bit 0 is set.
+- Die ``d`` has a victim in progress, from the block manager's answer that
+  hands it to the collector until the collector reports it done. A victim
+  forced by static wear leveling counts like any other.
+- The count of GC-stream page pairs on ``d`` is below ``deficit(d)``.
+
+The rule applies to every host-stream page pair, also to one taken from a block
+that is already open, and it is checked before the GC_RESERVE rule. A refused
+page pair is answered like one refused at GC_RESERVE, and the page writer asks
+again later, for the next die. The count uses only comparisons, so the pace
+follows the free blocks of the die as they change and never depends on a time
+gap. A die that has nothing to collect never holds host writes.
+
+For example, with GC_LOW 8 and five free blocks on a die, a host page pair on
+the die is followed by three GC page pairs before the next host page pair is
+allocated there. At four free blocks it takes four. Moves of static wear
+leveling use the GC stream, so they count toward the deficit and are paced by
+the same rule. Under a steady write load the free blocks of each die settle
+between GC_RESERVE and GC_LOW, where the share of GC matches the write
+amplification, and host writes slow down gradually instead of stopping at
+GC_RESERVE.
 
 After a reset, a block that has never held data is erased only while its die
 has fewer than GC_HIGH free blocks. FREE_BLOCKS and the watermarks count erased

@@ -417,6 +417,21 @@ writes the frame's P2L entry. Every valid-count or reader-count change is sent
 to the block manager on ``map_blk_vc`` with the block's new valid count and
 whether both counts are zero. Host-class lookups (miss handler) go first.
 
+Count events are a valid and ready handshake. The block manager lowers
+``blk_map_vc_ready`` while its 16-entry count queue is full, and the event then
+stays on ``map_blk_vc`` unchanged. ``iol_map_count`` writes its events into a
+three-entry queue and starts a change only while that queue has room for it
+and for the change already in its second stage. It compares against the queue's
+registered count, so the ready does not reach the job queue in the same cycle.
+Once the count jobs back up to their limit, the mapping pipeline stalls. The
+block manager can take a count event for a given block only every other cycle,
+and about one in four cycles when each event moves the block between bins,
+because the list insert that follows the removal takes a slot of its own.
+The unit test ``block_vc_burst`` connects ``iol_map_count`` to the block
+manager and sends two changes a cycle for one closed block that sits on a bin
+boundary. It checks every event against its own counts, that a stalled event
+holds, and the block's count and list at the end.
+
 The block manager hands out pages of the open block of each stream and die,
 erases blocks whose counts are both zero once they are closed, keeps the free
 pool above the reserves, and answers GC victim requests from its valid-count
@@ -450,6 +465,46 @@ is one erased block per die, taken from the free pool and refilled after use.
 
 ``blk_reserve_low`` is high while the free pool of any die is at or below
 GC_RESERVE, from the time the block manager is ready.
+
+The unit is split into stage 0 (``iol_block_issue``, which picks one operation
+a cycle by fixed priority), stage 1 in ``iol_block``, and the pool, list,
+victim, wear and pacing units it drives. Stage 1 takes its per-die decisions
+from registers where it can. The pool keeps two bits per die (more free blocks
+than GC_RESERVE, and any free block), and the wear unit keeps each die's
+lowest free erase count plus WEAR_DELTA. These registers are one cycle behind
+the counts they come from, yet exact when an allocation reads them. A die's
+counts change only through an operation on that die in stage 1, and that
+operation keeps the next allocation for the die out of stage 1 in the
+following cycle.
+
+Host pacing
+~~~~~~~~~~~
+
+``iol_block_pace`` holds the host pacing rule of the specification per die.
+It keeps two counters for each die:
+
+================ ========= ===================================================
+Counter          Width     Changes
+================ ========= ===================================================
+GC page pairs    12 bits   raised by a granted GC-stream allocation, saturating,
+                           and cleared by a granted host-stream allocation
+victims          2 bits    raised by a victim pick that hands out a block, and
+                           lowered by the done report of a held block
+================ ========= ===================================================
+
+Every cycle it adds each die's GC page pairs to the die's free count and
+compares the sum with GC_LOW, which avoids a subtraction. The hold bit of a
+die is registered from that compare, CTRL bit 0 and a nonzero victim count.
+Stage 1 refuses a host-stream allocation whose die has its hold bit set, before
+it looks at the open block or the pool. The counters change only in stage 1,
+so by the argument above the hold bit an allocation reads is exact. Forced
+wear-leveling victims go through the same pick and done report, so they count
+as victims in progress, and their moves are GC-stream allocations.
+
+The unit test ``block_pace`` keeps a victim in progress on one die below
+GC_LOW and alternates GC-stream and host-stream allocations there. It predicts
+every answer from its own model of the rule and checks that host page pairs
+are both held and released.
 
 A program result that closes or retires a block waits in its input queue for
 at least 32 cycles and until the count queue is empty, so that count events of
