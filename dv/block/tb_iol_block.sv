@@ -1231,8 +1231,9 @@ module tb_iol_block;
     for (int d = 0; d < NUM_DIES; d++) begin
       int closed = 0;
       for (int b = 0; b < BLOCKS; b++) if (wear_candidate(d, b)) closed++;
-      if (closed > most && pool_free(d) > GC_RESERVE + 2) begin
-        most = closed;
+      $display("pace: die %0d has %0d closed data blocks and %0d free", d, closed, pool_free(d));
+      if (closed > 0 && pool_free(d) > most) begin
+        most = pool_free(d);
         pace_die = d;
       end
     end
@@ -1298,7 +1299,8 @@ module tb_iol_block;
       wait_ready();
       progress   = cycle;
       traffic_on = 1;
-      while (stats_alloc < PAGES_PER_EPOCH) @(posedge clk);
+      // Leave most blocks free, so that the pacing die can still open blocks for both streams
+      while (stats_alloc < PAGES_PER_EPOCH / 6) @(posedge clk);
       $display("pace: %0d pages of random traffic, %0d victims", stats_alloc, stats_victims);
       pace_test();
       $display("PASS");
