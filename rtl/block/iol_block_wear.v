@@ -365,7 +365,10 @@ module iol_block_wear (
   assign cold_blk = closed_blk_q[cold_die];
 
   // Keep each die's free minimum plus the delta in a register, written with the minimum, so that
-  // stage 1 compares without an adder between the die select and the pool decision
+  // stage 1 compares without an adder between the die select and the pool decision. A published
+  // walk reaches it a cycle late, because the walker's fold already fills the cycle. The stale
+  // minimum it replaces is never above the published one, so the pool rule errs toward holding
+  // blocks back for that cycle.
   reg [CMP_W-1:0] free_limit_q[0:NUM_DIES-1];
   integer limit_index;
 
@@ -376,10 +379,8 @@ module iol_block_wear (
       end
     end else begin
       for (limit_index = 0; limit_index < NUM_DIES; limit_index = limit_index + 1) begin
-        if (publish && (walk_die_q == limit_index[DIE_W-1:0])) begin
-          free_limit_q[limit_index] <= widen(next_free_min) + delta_wide;
-        end else if (ev_push_q && (ev_die_q == limit_index[DIE_W-1:0]) &&
-                     (!ev_free_valid || (ev_count_q < ev_free_min))) begin
+        if (ev_push_q && (ev_die_q == limit_index[DIE_W-1:0]) &&
+            (!ev_free_valid || (ev_count_q < ev_free_min))) begin
           free_limit_q[limit_index] <= widen(ev_count_q) + delta_wide;
         end else begin
           free_limit_q[limit_index] <= widen(free_min_q[limit_index]) + delta_wide;
