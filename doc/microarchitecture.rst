@@ -469,13 +469,16 @@ GC_RESERVE, from the time the block manager is ready.
 The unit is split into stage 0 (``iol_block_issue``, which picks one operation
 a cycle by fixed priority), stage 1 in ``iol_block``, and the pool, list,
 victim, wear and pacing units it drives. Stage 1 takes its per-die decisions
-from registers where it can. The pool keeps two bits per die (more free blocks
-than GC_RESERVE, and any free block), and the wear unit keeps each die's
-lowest free erase count plus WEAR_DELTA. These registers are one cycle behind
-the counts they come from, yet exact when an allocation reads them. A die's
-counts change only through an operation on that die in stage 1, and that
-operation keeps the next allocation for the die out of stage 1 in the
-following cycle.
+from registers where it can, so that no adder or wide compare follows the die
+select. The pool keeps two bits per die (more free blocks than GC_RESERVE, and
+any free block). They are one cycle behind the counts, yet exact when an
+allocation reads them, because a die's counts change only through an operation
+on that die in stage 1, and that operation keeps the next allocation for the
+die out of stage 1 in the following cycle. The wear unit keeps each die's
+lowest free erase count plus WEAR_DELTA, written together with the minimum. A
+walk that publishes new figures reaches it one cycle late, and in that cycle
+the old minimum, which is never above the new one, errs toward holding blocks
+back.
 
 Host pacing
 ~~~~~~~~~~~
