@@ -475,6 +475,7 @@ module iol_block (
   reg [STREAM_W-1:0] retry_stream_q;
   reg retry_pwr_q;
   reg [FREE_CNT_W-1:0] retry_tries_q;
+  reg retry_spare_q;
 
   // Rotating candidates for erases and drain reserves
   reg [DIE_W-1:0] erase_die_q;
@@ -719,7 +720,8 @@ module iol_block (
   wire [ECOUNT_W-1:0] free_count = free_rd[ENTRY_W-1:BLK_IDX_W];
   wire free_worn;
   wire [FREE_CNT_W-1:0] next_tries = p1_tries_q + 1'b1;
-  wire pool_spare = next_tries < die_free;
+  wire die_two_free;
+  wire pool_spare = (p1_tries_q == {FREE_CNT_W{1'b0}}) ? die_two_free : retry_spare_q;
   wire [BLK_W:0] die_free_wide = {{(BLK_W + 1 - FREE_CNT_W) {1'b0}}, die_free};
   wire die_host_room;
   wire die_any_free;
@@ -1213,6 +1215,7 @@ module iol_block (
       .die_free(die_free),
       .die_host_room(die_host_room),
       .die_any_free(die_any_free),
+      .die_two_free(die_two_free),
       .free_counts(free_counts),
       .die_reserve_valid(die_reserve_valid),
       .die_reserve_entry(die_reserve_entry),
@@ -1227,6 +1230,27 @@ module iol_block (
   );
 
   assign blk_ready = ready_q;
+
+  // Compare a waiting retry with its die's pool a cycle ahead
+  reg [FREE_CNT_W-1:0] retry_die_free;
+  integer retry_index;
+
+  always @(*) begin
+    retry_die_free = {FREE_CNT_W{1'b0}};
+    for (retry_index = 0; retry_index < NUM_DIES; retry_index = retry_index + 1) begin
+      if (retry_die_q == retry_index[DIE_W-1:0]) begin
+        retry_die_free = free_counts[retry_index*FREE_CNT_W+:FREE_CNT_W];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_spare_q <= 1'b0;
+    end else begin
+      retry_spare_q <= ((retry_tries_q + 1'b1) < retry_die_free);
+    end
+  end
 
   // Hold host page pairs on a die whose GC falls behind its deficit
   wire alloc_in_stage1 = p1_valid_q && (p1_code_q == OPC_ALLOC);

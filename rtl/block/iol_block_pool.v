@@ -21,6 +21,7 @@ module iol_block_pool (
     die_free,
     die_host_room,
     die_any_free,
+    die_two_free,
     free_counts,
     die_reserve_valid,
     die_reserve_entry,
@@ -68,6 +69,7 @@ module iol_block_pool (
   output [FREE_CNT_W-1:0] die_free;
   output die_host_room;
   output die_any_free;
+  output die_two_free;
   output [NUM_DIES*FREE_CNT_W-1:0] free_counts;
   output die_reserve_valid;
   output [ENTRY_W-1:0] die_reserve_entry;
@@ -118,7 +120,6 @@ module iol_block_pool (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reserve_valid_q <= {NUM_DIES{1'b0}};
-      total_q <= {(BLOCK_ID_W + 1) {1'b0}};
       for (die_index = 0; die_index < NUM_DIES; die_index = die_index + 1) begin
         head_q[die_index]  <= {BLK_IDX_W{1'b0}};
         tail_q[die_index]  <= {BLK_IDX_W{1'b0}};
@@ -133,11 +134,9 @@ module iol_block_pool (
       end
       if (pop && !push) begin
         count_q[die] <= count_q[die] - 1'b1;
-        total_q      <= total_q - 1'b1;
       end
       if (push && !pop) begin
         count_q[die] <= count_q[die] + 1'b1;
-        total_q      <= total_q + 1'b1;
       end
       if (reserve_fill) begin
         reserve_valid_q[die] <= 1'b1;
@@ -151,6 +150,26 @@ module iol_block_pool (
   always @(posedge clk) begin
     if (reserve_fill) begin
       reserve_entry_q[die] <= pop_entry;
+    end
+  end
+
+  // Count all dies a cycle after the change, because the pool decision arrives late in stage 1
+  reg total_down_q;
+  reg total_up_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      total_down_q <= 1'b0;
+      total_up_q <= 1'b0;
+      total_q <= {(BLOCK_ID_W + 1) {1'b0}};
+    end else begin
+      total_down_q <= pop && !push;
+      total_up_q <= push && !pop;
+      if (total_down_q) begin
+        total_q <= total_q - 1'b1;
+      end else if (total_up_q) begin
+        total_q <= total_q + 1'b1;
+      end
     end
   end
 
@@ -206,19 +225,23 @@ module iol_block_pool (
   // so the registered compare is exact when an allocation reads it.
   reg [NUM_DIES-1:0] host_room_q;
   reg [NUM_DIES-1:0] any_free_q;
+  reg [NUM_DIES-1:0] two_free_q;
   integer room_index;
 
   assign die_host_room = host_room_q[die];
   assign die_any_free = any_free_q[die];
+  assign die_two_free = two_free_q[die];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       host_room_q <= {NUM_DIES{1'b0}};
       any_free_q  <= {NUM_DIES{1'b0}};
+      two_free_q  <= {NUM_DIES{1'b0}};
     end else begin
       for (room_index = 0; room_index < NUM_DIES; room_index = room_index + 1) begin
         host_room_q[room_index] <= !die_low[room_index];
         any_free_q[room_index]  <= (count_q[room_index] != {FREE_CNT_W{1'b0}});
+        two_free_q[room_index]  <= (count_q[room_index] > {{(FREE_CNT_W - 1) {1'b0}}, 1'b1});
       end
     end
   end
