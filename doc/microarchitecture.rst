@@ -470,15 +470,17 @@ The unit is split into stage 0 (``iol_block_issue``, which picks one operation
 a cycle by fixed priority), stage 1 in ``iol_block``, and the pool, list,
 victim, wear and pacing units it drives. Stage 1 takes its per-die decisions
 from registers where it can, so that no adder or wide compare follows the die
-select. The pool keeps two bits per die (more free blocks than GC_RESERVE, and
-any free block). They are one cycle behind the counts, yet exact when an
-allocation reads them, because a die's counts change only through an operation
+select. The pool keeps three bits per die (more free blocks than GC_RESERVE, any
+free block, and two or more), and a retry that waits after a pool rotation has
+its own spare compare registered. They are one cycle behind the counts, yet
+exact when an allocation reads them, because a die's counts change only through an operation
 on that die in stage 1, and that operation keeps the next allocation for the
 die out of stage 1 in the following cycle. The wear unit keeps each die's
 lowest free erase count plus WEAR_DELTA, written together with the minimum. A
 walk that publishes new figures reaches it one cycle late, and in that cycle
 the old minimum, which is never above the new one, errs toward holding blocks
-back.
+back. The FREE_BLOCKS total takes the pool's pops and pushes from registers, a
+cycle after the per-die counts.
 
 Host pacing
 ~~~~~~~~~~~
