@@ -66,6 +66,7 @@ module iol_pgw_frame (
 
   `include "iol_defs.vh"
   `include "iol_nand.vh"
+  `include "iol_functions.vh"
 
   localparam BASE_W = DRAM_ADDR_W - 12;
   localparam NUM_CTX = 4;
@@ -164,19 +165,6 @@ module iol_pgw_frame (
   reg lost_q[0:NUM_CTX-1];
   reg [POISON_W-1:0] poison_q[0:NUM_CTX-1];
   reg [PEND_W-1:0] pending_q[0:NUM_CTX-1];
-
-  // Stretch a line mask to beats
-  function [POISON_W-1:0] beat_mask;
-    input [LINE_MASK_W-1:0] lines;
-    integer line;
-    begin
-      beat_mask = {POISON_W{1'b0}};
-      for (line = 0; line < LINE_MASK_W; line = line + 1) begin
-        beat_mask[2*line]   = lines[line];
-        beat_mask[2*line+1] = lines[line];
-      end
-    end
-  endfunction
 
   // Pick a free context for a new job
   reg [CTX_W-1:0] free_ctx;

@@ -43,6 +43,7 @@ module iol_pgw_stream (
 
   `include "iol_defs.vh"
   `include "iol_nand.vh"
+  `include "iol_functions.vh"
 
   localparam BASE_W = DRAM_ADDR_W - 12;
   localparam REC_ADDR_W = DESC_W + FRAME_IDX_W;
@@ -360,19 +361,6 @@ module iol_pgw_stream (
       spare1 = {DATA_W{1'b0}};
       spare1[SP1_POISON_LSB+:POISON_W] = poison;
       spare1[SP1_CRC_LSB+:CRC_W] = crc;
-    end
-  endfunction
-
-  // Stretch a line mask to beats
-  function [POISON_W-1:0] beat_mask;
-    input [LINE_MASK_W-1:0] lines;
-    integer line_index;
-    begin
-      beat_mask = {POISON_W{1'b0}};
-      for (line_index = 0; line_index < LINE_MASK_W; line_index = line_index + 1) begin
-        beat_mask[2*line_index]   = lines[line_index];
-        beat_mask[2*line_index+1] = lines[line_index];
-      end
     end
   endfunction
 

@@ -74,6 +74,7 @@ module iol_power_image_drain (
 
   `include "iol_defs.vh"
   `include "iol_nand.vh"
+  `include "iol_functions.vh"
 
   localparam BASE_W = DRAM_ADDR_W - 12;
   localparam SET_IDX_W = $clog2(NUM_SETS);
@@ -249,19 +250,6 @@ module iol_power_image_drain (
       line_count = {(LINE_W + 1) {1'b0}};
       for (k = 0; k < LINE_MASK_W; k = k + 1) begin
         line_count = line_count + {{LINE_W{1'b0}}, mask[k]};
-      end
-    end
-  endfunction
-
-  // Widen a line mask to a beat mask
-  function [POISON_W-1:0] beat_mask;
-    input [LINE_MASK_W-1:0] mask;
-    integer k;
-    begin
-      beat_mask = {POISON_W{1'b0}};
-      for (k = 0; k < LINE_MASK_W; k = k + 1) begin
-        beat_mask[2*k]   = mask[k];
-        beat_mask[2*k+1] = mask[k];
       end
     end
   endfunction

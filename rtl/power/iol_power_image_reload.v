@@ -80,6 +80,7 @@ module iol_power_image_reload (
 
   `include "iol_defs.vh"
   `include "iol_nand.vh"
+  `include "iol_functions.vh"
 
   localparam BASE_W = DRAM_ADDR_W - 12;
   localparam SET_IDX_W = $clog2(NUM_SETS);
@@ -218,19 +219,6 @@ module iol_power_image_reload (
       make_pfa[PFA_DIE_LSB+:DIE_IDX_W] = die;
       make_pfa[PFA_BLK_LSB+:BLK_IDX_W] = block;
       make_pfa[PFA_PAGE_LSB+:PAGE_IDX_W] = page;
-    end
-  endfunction
-
-  // Spread a line mask over beats
-  function [POISON_W-1:0] beat_mask;
-    input [LINE_MASK_W-1:0] mask;
-    integer k;
-    begin
-      beat_mask = {POISON_W{1'b0}};
-      for (k = 0; k < LINE_MASK_W; k = k + 1) begin
-        beat_mask[2*k]   = mask[k];
-        beat_mask[2*k+1] = mask[k];
-      end
     end
   endfunction
 
