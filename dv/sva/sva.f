@@ -10,4 +10,6 @@ dv/sva/iol_sched_chk.sv
 dv/sva/iol_host_chk.sv
 dv/sva/iol_miss_chk.sv
 dv/sva/iol_power_chk.sv
+dv/sva/iol_power_drain_sweep_chk.sv
+dv/sva/iol_power_drain_send_chk.sv
 dv/sva/iol_gc_chk.sv
