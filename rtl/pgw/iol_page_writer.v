@@ -984,7 +984,8 @@ module iol_page_writer (
   };
 
   // Page pairs to let go after pwr_stop, and released ones to report, except one
-  // that waits for a page grant
+  // that waits for a page grant. An offer held across the stop may still be taken,
+  // so its page pair is not reported while it is offered.
   reg let_any;
   reg [DESC_W-1:0] let_desc;
   always @(*) begin
@@ -993,7 +994,8 @@ module iol_page_writer (
     for (d = NUM_DESC - 1; d >= 0; d = d - 1) begin
       if (pwr_stop && !((al_state_q != AL_IDLE) && (al_desc_q == d[DESC_W-1:0])) &&
           ((((dstate_q[d] == D_PROG) || pending_program(dstate_q[d])) && !dlet_q[d]) ||
-           (pending_program(dstate_q[d]) && !ddrop_q[d] && (ddone_q[d] == dused_q[d])))) begin
+           (pending_program(dstate_q[d]) && !ddrop_q[d] && (ddone_q[d] == dused_q[d]) &&
+            !(prog_hold_q && (prog_hold_desc_q == d[DESC_W-1:0]))))) begin
         let_any  = 1'b1;
         let_desc = d[DESC_W-1:0];
       end
