@@ -1535,9 +1535,8 @@ module tb_iol_page_writer;
                ));
         if (die_programming((pp >> PFA_DIE_LSB) % NUM_DIES))
           fail($sformatf("program of page %h while its die has a program in flight", pp));
-        foreach (prg_q[i])
-        if (prog_rec[prg_q[i]].stream == (grant_stream.exists(pp) ? grant_stream[pp] : -1))
-          fail($sformatf("program of page %h while one of its stream waits for its pull", pp));
+        if (prg_q.size() != 0 || collecting)
+          fail($sformatf("program of page %h while another page pair waits for its pull or streams", pp));
         if (pgw_prg_tag[NTAG_W-1-:NCLIENT_W] != NCLIENT_PROGRAM)
           fail($sformatf(
                "program tag %h has client %0d", pgw_prg_tag, pgw_prg_tag[NTAG_W-1-:NCLIENT_W]));
@@ -1989,6 +1988,9 @@ module tb_iol_page_writer;
       print_progress("stop");
       pwr_stop <= 1;
       stop_cycle = cycle;
+      // A page pair that failed before the stop and waits for a new page is released
+      n_stop_fail += prog_failed_pending.size();
+      prog_failed_pending.delete();
       // Jobs picked before the stop still arrive
       repeat (300) @(posedge clk);
       evc_enable = 0;
@@ -2032,7 +2034,7 @@ module tb_iol_page_writer;
       fail($sformatf("next sequence %h not above the largest used %h", pgw_seq_next, max_seq));
     if (n_programs < 20 || n_prog_fail == 0 || n_reissue == 0 || n_stale == 0 || n_uncorr == 0 ||
         n_cas_fail == 0 || n_empty_slots == 0 || n_mutations == 0 || n_refusals == 0 ||
-        n_relocate_only == 0 || n_pmap_reads == 0 || n_pull_reorder == 0)
+        n_relocate_only == 0 || n_pmap_reads == 0)
       fail("a stimulus class was never exercised");
     $display("tb_iol_page_writer: %0d programs, %0d failed, %0d reissued, %0d empty slots",
              n_programs, n_prog_fail, n_reissue, n_empty_slots);

@@ -285,6 +285,8 @@ module iol_page_writer (
   localparam DESC_W = 4;
   localparam HOST_DESC_MAX = 12;
   localparam PSLOT_W = 3;
+  localparam integer LAST_SLOT_INT = FRAMES_PER_PAIR - 1;
+  localparam [PSLOT_W-1:0] LAST_SLOT = LAST_SLOT_INT[PSLOT_W-1:0];
   localparam SLOT_COUNT_W = 4;
   localparam REC_ADDR_W = DESC_W + PSLOT_W;
   localparam NUM_RECS = 1 << REC_ADDR_W;
@@ -754,7 +756,11 @@ module iol_page_writer (
   reg [NUM_DESC-1:0] prog_ready;
   reg [NUM_DESC-1:0] prog_blocked;
   reg [NUM_DESC-1:0] die_busy;
-  reg [NUM_DESC-1:0] pull_waits;
+  reg [NUM_DESC-1:0] next_ready;
+  reg [NUM_DESC-1:0] offer_set;
+  reg stream_busy;
+  reg streaming_q;
+  reg [PSLOT_W-1:0] sent_q;
   reg [NUM_DESC-1:0] primed_q;
   reg [NUM_DESC-1:0] pulled_q;
   reg [NUM_DESC-1:0] offer_oldest;
@@ -777,17 +783,20 @@ module iol_page_writer (
   endfunction
 
   // Command a page pair only while its die has no unfinished program of this unit and
-  // no other command of its stream waits for its pull. At pwr_stop the kept page
-  // pairs are then those in the arrays and at most one waiting pull per stream.
+  // no other page pair of this unit is between its command and the end of its
+  // stream. At pwr_stop the kept page pairs are then those in the arrays and at
+  // most one that still needs the data path.
   always @(*) begin
+    stream_busy = streaming_q;
+    for (d = 0; d < NUM_DESC; d = d + 1) begin
+      if ((dstate_q[d] == D_PROG) && !pulled_q[d]) begin
+        stream_busy = 1'b1;
+      end
+    end
     for (d = 0; d < NUM_DESC; d = d + 1) begin
       prog_blocked[d] = 1'b0;
       die_busy[d] = 1'b0;
-      pull_waits[d] = 1'b0;
       for (e = 0; e < NUM_DESC; e = e + 1) begin
-        if ((dstate_q[e] == D_PROG) && !pulled_q[e] && (dstream_q[e] == dstream_q[d])) begin
-          pull_waits[d] = 1'b1;
-        end
         if (older_q[e][d] && pending_program(
                 dstate_q[e]
             ) && (dstream_q[e] == dstream_q[d]) &&
@@ -799,20 +808,32 @@ module iol_page_writer (
           die_busy[d] = 1'b1;
         end
       end
-      prog_ready[d] = (dstate_q[d] == D_PROG_Q) && !prog_blocked[d] && !die_busy[d] &&
-          !pull_waits[d] && !pwr_stop;
-      prime_ready[d] = (dstate_q[d] == D_PROG) && !pulled_q[d] && !primed_q[d];
+      next_ready[d] = (dstate_q[d] == D_PROG_Q) && !prog_blocked[d] && !die_busy[d] && !pwr_stop;
+      prog_ready[d] = next_ready[d] && !stream_busy;
     end
   end
 
-  // Offer the oldest staged page pair first, and keep offering it until the
-  // scheduler takes it
+  // Prefetch the commanded page pair that waits for its pull, or else the page pair
+  // to be commanded next, so that its first frame is ready when the stream before
+  // it ends
   always @(*) begin
     for (d = 0; d < NUM_DESC; d = d + 1) begin
-      offer_oldest[d] = prog_ready[d];
+      prime_ready[d] = (dstate_q[d] == D_PROG) && !pulled_q[d] && !primed_q[d];
+    end
+    if (prime_ready == {NUM_DESC{1'b0}}) begin
+      prime_ready = next_ready & ~primed_q;
+    end
+    offer_set = ((prog_ready & primed_q) != {NUM_DESC{1'b0}}) ? (prog_ready & primed_q) : prog_ready;
+  end
+
+  // Offer the prefetched page pair, else the oldest staged one, and keep offering
+  // it until the scheduler takes it
+  always @(*) begin
+    for (d = 0; d < NUM_DESC; d = d + 1) begin
+      offer_oldest[d] = offer_set[d];
       prime_oldest[d] = prime_ready[d];
       for (e = 0; e < NUM_DESC; e = e + 1) begin
-        if (prog_ready[e] && older_q[e][d]) begin
+        if (offer_set[e] && older_q[e][d]) begin
           offer_oldest[d] = 1'b0;
         end
         if (prime_ready[e] && older_q[e][d]) begin
@@ -849,20 +870,37 @@ module iol_page_writer (
     end
   end
 
-  // Prefetch the oldest page pair the scheduler has taken and not pulled yet,
-  // because it is the likeliest next pull. A pull for another one costs a refetch.
+  // A pull for another page pair than the prefetched one costs a refetch
   assign st_prime_valid = prime_any;
   assign st_prime_desc  = prime_pick;
   wire [DESC_W-1:0] pull_desc = sch_pgw_pull_tag[DESC_W-1:0];
   wire pull_take = sch_pgw_pull_valid && pgw_pull_ready;
+  wire frame_sent = pgw_wd_valid && sch_pgw_wd_ready && pgw_wd_last;
 
+  // Follow the pulled page pair to its last beat
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      streaming_q <= 1'b0;
+      sent_q <= {PSLOT_W{1'b0}};
+    end else if (pull_take) begin
+      streaming_q <= 1'b1;
+      sent_q <= {PSLOT_W{1'b0}};
+    end else if (frame_sent) begin
+      sent_q <= sent_q + 1'b1;
+      if (sent_q == LAST_SLOT) begin
+        streaming_q <= 1'b0;
+      end
+    end
+  end
+
+  // A page grant starts a new use of the descriptor
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       primed_q <= {NUM_DESC{1'b0}};
       pulled_q <= {NUM_DESC{1'b0}};
     end else begin
       for (d = 0; d < NUM_DESC; d = d + 1) begin
-        if (prog_issue && prog_desc == d[DESC_W-1:0]) begin
+        if (al_ok && al_desc_q == d[DESC_W-1:0]) begin
           primed_q[d] <= 1'b0;
           pulled_q[d] <= 1'b0;
         end else begin
