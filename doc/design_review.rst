@@ -5,7 +5,8 @@ The plan of the bridge was reviewed before any RTL was written. The reviewers
 worked concrete cases through the plan and recomputed its budgets. Each fault
 they could show is listed below with its fix and the test or run that covers
 it. A second review of the plan added the cases marked R2, and a review of the
-garbage collector and power-loss rules added DR-13 to DR-17.
+garbage collector and power-loss rules added DR-13 to DR-17, and a review of
+programs at power failure added DR-21 and DR-22.
 
 .. list-table::
    :header-rows: 1
@@ -91,8 +92,10 @@ garbage collector and power-loss rules added DR-13 to DR-17.
      - high
      - No design meets the bound with 16 MiB of fully dirty data at these timings. A
        line budget register caps dirty lines, and the specification gives the
-       largest value that fits the bound. The drain streams from the cache with
-       cache program, and the journal tail goes out alongside the last image pages.
+       largest value that fits the bound. The drain streams from the cache, its
+       page pairs take the dies in turn so that a die has finished its last
+       program when its next page pair arrives, and the journal tail goes out
+       alongside the last image pages.
      - ``top_drain_256`` (47,929 cycles against 53,000, passes); the other drain tests run in ``make test-long``, and ``top_drain_1024`` passes there (111,506 cycles against 125,000)
    * - DR-10
      - With all 32 miss entries busy, a 33rd miss waits for an entry before its own
@@ -214,3 +217,30 @@ garbage collector and power-loss rules added DR-13 to DR-17.
      - For a resident frame every valid cache line wins over the NAND data, and
        only beats that no valid line covers are poisoned, as in a fill.
      - ``top_dr17_resident_uncorr`` in ``make test-long`` passes (16 of 16 source blocks collected, 808 uncorrectable reads, no poisoned read beat). A clean frame with lines missing is still copied from NAND alone, so its valid lines take the poison (known issue)
+   * - DR-21
+     - Frame F is cleaning and its page pair's program command has reached the
+       scheduler. The host writes line 5 of F and gets its B response. Power
+       fails, the page pair is kept with the old line 5, and F, still
+       ``CLEANING``, is not imaged. Recovery maps F to the page pair and the
+       acknowledged write is lost. A kept page pair whose program fails cannot be
+       programmed again once the page writer takes no new work.
+     - high
+     - At ``pwr_stop`` the page writer lets go of every frame it cleans
+       (``DOP_CLEAN_DONE`` with ``DFLAG_KEEP_DIRTY``), so the drain images every
+       dirty frame, whether it was being cleaned or not, and recovery prefers
+       the image's larger sequence number. A kept page pair whose program fails
+       during the drain is dropped.
+     - ``pgw_seed1`` (stop phase: frames let go, released and kept); ``top_dr21_redirty_cleaning`` (directed test in another branch, not run here); ``top_power_fail``, ``top_power_cut_random``
+   * - DR-22
+     - GC is busy and every die has a program in its array and a second GC page
+       pair queued by cache program. At D = 256 the drain needs 16 + 16 + 32 + 1
+       programs, five rounds of ``tPROG`` (60,000 cycles) against 53,000. Queued
+       page pairs also delay the image's DRAM reads.
+     - high
+     - A die holds at most one unfinished program, and its next program is
+       issued only after the previous one completes (no cache program). The
+       page writer commands one page pair per die at a time and one page pair
+       at a time between its command and the end of its stream, and at
+       ``pwr_stop`` every page pair whose command has not reached the scheduler
+       is released.
+     - ``sched_seed1`` to ``sched_seed3``; ``pgw_seed1`` (one program per die in flight); ``top_dr22_drain_gc_busy`` (directed test in another branch, not run here); ``top_power_fail_in_recovery`` and ``top_power_cut_random`` (drain bound at every cut)

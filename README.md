@@ -51,7 +51,7 @@ DRAM port and the mapping. The lines are left out of the drawing.
 | Page writer with staged page pairs, hole lines staged in bursts, CRC computed while a frame buffer fills, poison in the spare beats, reprogram on failure | built |
 | Mapping with L2P cache, compare-and-swap, valid and reader counts, journal ring in DRAM, P2L | built |
 | Block manager with free pools, open blocks per stream, erase, bad blocks, victim bins, drain reserve, erase counts | built; erase counts restart at every reset |
-| Die scheduler with per-die queues, read retry, suspend and resume | built |
+| Die scheduler with per-die queues, read retry, suspend and resume, one unfinished program per die | built |
 | Garbage collector, greedy and cost-benefit victims, cache-aware relocation, merges, GC-stream cleaning of dirty frames | built; some top-level tests still fail or were not run to an end (Known issues) |
 | Power-fail drain with whole and packed image frames, commit record, image reload | built |
 | Recovery after every reset | built as a scan of every used block, drain blocks read once by the image reload; journal pages and checkpoints in NAND are not built |
@@ -104,6 +104,7 @@ other units followed.
 | Read miss with the host reads ahead, CI timings | the specification's bound for each miss | 9,130 cycles where the harness allows 8,900; a trace showed two older misses of the same die ahead of it, for which the specification allows 10,900 (the harness count of reads ahead is a known issue) | `make test-long` (`top_miss_bound`) |
 | Read-around under the same bound | at most 8,900 cycles | 9,593 cycles (missed; same RTL) | `make test-long` (`top_dr10_read_around`) |
 | Program stream, first to last beat of a page pair | 1,144 cycles (specification) | 1,060 mean, 1,121 worst | `make test` (`top_program_rate`) |
+| Cost of one program per die (no cache program) | none given | 64 page pairs flushed in 187,477 cycles, as before the change; 2,304 frames of eviction writes took 443,317 cycles against 437,454 before (1.3 % more) | `make test` (`top_program_rate`, `top_eviction`) |
 | Fill close after the packet's last beat | 150 cycles | 87 cycles worst (unit testbench, DRAM always ready) | `make test` (`miss_e8_s1`, `miss_e8_s2`, `miss_e32_rel`) |
 | Drain at D = 256, CI timings | 53,000 cycles | 47,650 cycles | `make test` (`top_drain_256`) |
 | Drain at D = 4,096, fast timings | 45,800 cycles | 20,836 cycles | `make test` (`top_power_fail`) |
