@@ -106,11 +106,11 @@ other units followed.
 | Program stream, first to last beat of a page pair | 1,144 cycles (specification) | 1,060 mean, 1,121 worst | `make test` (`top_program_rate`) |
 | Cost of one program per die (no cache program) | none given | 64 page pairs flushed in 187,477 cycles, as before the change; 2,304 frames of eviction writes took 443,317 cycles against 437,454 before (1.3 % more) | `make test` (`top_program_rate`, `top_eviction`) |
 | Fill close after the packet's last beat | 150 cycles | 87 cycles worst (unit testbench, DRAM always ready) | `make test` (`miss_e8_s1`, `miss_e8_s2`, `miss_e32_rel`) |
-| Drain at D = 256, CI timings | 53,000 cycles | 47,650 cycles | `make test` (`top_drain_256`) |
+| Drain at D = 256, CI timings | 53,000 cycles | 47,309 cycles (one program per die, before the page writer's final command rule) | `make test` (`top_drain_256`) |
 | Drain at D = 4,096, fast timings | 45,800 cycles | 20,836 cycles | `make test` (`top_power_fail`) |
 | Drain at D = 1,024, CI timings | 125,000 cycles | 111,506 cycles (before the recovery changes of this version) | `make test-long` (`top_drain_1024`) |
 | Drain at D = 2,048, CI timings | 221,000 cycles | 196,521 cycles | `make test-long` (`top_drain_2048`) |
-| Drain at D = 4,096, CI timings | 413,000 cycles | 366,474 cycles | `make test-long` (`top_drain_4096`) |
+| Drain at D = 4,096, CI timings | 413,000 cycles | 364,823 cycles (one program per die, before the page writer's final command rule; the run was stopped during its recovery, so its read-back was not run) | `make test-long` (`top_drain_4096`) |
 | Recovery of a blank NAND | none given | 96,035 cycles (fast timings), 351,345 cycles (CI timings) | `make test` (`top_flush`, `top_drain_256`) |
 | Recovery after a flush of 1,140 frames | none given | 283,343 cycles | `make test` (`top_flush`) |
 | Recovery after a drain of 256 frames, CI timings | none given | 802,356 cycles | `make test` (`top_drain_256`) |
