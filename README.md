@@ -162,7 +162,7 @@ In short:
 | Clean resident frame with lines missing, uncorrectable source | GC copies such a frame from NAND alone, because the directory pins a way for the copy only when every line is valid, so an uncorrectable source poisons lines that the cache holds correctly (the case of DR-17 with an incomplete frame); the directory change is not made yet |
 | Power-loss tests not run to an end on this RTL | `top_power_suspended_relocation`, `top_accept_power`, `top_r2_3_no_stale_copy`, `top_dr15_image_vs_merge`, `top_dr13_journal_gate`, three drain-bound variants; `top_power_reserve_budget` stops before its drain because the free pool never reaches the reserve with GC off |
 | Drain bound with cleaning in flight | a die now takes one program at a time and the page writer keeps at power failure only page pairs whose command reached the scheduler. With three such page pairs allowed ahead of the image, one cut of `top_power_cut_random` drained in 17,683 cycles and one of `top_power_fail_in_recovery` in 18,484 against 17,000 (fast timings, D 1,024). The final RTL allows one; its runs had not finished when this table was written |
-| Line lost after a power failure | `top_power_fail` read zero for one acknowledged line after recovery on the commit with the scheduler, drain split and page writer changes (one waiting pull per stream); which change loses it is not found yet |
+| Line lost after a power failure | `top_power_fail` reads zero for one acknowledged line after recovery since the page writer's power stop was added. Runs with and without the drain split show that the page writer change loses it, and its cause is not found yet. This is a data loss, so the page writer change is not ready for a release |
 | Read-miss bound at the CI timings | `top_miss_bound` reports 9,130 cycles against 8,900, but a cycle-by-cycle trace showed two older misses of the same die ahead of that read, where the specification's bound is 10,900: the harness counts the reads ahead only at the NAND port, where a die holds two host reads, and this count is not fixed yet. Read-arounds missed by 693 cycles on the previous RTL (not rerun), because the mapping serves the miss handler's lookups one at a time |
 | Wear leveling while hot traffic runs | forced moves are paced like any collection (one group per 4,096 cycles), so the erase count spread stays above WEAR_DELTA until every cold block at the lowest count has moved |
 | Paths with less than 100 ps of slack before placement | five listed paths, and two from the previous version that the estimate no longer lists, have no pipeline stage or written reason yet (Measured results) |
