@@ -107,7 +107,9 @@ other units followed.
 | Cost of one program per die (no cache program) | none given | 64 page pairs flushed in 187,477 cycles, as before the change; 2,304 frames of eviction writes took 443,317 cycles against 437,454 before (1.3 % more) | `make test` (`top_program_rate`, `top_eviction`) |
 | Fill close after the packet's last beat | 150 cycles | 87 cycles worst (unit testbench, DRAM always ready) | `make test` (`miss_e8_s1`, `miss_e8_s2`, `miss_e32_rel`) |
 | Drain at D = 256, CI timings | 53,000 cycles | 47,309 cycles (one program per die, before the page writer's final command rule) | `make test` (`top_drain_256`) |
-| Drain at D = 4,096, fast timings | 45,800 cycles | 20,836 cycles | `make test` (`top_power_fail`) |
+| Drain at D = 4,096, fast timings | 45,800 cycles | 17,672 cycles (the run then lost a line, Known issues) | `make test` (`top_power_fail`) |
+| Drain at D = 1,024 with cleaning in flight, fast timings | 17,000 cycles at every cut | 12,021, 9,814, 14,032 and 15,425 cycles | `make test` (`top_power_cut_random`) |
+| Drain at D = 1,024 around cut recoveries, fast timings | 17,000 cycles at every cut | 5,238, 10,399, 16,988, 13,718 and 16,891 cycles, and 5 cycles for the two power failures during recovery | `make test-long` (`top_power_fail_in_recovery`) |
 | Drain at D = 1,024, CI timings | 125,000 cycles | 111,506 cycles (before the recovery changes of this version) | `make test-long` (`top_drain_1024`) |
 | Drain at D = 2,048, CI timings | 221,000 cycles | 196,521 cycles | `make test-long` (`top_drain_2048`) |
 | Drain at D = 4,096, CI timings | 413,000 cycles | 364,823 cycles (one program per die, before the page writer's final command rule; the run was stopped during its recovery, so its read-back was not run) | `make test-long` (`top_drain_4096`) |
@@ -161,7 +163,6 @@ In short:
 | Garbage collector top-level tests | `top_gc`, `top_dr8_reserve` and `top_dr17_resident_uncorr` pass now (the last two after harness faults were fixed); `top_dr16_dirty_victim` finishes its rounds at the reserve but its read-back stops with 64 reads outstanding (not analysed); `top_miss_gc` missed the read bound while GC runs on the previous RTL and was not rerun; `top_r2_2_merge_cas`, `top_r2_6_gc_durable`, `top_dr15_merge_seq` and `top_write_amp` have not been run to an end on this RTL |
 | Clean resident frame with lines missing, uncorrectable source | GC copies such a frame from NAND alone, because the directory pins a way for the copy only when every line is valid, so an uncorrectable source poisons lines that the cache holds correctly (the case of DR-17 with an incomplete frame); the directory change is not made yet |
 | Power-loss tests not run to an end on this RTL | `top_power_suspended_relocation`, `top_accept_power`, `top_r2_3_no_stale_copy`, `top_dr15_image_vs_merge`, `top_dr13_journal_gate`, three drain-bound variants; `top_power_reserve_budget` stops before its drain because the free pool never reaches the reserve with GC off |
-| Drain bound with cleaning in flight | a die now takes one program at a time and the page writer keeps at power failure only page pairs whose command reached the scheduler. With three such page pairs allowed ahead of the image, one cut of `top_power_cut_random` drained in 17,683 cycles and one of `top_power_fail_in_recovery` in 18,484 against 17,000 (fast timings, D 1,024). The final RTL allows one; its runs had not finished when this table was written |
 | Line lost after a power failure | `top_power_fail` reads zero for one acknowledged line after recovery since the page writer's power stop was added. Runs with and without the drain split show that the page writer change loses it, and its cause is not found yet. This is a data loss, so the page writer change is not ready for a release |
 | Read-miss bound at the CI timings | `top_miss_bound` reports 9,130 cycles against 8,900, but a cycle-by-cycle trace showed two older misses of the same die ahead of that read, where the specification's bound is 10,900: the harness counts the reads ahead only at the NAND port, where a die holds two host reads, and this count is not fixed yet. Read-arounds missed by 693 cycles on the previous RTL (not rerun), because the mapping serves the miss handler's lookups one at a time |
 | Wear leveling while hot traffic runs | forced moves are paced like any collection (one group per 4,096 cycles), so the erase count spread stays above WEAR_DELTA until every cold block at the lowest count has moved |
