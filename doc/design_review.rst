@@ -230,7 +230,7 @@ programs at power failure added DR-21 and DR-22.
        dirty frame, whether it was being cleaned or not, and recovery prefers
        the image's larger sequence number. A kept page pair whose program fails
        during the drain is dropped.
-     - ``pgw_seed1`` (stop phase: frames let go, released and kept); ``top_dr21_redirty_cleaning`` (directed test in another branch, not run here); ``top_power_fail``, ``top_power_cut_random``
+     - ``pgw_seed1`` passes (stop phase: 20 frames let go, 23 released, one kept page pair, one kept program failed and dropped); ``top_power_cut_random`` passes; ``top_power_fail`` loses one line after recovery with this page writer (known issue); ``top_dr21_redirty_cleaning`` is written in another branch and was not run here
    * - DR-22
      - GC is busy and every die has a program in its array and a second GC page
        pair queued by cache program. At D = 256 the drain needs 16 + 16 + 32 + 1
@@ -243,4 +243,4 @@ programs at power failure added DR-21 and DR-22.
        at a time between its command and the end of its stream, and at
        ``pwr_stop`` every page pair whose command has not reached the scheduler
        is released.
-     - ``sched_seed1`` to ``sched_seed3``; ``pgw_seed1`` (one program per die in flight); ``top_dr22_drain_gc_busy`` (directed test in another branch, not run here); ``top_power_fail_in_recovery`` and ``top_power_cut_random`` (drain bound at every cut)
+     - ``sched_seed1`` to ``sched_seed3`` and ``sched_strict`` pass with a checker of one program per die; ``pgw_seed1`` passes; ``top_power_cut_random`` (worst cut 15,425 cycles) and ``top_power_fail_in_recovery`` in ``make test-long`` (worst cut 16,988 cycles) meet 17,000 at every cut; ``top_dr22_drain_gc_busy`` is written in another branch and was not run here
