@@ -4,8 +4,10 @@ Design review
 The plan of the bridge was reviewed before any RTL was written. The reviewers
 worked concrete cases through the plan and recomputed its budgets. Each fault
 they could show is listed below with its fix and the test or run that covers
-it. A second review of the plan added the cases marked R2, and a review of the
-garbage collector and power-loss rules added DR-13 to DR-17.
+it. A second review of the plan added the cases marked R2, a review of the
+garbage collector and power-loss rules added DR-13 to DR-17, and a review of
+the revisions after the first integration (non-blocking mapping, pacing per
+die, programs at power failure) added DR-18 to DR-22.
 
 .. list-table::
    :header-rows: 1
@@ -92,8 +94,10 @@ garbage collector and power-loss rules added DR-13 to DR-17.
      - high
      - No design meets the bound with 16 MiB of fully dirty data at these timings. A
        line budget register caps dirty lines, and the specification gives the
-       largest value that fits the bound. The drain streams from the cache with
-       cache program, and the journal tail goes out alongside the last image pages.
+       largest value that fits the bound. The drain streams from the cache, its
+       page pairs take the dies in turn so that a die has finished its last
+       program when its next page pair arrives, and the journal tail goes out
+       alongside the last image pages.
      - ``top_drain_256`` (47,929 cycles against 53,000, passes); the other drain tests run in ``make test-long``, and ``top_drain_1024`` passes there (111,506 cycles against 125,000)
    * - DR-10
      - With all 32 miss entries busy, a 33rd miss waits for an entry before its own
@@ -257,3 +261,34 @@ garbage collector and power-loss rules added DR-13 to DR-17.
        480). ``top_dr10_read_around`` in ``make test-long`` still fails, with a
        worst read of 9,039 cycles against the harness's 8,900 (it was 9,593
        before), and is a known issue
+   * - DR-21
+     - Frame F is cleaning and its page pair's program command has reached the
+       scheduler. The host writes line 5 of F and gets its B response. Power
+       fails, the page pair is kept with the old line 5, and F, still
+       ``CLEANING``, is not imaged. Recovery maps F to the page pair and the
+       acknowledged write is lost. A kept page pair whose program fails cannot be
+       programmed again once the page writer takes no new work.
+     - high
+     - At ``pwr_stop`` the page writer lets go of every frame it cleans, keeping
+       its dirty bits, so that the drain images every dirty frame, and a kept
+       page pair whose program fails during the drain is dropped. This page
+       writer change was built and withdrawn before release, because with it
+       ``top_power_fail`` read one acknowledged line as zero after recovery and
+       the cause was not found. The released page writer is the earlier one,
+       and the finding stays open.
+     - ``top_dr21_redirty_cleaning`` (known issue: drains above the bound, and
+       no ``drain_done`` when a kept page pair fails)
+   * - DR-22
+     - GC is busy and every die has a program in its array and a second GC page
+       pair queued by cache program. At D = 256 the drain needs 16 + 16 + 32 + 1
+       programs, five rounds of ``tPROG`` (60,000 cycles) against 53,000. Queued
+       page pairs also delay the image's DRAM reads.
+     - high
+     - A die holds at most one unfinished program, and its next program is
+       issued only after the previous one completes (no cache program). The
+       release at ``pwr_stop`` of page pairs whose command has not reached the
+       scheduler belongs to the withdrawn page writer change of DR-21 and is not
+       in this release.
+     - ``sched_seed1`` to ``sched_seed3`` and ``sched_strict`` pass with a
+       checker of one program per die; the scheduler proof passes.
+       ``top_dr22_drain_gc_busy`` does not reach its case (known issue)

@@ -51,7 +51,7 @@ DRAM port and the mapping. The lines are left out of the drawing.
 | Page writer with staged page pairs, hole lines staged in bursts, CRC computed while a frame buffer fills, poison in the spare beats, reprogram on failure | built |
 | Mapping with L2P cache, compare-and-swap, valid and reader counts, journal ring in DRAM, P2L | built |
 | Block manager with free pools, open blocks per stream, erase, bad blocks, victim bins, drain reserve, erase counts | built; erase counts restart at every reset |
-| Die scheduler with per-die queues, read retry, suspend and resume | built |
+| Die scheduler with per-die queues, read retry, suspend and resume, one unfinished program per die | built |
 | Garbage collector, greedy and cost-benefit victims, cache-aware relocation, merges, GC-stream cleaning of dirty frames | built; some top-level tests still fail or were not run to an end (Known issues) |
 | Power-fail drain with whole and packed image frames, commit record, image reload | built |
 | Recovery after every reset | built as a scan of every used block, drain blocks read once by the image reload; journal pages and checkpoints in NAND are not built |
@@ -107,12 +107,15 @@ other units followed.
 | Read miss with the host reads ahead, CI timings | the specification's bound for each miss | 9,130 cycles where the harness allows 8,900; a trace showed two older misses of the same die ahead of it, for which the specification allows 10,900 (the harness count of reads ahead is a known issue) | `make test-long` (`top_miss_bound`) |
 | Read-around under the same bound | at most 8,900 cycles | 9,593 cycles (missed; same RTL) | `make test-long` (`top_dr10_read_around`) |
 | Program stream, first to last beat of a page pair | 1,144 cycles (specification) | 1,060 mean, 1,121 worst | `make test` (`top_program_rate`) |
+| Cost of one program per die (no cache program) | none given | 64 page pairs flushed in 187,477 cycles, as before the change; 2,304 frames of eviction writes took 443,317 cycles against 437,454 before (1.3 % more) | `make test` (`top_program_rate`, `top_eviction`) |
 | Fill close after the packet's last beat | 150 cycles | 87 cycles worst (unit testbench, DRAM always ready) | `make test` (`miss_e8_s1`, `miss_e8_s2`, `miss_e32_rel`) |
-| Drain at D = 256, CI timings | 53,000 cycles | 47,650 cycles | `make test` (`top_drain_256`) |
-| Drain at D = 4,096, fast timings | 45,800 cycles | 20,836 cycles | `make test` (`top_power_fail`) |
+| Drain at D = 256, CI timings | 53,000 cycles | 47,309 cycles (one program per die, before the page writer's final command rule) | `make test` (`top_drain_256`) |
+| Drain at D = 4,096, fast timings | 45,800 cycles | 17,672 cycles (the run then lost a line, Known issues) | `make test` (`top_power_fail`) |
+| Drain at D = 1,024 with cleaning in flight, fast timings | 17,000 cycles at every cut | 12,021, 9,814, 14,032 and 15,425 cycles | `make test` (`top_power_cut_random`) |
+| Drain at D = 1,024 around cut recoveries, fast timings | 17,000 cycles at every cut | 5,238, 10,399, 16,988, 13,718 and 16,891 cycles, and 5 cycles for the two power failures during recovery | `make test-long` (`top_power_fail_in_recovery`) |
 | Drain at D = 1,024, CI timings | 125,000 cycles | 111,506 cycles (before the recovery changes of this version) | `make test-long` (`top_drain_1024`) |
 | Drain at D = 2,048, CI timings | 221,000 cycles | 196,521 cycles | `make test-long` (`top_drain_2048`) |
-| Drain at D = 4,096, CI timings | 413,000 cycles | 366,474 cycles | `make test-long` (`top_drain_4096`) |
+| Drain at D = 4,096, CI timings | 413,000 cycles | 364,823 cycles (one program per die, before the page writer's final command rule; the run was stopped during its recovery, so its read-back was not run) | `make test-long` (`top_drain_4096`) |
 | Recovery of a blank NAND | none given | 96,035 cycles (fast timings), 351,345 cycles (CI timings) | `make test` (`top_flush`, `top_drain_256`) |
 | Recovery after a flush of 1,140 frames | none given | 283,343 cycles | `make test` (`top_flush`) |
 | Recovery after a drain of 256 frames, CI timings | none given | 802,356 cycles | `make test` (`top_drain_256`) |
@@ -175,7 +178,7 @@ In short:
 | Journal pages and checkpoints in NAND are not built | recovery scans every used block, so its time grows with the data in NAND (about three minutes for a full NAND at the product size, by arithmetic); flush_ack does not wait for a journal page, and the erase gate of the journal is not needed by this recovery and is not built |
 | Garbage collector top-level tests | `top_gc`, `top_dr8_reserve` and `top_dr17_resident_uncorr` pass now (the last two after harness faults were fixed); `top_dr16_dirty_victim` passed on the RTL before the latest collector changes (the read-back stall listed earlier did not recur) and was not run on this RTL; `top_miss_gc` missed the read bound while GC runs on the previous RTL and was not rerun; `top_r2_2_merge_cas`, `top_r2_6_gc_durable`, `top_dr15_merge_seq` and `top_write_amp` have not been run to an end on this RTL |
 | Power-loss tests not run to an end on this RTL | `top_power_suspended_relocation`, `top_accept_power`, `top_r2_3_no_stale_copy`, `top_dr15_image_vs_merge`, `top_dr13_journal_gate`, three drain-bound variants; `top_power_reserve_budget` stops before its drain because the free pool never reaches the reserve with GC off |
-| Drain bound with cleaning in flight | at the fast timings a drain that starts while the page writer holds about ten staged page pairs waits for their streams: `top_power_fail_in_recovery` took 21,276 and 26,393 cycles against 17,000, and the CI test `top_power_cut_random` missed the same way on this RTL (19,584 cycles at one of its cuts, listed); the CI timings leave room for it |
+| Line lost after a power failure | `top_power_fail` reads zero for one acknowledged line after recovery since the page writer's power stop was added. Runs with and without the drain split show that the page writer change loses it, and its cause is not found yet. This is a data loss, so the page writer change is not ready for a release |
 | Read-miss bound at the CI timings | `top_miss_bound` reports 9,130 cycles against 8,900, but a cycle-by-cycle trace showed two older misses of the same die ahead of that read, where the specification's bound is 10,900: the harness counts the reads ahead only at the NAND port, where a die holds two host reads, and this count is not fixed yet. Read-arounds missed by 693 cycles on the previous RTL (not rerun), because the mapping serves the miss handler's lookups one at a time |
 | Wear leveling while hot traffic runs | the erase count spread stayed above WEAR_DELTA until every cold block at the lowest count had moved, when forced moves were paced at one group per 4,096 cycles; collection now has no time gap, and the wear tests were not rerun on this RTL |
 | Paths with less than 100 ps of slack before placement | four paths of the last synthesis run and two of the run before it have no pipeline stage or written reason yet (Measured results); the estimate lists only four paths of each kind, so further paths under 100 ps may not be shown |
