@@ -328,22 +328,11 @@ After the following reset and recovery, every byte returns the value of the
 latest acknowledged write. A write that was accepted but not acknowledged
 leaves each of its lines either entirely old or entirely new.
 
-Cleaning in flight when ``power_fail`` rises ends as follows. A page pair
-whose program command had already reached the die scheduler is still
-programmed. Such a die has no other unfinished program, and of these page
-pairs at most one still waits for or is in its data transfer. Every other page
-pair is never programmed. The frames of both kinds stay dirty and are written
-to the image, whose sequence number is larger than any page pair's, so
-recovery takes the image. A kept page pair that fails is not programmed again.
-A kept program may still run when ``drain_done`` rises, and if the reset cuts
-it, its pages read as uncorrectable and hold nothing that the image lacks.
-
-The pages of a page pair that is never programmed were already handed out by
-the block manager, and its open block's write pointer is past them. They are
-the last pages handed out in that block, because page pairs of one block are
-commanded in order, so they stay erased with no programmed page after them.
-Recovery ends the block at the first of them and does not write it again
-before it is erased.
+Cleaning that is in flight when ``power_fail`` rises is finished ahead of the
+image, so a drain that starts while the page writer holds many staged page
+pairs can take longer than the bound allows. This is a known issue of this
+release (README, Known issues), and so is the case of a frame written again
+while its page pair was being programmed.
 
 If ``power_fail`` rises after a reset but before the host port has opened,
 recovery stops and ``drain_done`` rises within a few cycles. NAND is left as
@@ -645,20 +634,19 @@ cleaning starts above FRAME_HIGH or LINE_HIGH.
 The drain writes the dirty lines as image frames of at least 56 lines each
 (sparse frames are packed line by line), streams each page pair of the image in
 1,040 cycles and then the commit record, whose program ends one ``tPROG`` after
-its data. One page pair of cleaning that was commanded before ``power_fail``
-can stream ahead of the image (see Power failure). For the drain to
-meet its bound, LINE_BUDGET must therefore be at or below
+its data. For the drain to meet its bound, LINE_BUDGET must therefore be at or
+below
 
 ``Lmax(D) = 56 x (8 x P(D) - 1)`` lines, with
-``P(D) = floor(((ceil(D / 128) + 1) x tPROG + 3000) / 1040) - 2`` page pairs.
+``P(D) = floor(((ceil(D / 128) + 1) x tPROG + 3000) / 1040) - 1`` page pairs.
 
 =========== ============ ============
 ``D``       ``P(D)``     ``Lmax(D)``
 =========== ============ ============
-256         35           15,624
-1,024       104          46,536
-2,048       197          88,200
-4,096       381          170,632
+256         36           16,072
+1,024       105          46,984
+2,048       198          88,648
+4,096       382          171,080
 =========== ============ ============
 
 The table is for ``tPROG`` 12,000. The reset value of LINE_BUDGET meets the

@@ -351,9 +351,11 @@ staging slot. The host stream may hold at most 12 of them, so the GC and
 system streams always find one. A descriptor is opened only after the block
 manager has granted its destination page, so staging is never held by a page
 pair that has nowhere to go. Frames fill the open descriptor's eight slots in
-arrival order. A descriptor is closed when it is full or after 2,048 cycles in
-which no job waited for it, and its unused slots are then programmed as empty
-slots.
+arrival order. A descriptor is closed when it is full, after 2,048 cycles in
+which no job waited for it, or at once after ``pwr_stop`` when no job waits
+for it, and its unused slots are then programmed as empty slots. Jobs that the
+evictor or the collector picked before ``pwr_stop`` are still taken and
+programmed, because the drain waits for every frame that is ``CLEANING``.
 
 Page allocations are served one at a time. A GC page pair that must be
 reprogrammed goes first, then a new GC page pair, then a host page pair that
@@ -377,16 +379,11 @@ into one of three on-chip frame buffers. DRAM may return the runs in any order.
 A CRC walker follows the fill in transfer order, one beat per cycle as soon as
 the beat has landed, so a frame is ready one or two cycles after its last beat
 arrives. The page writer offers its staged page pairs to the scheduler, the
-oldest page grant first. A page pair is offered only while no other page pair
-of the page writer on its die is commanded and not yet finished, and while no
-other page pair of the page writer is between its command and the last beat
-of its stream. A die therefore never has two programs of the page writer at
-the scheduler, and at most one command waits ahead of the data path. The
-stream prefetches the commanded page pair that waits for its pull, or else the
-page pair to be commanded next, which is then offered first, so that its first
-frame is ready when the stream before it ends. The scheduler pulls a page pair when
-it issues the program, and the pull is answered once the pair's first frame is
-ready. The next two frames fill while the first one is sent. A pull for another page pair than the prefetched
+oldest page grant first, and the stream prefetches the oldest page pair that
+the scheduler has taken and not yet pulled, because it is the likeliest next
+pull. The scheduler pulls a page pair when it issues the program, and the pull
+is answered once the pair's first frame is ready. The next two frames fill
+while the first one is sent. A pull for another page pair than the prefetched
 one drops the prefetch: the stream stops fetching, waits for the reads in
 flight to land, and starts over with the pulled pair. With DRAM otherwise idle
 a page pair's 1,040 beats leave in about 1,062 cycles (``make test
@@ -419,44 +416,6 @@ A relocation that does not own its way (``gc_job_clean`` low) gets no
 directory operation, and only the CAS and ``pgw_gc_done``. On program failure
 it reports the block to the block manager, takes a new page and programs the
 same staging again.
-
-Power stop
-~~~~~~~~~~
-
-At ``pwr_stop`` the page writer stops opening descriptors, offering programs
-and asking for pages. A page pair whose program command the scheduler has
-taken is kept and will be programmed. Every other page pair is released, and
-so is every job that arrives after the stop. The completion engine first lets
-go of the frames of every page pair, one pair after the other: each frame that
-owns its way gets ``DOP_CLEAN_DONE`` with ``DFLAG_KEEP_DIRTY``. Then it
-finishes each page pair as the table shows. A programmed page pair always
-goes first.
-
-================ ==============================================================
-Page pair        Finish
-================ ==============================================================
-kept             when its program passes, a mapping update and a done report
-                 for each frame, and no directory operation
-released         once its staging jobs have ended, a done report with ok low for
-                 each frame, then the descriptor is freed
-job after stop   ``DOP_CLEAN_DONE`` with ``DFLAG_KEEP_DIRTY`` if it owns its way,
-                 then a done report with ok low
-================ ==============================================================
-
-Every frame of the page writer therefore loses ``CLEANING`` soon after the
-stop and keeps its dirty lines, so the drain images it like any other dirty
-frame. A kept page pair only adds an older copy in NAND. A kept page pair
-whose program fails after the stop is reported to the block manager and then
-released without a second program, because its host frames are in the image
-and the sources of its relocations are still mapped. A relocation released
-after the stop keeps the reader count of its source until the next reset
-clears it. No erase starts after the stop, so the count protects nothing then.
-
-Page pairs of one block are commanded in grant order, so the released pairs
-of a block are the last pages granted in it. The block manager's write pointer
-has moved past them, but they stay erased and no program follows them in that
-block, so the pages of a block stay programmed in order with no gap. The
-recovery scan ends the block at the first of them.
 
 Mapping and block manager
 -------------------------
@@ -899,15 +858,11 @@ Module                    Job
 The drain starts when ``pwr_stop`` rises after the last reload has finished.
 The sweep walks the directory with ``DOP_FLUSH_SCAN`` one set per cycle, a set
 again after every frame it yields, and the whole pass again while any set
-declined. A set declines while its dirty ways are being filled or cleaned. At
-``pwr_stop`` the page writer lets go of every frame it cleans (see Power stop
-under the page writer), so a cleaning ends within a few directory operations
-and the drain images every dirty frame, whether it was being cleaned or not. A
-frame that was dirtied again after its page pair was staged is therefore in
-the image, whose sequence number is larger than the kept page pair's. A
-pending partial write (a dirty bit on an invalid line) is never imaged. Its
-fill completes first and turns it into a valid dirty line. Each picked frame
-is answered with ``DOP_CLEAN_DONE`` once all of its line reads are issued.
+declined. A set declines while its dirty ways are being filled or cleaned, so
+the drain waits for fills and cleanings in flight to end. A pending partial
+write (a dirty bit on an invalid line) is therefore never imaged. Its fill
+completes first and turns it into a valid dirty line. Each picked frame is
+answered with ``DOP_CLEAN_DONE`` once all of its line reads are issued.
 
 Only the dirty lines are read from the cache, in runs of up to eight lines for
 a whole frame and one line at a time for a packed one.
@@ -942,12 +897,8 @@ is sent, so that a drain stream never holds the program path while the sweep
 waits for another unit. An empty slot has LFN field FFFF_FFFFh and sequence
 number 0.
 
-The page pairs that the page writer kept stream and program alongside the
-image, because their commands reached the scheduler first. At most one of
-them still waits for its pull or streams, and the others are already in their
-arrays, so they delay the image by at most one page pair stream. ``drain_done`` does
-not wait for them, and a kept program cut by the following reset only leaves
-uncorrectable pages, whose frames the image holds.
+Page pairs of cleaning that were staged before ``pwr_stop`` stream and
+program ahead of the image's page pairs on the same die.
 
 When the sweep is over and every image page pair is sent, the drain waits for
 ``pwr_img_tail_done`` and programs the commit record: slot 0 with page type 06h,
@@ -1101,8 +1052,7 @@ program on the same die.
 Programs of one die leave in the order they reached the scheduler. The
 program command carries no stream or priority class (the page writer's tag
 holds only its descriptor), so the scheduler cannot put a host-stream program
-ahead of a GC-stream program of the same die. The page writer commands at most
-one page pair per die at a time, so no such choice arises at the scheduler.
+ahead of a GC-stream program of the same die.
 
 The first run of a program is counted from the cycle after the channel takes
 its command, so that it includes the transfer of the page data. A host read
