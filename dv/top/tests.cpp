@@ -88,10 +88,13 @@ int64_t hit_extra(Env& env, const HostTxn& t) {
 }
 
 void bring_up(Env& env) {
+  bool geometry = plusarg_flag(env, "dies");
+  if (geometry && env.now() == 0) use_geometry(env);
   std::printf("cycle %llu: reset\n", (unsigned long long)env.now());
   env.reset();
   env.wait_port_open();
   env.apply_timing_registers();
+  if (geometry) check_geometry(env);
 }
 
 // Host read latency less the DRAM latency

@@ -30,4 +30,9 @@ inline uint64_t plusarg_number(const Env& env, const char* name, uint64_t fallba
 }
 inline bool plusarg_flag(const Env& env, const char* name) { return env.config.plusargs.count(name) != 0; }
 
+// Geometry of a test row (+dies, +blocks, +pages, +logical_frames): rebuild the
+// models before the first cycle, and compare the registers once the port is open
+void use_geometry(Env& env);
+void check_geometry(Env& env);
+
 }  // namespace iol

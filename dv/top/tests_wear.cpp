@@ -6,17 +6,8 @@
 #include "tests.h"
 
 namespace iol {
-namespace {
 
-constexpr uint32_t kCtrlGcEnable = 1u << 0;
-constexpr uint32_t kCtrlWearLeveling = 1u << 2;
-constexpr int kEraseCountMax = 0xfff;
-constexpr int kBlockStateFree = 0;
-constexpr int kBlockStateClosed = 2;
-constexpr int kBlockStateErasing = 3;
-constexpr int kBlockStateBad = 5;
-
-int log2_exact(uint64_t value) {
+static int log2_exact(uint64_t value) {
   int bits = 0;
   while ((1ull << bits) < value) ++bits;
   return bits;
@@ -55,6 +46,16 @@ void check_geometry(Env& env) {
                  (unsigned long long)env.config.logical_frames));
   env.throw_if_failed();
 }
+
+namespace {
+
+constexpr uint32_t kCtrlGcEnable = 1u << 0;
+constexpr uint32_t kCtrlWearLeveling = 1u << 2;
+constexpr int kEraseCountMax = 0xfff;
+constexpr int kBlockStateFree = 0;
+constexpr int kBlockStateClosed = 2;
+constexpr int kBlockStateErasing = 3;
+constexpr int kBlockStateBad = 5;
 
 void bring_up(Env& env) {
   std::printf("cycle %llu: reset\n", (unsigned long long)env.now());
