@@ -113,10 +113,13 @@ class Traffic {
 
 // Reset with a read waiting at the port from the first cycle
 void bring_up(Env& env) {
+  bool geometry = plusarg_flag(env, "dies");
+  if (geometry && env.now() == 0) use_geometry(env);
   std::printf("cycle %llu: reset, with an AR waiting from the first cycle\n", (unsigned long long)env.now());
   env.reset([&] { env.host.read(0, 0, 2); });
   env.wait_port_open();
   env.apply_timing_registers();
+  if (geometry) check_geometry(env);
 }
 
 // Reset with one read and one write waiting at the port from the first cycle
@@ -145,10 +148,15 @@ void finish(Env& env) {
 }
 
 // Raise power_fail and check the drain against its bound. Right after a reset the
-// budgets are at their reset values, so the caller passes D 4,096 then.
-uint64_t drain(Env& env, const char* what, uint64_t reset_frames = 0) {
+// budgets are at their reset values, so the caller passes D 4,096 then. A test
+// that changed the NAND model's tPROG passes it, because the bound scales with it.
+uint64_t drain(Env& env, const char* what, uint64_t reset_frames = 0, uint64_t t_program = 0) {
   uint64_t bound = env.drain_bound();
-  if (reset_frames) bound = ((reset_frames + 127) / 128 + 2) * timing_set(env.config.ci_timing).t_program + 5000;
+  if (!t_program) t_program = timing_set(env.config.ci_timing).t_program;
+  if (reset_frames || t_program != timing_set(env.config.ci_timing).t_program) {
+    uint64_t frames = reset_frames ? reset_frames : env.drain_frames() ? env.drain_frames() : 4096;
+    bound = ((frames + 127) / 128 + 2) * t_program + 5000;
+  }
   std::printf("cycle %llu: power_fail (%s), %d reads and %d writes outstanding\n", (unsigned long long)env.now(), what,
               env.host.outstanding_reads(), env.host.outstanding_writes());
   env.raise_power_fail();
@@ -206,6 +214,7 @@ void test_power_cut_random(Env& env) {
 
 void test_power_fail_in_recovery(Env& env) {
   Traffic t(env);
+  int rounds = int(plusarg_number(env, "rounds", 4));
   bring_up(env);
   env.set_drain_budget(1024);
 
@@ -215,7 +224,7 @@ void test_power_fail_in_recovery(Env& env) {
   t.verify("after the first recovery");
   uint64_t recovery = std::max<uint64_t>(env.last_recovery, 8);
 
-  for (int round = 0; round < 4; ++round) {
+  for (int round = 0; round < rounds; ++round) {
     traffic_until(t, env.now() + env.rng.range(5000, 30000), 0, 1000, 0.7);
     drain(env, "ahead of a recovery that is cut");
     uint64_t when = env.rng.range(1, recovery - 1);
@@ -431,7 +440,7 @@ void test_power_suspended_relocation(Env& env) {
   for (uint64_t lfn = 0; lfn < 1500; ++lfn) t.write_frame(lfn);
   t.idle();
   env.flush(50 * env.config.watchdog);
-  t.displace(60000, 1024);
+  t.displace(std::min<uint64_t>(60000, env.config.logical_frames - 1024), 1024);
   env.flush(50 * env.config.watchdog);
 
   // Reads of cold frames suspend programs while GC relocates
@@ -462,26 +471,33 @@ void test_power_reserve_budget(Env& env) {
   bring_up(env);
   env.set_drain_budget(256);
 
-  // Stop GC and keep all but one block per die in reserve, so that the host stream runs out
+  // Stop GC and hold the free pool at a low reserve. A block that never held
+  // data is erased only while its die is below GC_HIGH, so the pool reaches the
+  // reserve only once every block has been written.
+  const NandConfig& nand = env.config.nand;
+  uint32_t dies = uint32_t(nand.dies);
+  uint32_t reserve = uint32_t(plusarg_number(env, "reserve", 2));
+  uint64_t physical = uint64_t(nand.dies) * uint64_t(nand.blocks) * uint64_t(nand.pages) * kFramesPerPair;
   uint32_t free_blocks = env.apb_read(kRegFreeBlocks);
-  uint32_t per_die = free_blocks / uint32_t(env.config.nand.dies);
-  uint32_t reserve = per_die > 1 ? per_die - 1 : 1;
-  std::printf("free blocks %u, %u per die; GC off, GC_RESERVE %u\n", free_blocks, per_die, reserve);
+  std::printf("free blocks %u over %u dies; GC off, GC_RESERVE %u, GC_LOW %u, GC_HIGH %u\n", free_blocks, dies,
+              reserve, reserve, reserve + 1);
   env.apb_write(kRegCtrl, 0);
   env.apb_write(kRegGcReserve, reserve);
   env.apb_write(kRegGcLow, reserve);
   env.apb_write(kRegGcHigh, reserve + 1);
 
-  // Write new frames until the dirty budget stays full at the reserve, short of the watchdog
-  uint64_t lfn = 0;
+  // Write one line of each frame in turn, over and over, until the dirty budget stays full at the reserve
+  uint64_t writes = 0;
   uint64_t stalled_since = env.now();
   uint64_t writes_seen = 0;
   uint64_t next_poll = env.now();
+  uint64_t next_report = env.now() + 100000;
   while (true) {
     if (env.host.pending() < 32) {
+      uint64_t lfn = writes % env.config.logical_frames;
       t.lfns.insert(lfn);
       env.host.write_random(t.id(), Traffic::addr(lfn, int(env.rng.below(64))), 2, env.rng, env.rng.chance(0.2));
-      ++lfn;
+      ++writes;
     } else {
       env.step();
     }
@@ -493,16 +509,25 @@ void test_power_reserve_budget(Env& env) {
     next_poll = env.now() + 1000;
     uint32_t dirty = env.apb_read(kRegDirtyFrames);
     uint32_t free_now = env.apb_read(kRegFreeBlocks);
-    if (dirty * 10 >= 256 * 9 && free_now <= reserve * uint32_t(env.config.nand.dies) &&
-        env.now() - stalled_since > 5000) {
-      std::printf("cycle %llu: %u dirty frames, %u free blocks, writes waiting for %llu cycles\n",
-                  (unsigned long long)env.now(), dirty, free_now, (unsigned long long)(env.now() - stalled_since));
+    if (env.now() >= next_report) {
+      next_report = env.now() + 100000;
+      std::printf("cycle %llu: %llu writes issued, %u dirty frames, %u free blocks, NAND %llu programs\n",
+                  (unsigned long long)env.now(), (unsigned long long)writes, dirty, free_now,
+                  (unsigned long long)env.nand.programs);
+    }
+    if (dirty * 10 >= 256 * 9 && free_now <= reserve * dies && env.now() - stalled_since > 5000) {
+      std::printf("cycle %llu: %u dirty frames, %u free blocks, writes waiting for %llu cycles after %llu writes\n",
+                  (unsigned long long)env.now(), dirty, free_now, (unsigned long long)(env.now() - stalled_since),
+                  (unsigned long long)writes);
       break;
     }
     if (env.now() - stalled_since > env.config.watchdog / 2)
       throw TestFailure(strf("writes stalled with %u dirty frames and %u free blocks, not the case under test", dirty,
                              free_now));
-    if (lfn > 40000) throw TestFailure("the free pool never reached the reserve with the dirty budget full");
+    if (writes > 2 * physical)
+      throw TestFailure(strf("the free pool never reached the reserve with the dirty budget full after %llu writes, "
+                             "twice the physical frames (%u free blocks)",
+                             (unsigned long long)writes, free_now));
   }
   power_cut(env, t, "free pool at the reserve and dirty budget full");
   t.verify("after power failure at the reserve");
@@ -540,6 +565,501 @@ void test_accept_power(Env& env) {
     t.verify("after recovery");
   }
   report_recovery(env);
+  finish(env);
+}
+
+// Programs at the NAND ports -------------------------------------------------
+
+// Program commands, their data and their completions, per die. A program is
+// outstanding from its command handshake to its completion, so the front of a
+// die's list is in the array and the rest wait behind it.
+class ProgramWatch {
+ public:
+  struct Program {
+    int die = 0;
+    int block = 0;
+    int page = 0;
+    int tag = 0;
+    uint64_t accepted = 0;
+    int packets = 0;
+    uint8_t type = kPageEmpty;
+    std::vector<uint32_t> lfns;
+  };
+
+  explicit ProgramWatch(Env& env)
+      : env_(env), dies_(size_t(env.config.nand.dies)), channels_(env.pins.nand.size()), slot_(env.monitors.size()) {
+    env.monitors.push_back([this](uint64_t now) { sample(now); });
+  }
+  ~ProgramWatch() { env_.monitors[slot_] = [](uint64_t) {}; }
+
+  // Called on the first beat of every program packet, with the fields of its spare beat 0
+  std::function<void(Program&, uint32_t lfn, uint8_t type, uint64_t now)> on_packet;
+
+  const std::deque<Program>& outstanding(int die) const { return dies_[size_t(die)]; }
+  bool outstanding(int die, int tag) const {
+    for (const auto& p : dies_[size_t(die)])
+      if (p.tag == tag) return true;
+    return false;
+  }
+  int busy_dies() const {
+    int n = 0;
+    for (const auto& d : dies_) n += d.empty() ? 0 : 1;
+    return n;
+  }
+  int queued_dies() const {
+    int n = 0;
+    for (const auto& d : dies_) n += d.size() > 1 ? 1 : 0;
+    return n;
+  }
+
+  uint64_t completed = 0;
+  uint64_t failed = 0;
+  size_t most_outstanding = 0;
+  std::set<std::pair<int, int>> failed_blocks;
+  std::vector<std::string> programs_of_failed_blocks;
+
+ private:
+  struct Channel {
+    std::deque<std::pair<int, int>> data_order;
+    int beat = 0;
+  };
+
+  Program* find(int die, int tag) {
+    for (auto& p : dies_[size_t(die)])
+      if (p.tag == tag && p.packets < kFramesPerPair) return &p;
+    return nullptr;
+  }
+
+  void sample(uint64_t now) {
+    // Reset abandons every transfer in flight
+    if (!env_.pins.misc.rst_n) {
+      for (auto& d : dies_) d.clear();
+      for (auto& c : channels_) c = Channel();
+      return;
+    }
+    for (size_t c = 0; c < channels_.size(); ++c) {
+      const NandBus& bus = env_.pins.nand[c];
+      Channel& channel = channels_[c];
+
+      // Take the command
+      if (bus.cmd_valid && bus.cmd_ready && (bus.cmd_data & 0xf) == uint64_t(kNandProgram)) {
+        Program p;
+        p.die = int((bus.cmd_data >> 4) & 0xf);
+        p.block = int((bus.cmd_data >> 8) & 0x7ff);
+        p.page = int((bus.cmd_data >> 19) & 0x7ff);
+        p.tag = int((bus.cmd_data >> 48) & 0xff);
+        p.accepted = now;
+        if (failed_blocks.count({p.die, p.block}))
+          programs_of_failed_blocks.push_back(strf("cycle %llu: program of d%d/b%d/p%d after a program of the block "
+                                                   "failed",
+                                                   (unsigned long long)now, p.die, p.block, p.page));
+        if (size_t(p.die) < dies_.size()) {
+          dies_[size_t(p.die)].push_back(p);
+          channel.data_order.push_back({p.die, p.tag});
+          most_outstanding = std::max(most_outstanding, dies_[size_t(p.die)].size());
+        }
+      }
+
+      // Follow the data, which comes in command order on each channel
+      if (bus.wr_tvalid && bus.wr_tready && !channel.data_order.empty()) {
+        auto [die, tag] = channel.data_order.front();
+        Program* p = find(die, tag);
+        if (p) {
+          if (channel.beat == 0) {
+            uint32_t lfn = uint32_t(bus.wr_tdata.field(0, 32));
+            uint8_t type = uint8_t(bus.wr_tdata.field(96, 8));
+            p->lfns.push_back(lfn);
+            if (type != kPageEmpty) p->type = type;
+            if (on_packet) on_packet(*p, lfn, type, now);
+          }
+          if (bus.wr_tlast) {
+            channel.beat = 0;
+            if (++p->packets == kFramesPerPair) channel.data_order.pop_front();
+          } else {
+            ++channel.beat;
+          }
+        }
+      }
+
+      // Retire the program at its completion
+      if (bus.cpl_valid && bus.cpl_ready && ((bus.cpl_data >> 8) & 0xf) == uint32_t(kNandProgram)) {
+        int die = int((bus.cpl_data >> 12) & 0xf);
+        int tag = int(bus.cpl_data & 0xff);
+        if (size_t(die) >= dies_.size()) continue;
+        auto& list = dies_[size_t(die)];
+        for (auto it = list.begin(); it != list.end(); ++it) {
+          if (it->tag != tag) continue;
+          if ((bus.cpl_data >> 17) & 1) {
+            ++failed;
+            failed_blocks.insert({die, it->block});
+          }
+          ++completed;
+          list.erase(it);
+          break;
+        }
+      }
+    }
+  }
+
+  Env& env_;
+  std::vector<std::deque<Program>> dies_;
+  std::vector<Channel> channels_;
+  size_t slot_;
+};
+
+// Design-review cases of the revised plan ------------------------------------
+
+// A host write redirties a frame whose page pair is already programming, and
+// the power fails before that program ends. Every other round also fails the
+// first data page pair that each die starts during the drain, and the pairs
+// queued behind a program at power_fail, so that kept pairs are lost.
+void test_dr21_redirty_cleaning(Env& env) {
+  Traffic t(env);
+  bring_up(env);
+  env.set_drain_budget(256);
+  uint64_t lines = Env::line_budget_max(256, timing_set(env.config.ci_timing).t_program);
+  int rounds = int(plusarg_number(env, "rounds", 4));
+  int wanted = int(plusarg_number(env, "redirty", 3));
+  uint64_t frames = std::min<uint64_t>(192, lines / 10);
+  ProgramWatch watch(env);
+  int reached = 0;
+
+  for (int round = 0; round < rounds; ++round) {
+    uint64_t base = uint64_t(round) * 512 + 64;
+    std::vector<uint64_t> set;
+    std::set<uint64_t> members;
+
+    // Dirty eight lines of each frame with cleaning held off
+    env.apb_write(kRegFrameHigh, 256);
+    env.apb_write(kRegLineHigh, uint32_t(lines));
+    for (uint64_t i = 0; i < frames; ++i) {
+      set.push_back(base + i);
+      members.insert(base + i);
+      for (int k = 0; k < 8; ++k) t.write_line(base + i, int((uint64_t(k) * 8 + i) % 64));
+    }
+    t.idle();
+    std::printf("round %d: %llu frames of eight dirty lines from LFN %llu, DIRTY_FRAMES %u\n", round,
+                (unsigned long long)frames, (unsigned long long)base, env.apb_read(kRegDirtyFrames));
+
+    // Redirty each frame as its page pair reaches the NAND port, and others at random
+    struct Redirty {
+      uint64_t lfn;
+      int die;
+      int tag;
+      std::shared_ptr<HostTxn> txn;
+    };
+    std::deque<Redirty> queued;
+    std::vector<Redirty> issued;
+    watch.on_packet = [&](ProgramWatch::Program& p, uint32_t lfn, uint8_t type, uint64_t) {
+      if (type == kPageData && members.count(lfn) && issued.size() + queued.size() < 512)
+        queued.push_back({lfn, p.die, p.tag, nullptr});
+    };
+    env.apb_write(kRegFrameHigh, 8);
+    uint64_t start = env.now();
+    int live = 0;
+    while (true) {
+      while (!queued.empty()) {
+        Redirty r = queued.front();
+        queued.pop_front();
+        r.txn = env.host.write_random(t.id(), Traffic::addr(r.lfn, int(env.rng.below(64))), 2, env.rng, false);
+        t.lfns.insert(r.lfn);
+        issued.push_back(r);
+      }
+      if (env.now() % 64 == 0 && env.host.pending() < 8) {
+        uint64_t lfn = set[env.rng.below(set.size())];
+        t.lfns.insert(lfn);
+        env.host.write_random(t.id(), Traffic::addr(lfn, int(env.rng.below(64))), 2, env.rng, env.rng.chance(0.25));
+      }
+      env.step();
+
+      // Count acknowledged redirties whose page pair has not finished
+      if (env.now() % 16) continue;
+      live = 0;
+      for (const auto& r : issued)
+        if (r.txn->done && r.txn->bresp == kRespOkay && watch.outstanding(r.die, r.tag)) ++live;
+      if (live >= wanted || env.now() - start > 3 * env.config.watchdog) break;
+    }
+    watch.on_packet = nullptr;
+    std::printf("cycle %llu: %d acknowledged redirties of frames whose page pair is programming, %zu redirties at "
+                "the NAND port, %d dies programming, %d with a second program queued\n",
+                (unsigned long long)env.now(), live, issued.size(), watch.busy_dies(), watch.queued_dies());
+    if (live > 0) ++reached;
+
+    // Fail the kept data pairs that start after power_fail, on odd rounds
+    if (round % 2 == 1) {
+      std::set<int> failed_dies;
+      for (int die = 0; die < env.config.nand.dies; ++die) {
+        const auto& list = watch.outstanding(die);
+        for (size_t i = 1; i < list.size(); ++i) {
+          env.nand.fail_program(die, list[i].block, list[i].page);
+          failed_dies.insert(die);
+        }
+      }
+      watch.on_packet = [&env, failed_dies](ProgramWatch::Program& p, uint32_t, uint8_t type, uint64_t) mutable {
+        if (p.packets == 0 && p.lfns.size() == 1 && type == kPageData && !failed_dies.count(p.die)) {
+          env.nand.fail_program(p.die, p.block, p.page);
+          failed_dies.insert(p.die);
+        }
+      };
+      std::printf("failing the kept data page pairs that start during the drain, one per die\n");
+    }
+    uint64_t failures_before = env.nand.program_failures;
+    power_cut(env, t, "redirtied frames with their page pairs programming");
+    watch.on_packet = nullptr;
+    std::printf("%llu programs failed during the drain\n",
+                (unsigned long long)(env.nand.program_failures - failures_before));
+    t.verify("after recovery");
+  }
+  std::printf("%d of %d rounds cut power with an acknowledged redirty of a frame whose page pair was programming\n",
+              reached, rounds);
+  env.check(reached * 2 > rounds, strf("only %d of %d rounds reached the case", reached, rounds));
+  report_recovery(env);
+  finish(env);
+}
+
+// The drain with the collector running and a program in the array of every
+// die at power_fail. The collector runs on at most four dies at once, so host
+// cleaning keeps the other dies programming.
+void test_dr22_drain_gc_busy(Env& env) {
+  Traffic t(env);
+  uint64_t budget = plusarg_number(env, "budget", 256);
+  bring_up(env);
+  env.set_drain_budget(budget);
+  const NandConfig& nand = env.config.nand;
+  uint64_t row = uint64_t(nand.dies) * uint64_t(nand.pages) * kFramesPerPair;
+  uint64_t span = plusarg_number(env, "span", row + row / 8);
+  ProgramWatch watch(env);
+
+  // At the fast timings the page writer feeds about one page pair per tPROG, so
+  // only a few arrays are busy at once. The CI rows therefore lengthen tPROG
+  // alone (+t_program), and the budgets written for the fast tPROG stay within
+  // the largest line budget of the longer one.
+  uint64_t t_program = plusarg_number(env, "t_program", nand.t_program);
+  env.config.nand.t_program = t_program;
+  env.nand.mutable_config().t_program = t_program;
+  std::printf("drain with GC busy: D %llu, %llu frames over %d dies, tPROG %llu\n", (unsigned long long)budget,
+              (unsigned long long)span, nand.dies, (unsigned long long)t_program);
+
+  // Close a block on every die. The random writes below leave its frames stale.
+  env.apb_write(kRegFrameHigh, 64);
+  for (uint64_t lfn = 0; lfn < span; ++lfn) t.write_line(lfn, int(lfn % 64));
+  t.idle();
+
+  // Start collection on every die, with no die at the reserve
+  uint32_t free_blocks = env.apb_read(kRegFreeBlocks);
+  uint32_t per_die = free_blocks / uint32_t(nand.dies);
+  env.apb_write(kRegGcReserve, 2);
+  env.apb_write(kRegGcLow, per_die + 4);
+  env.apb_write(kRegGcHigh, per_die + 5);
+  env.set_drain_budget(budget);
+  uint32_t gc_start = env.apb_read(kRegGcFrames);
+  std::printf("cycle %llu: %u free blocks, GC_LOW %u, GC_HIGH %u, GC_RESERVE 2\n", (unsigned long long)env.now(),
+              free_blocks, per_die + 4, per_die + 5);
+
+  // Write until GC has moved frames, the dirty frames are near D, and then
+  // until every die is programming, preferring cycles with programs queued
+  uint64_t start = env.now();
+  uint64_t limit = 40 * env.config.watchdog;
+  uint64_t next_poll = env.now();
+  bool ready = false;
+  uint32_t gc_seen = gc_start;
+  uint32_t dirty = 0;
+  uint64_t ready_at = 0;
+  uint64_t next_report = env.now() + 100000;
+  while (true) {
+    if (env.host.pending() < 16) {
+      uint64_t lfn = env.rng.below(span);
+      t.lfns.insert(lfn);
+      env.host.write_random(t.id(), Traffic::addr(lfn, int(env.rng.below(64))), 2, env.rng, false);
+    }
+    env.step();
+    if (env.now() - start > limit)
+      throw TestFailure(strf("no cycle with GC moving frames, %u dirty frames and every die programming within %llu "
+                             "cycles, so the case was not reached",
+                             dirty, (unsigned long long)limit));
+    if (env.now() >= next_poll) {
+      next_poll = env.now() + 2000;
+      gc_seen = env.apb_read(kRegGcFrames);
+      dirty = env.apb_read(kRegDirtyFrames);
+      if (env.now() >= next_report) {
+        next_report = env.now() + 100000;
+        std::printf("cycle %llu: GC moved %u frames, %u dirty frames, %d dies programming, %d with a second program "
+                    "queued\n",
+                    (unsigned long long)env.now(), gc_seen - gc_start, dirty, watch.busy_dies(), watch.queued_dies());
+      }
+      if (!ready && gc_seen > gc_start && dirty * 4 >= budget * 3) {
+        ready = true;
+        ready_at = env.now();
+      }
+    }
+    if (!ready) continue;
+    int waited = int((env.now() - ready_at) / 500);
+    int queued_wanted = std::max(0, nand.dies - waited);
+    if (watch.busy_dies() == nand.dies && watch.queued_dies() >= queued_wanted) break;
+  }
+  std::printf("cycle %llu: GC moved %u frames so far, %u dirty frames, %d dies programming, %d with a second program "
+              "queued, at most %zu programs outstanding on a die\n",
+              (unsigned long long)env.now(), gc_seen - gc_start, dirty, watch.busy_dies(), watch.queued_dies(),
+              watch.most_outstanding);
+
+  // Cut power at once and hold the drain to the specification's bound
+  int busy = watch.busy_dies();
+  int queued = watch.queued_dies();
+  uint64_t took = drain(env, "GC busy, every die programming", 0, t_program);
+  uint64_t bound = ((budget + 127) / 128 + 2) * t_program + 5000;
+  std::printf("drain with GC busy: D %llu, %llu cycles against the bound %llu, %d dies programming and %d with a "
+              "second program queued at power_fail\n",
+              (unsigned long long)budget, (unsigned long long)took, (unsigned long long)bound, busy, queued);
+  env.check(busy == nand.dies, "not every die was programming at power_fail");
+  restart(env, t);
+  t.verify_sample("after the drain", 256);
+  report_recovery(env);
+  finish(env);
+}
+
+// Erase counts and a retired block across a reset --------------------------
+
+constexpr int kBlockStateRetiring = 4;
+constexpr int kBlockStateBad = 5;
+
+struct BlockView {
+  int state = 0;
+  int erases = 0;
+};
+
+std::map<std::pair<int, int>, BlockView> read_block_table(Env& env) {
+  std::map<std::pair<int, int>, BlockView> table;
+  for (int die = 0; die < env.config.nand.dies; ++die)
+    for (int block = 0; block < env.config.nand.blocks; ++block) {
+      env.apb_write(kRegBlockSelect, (uint32_t(die) << 11) | uint32_t(block));
+      env.run(16);
+      uint32_t info = env.apb_read(kRegBlockInfo);
+      table[{die, block}] = BlockView{int((info >> 16) & 0xf), int(info >> 20)};
+    }
+  return table;
+}
+
+// Compare BLOCK_INFO with the erases the NAND model counted since it was blank
+int compare_erase_counts(Env& env, const std::map<std::pair<int, int>, BlockView>& table, const char* when) {
+  int mismatches = 0;
+  for (const auto& [key, view] : table) {
+    if (env.nand.failed_erase_blocks.count(key)) continue;
+    int want = std::min(env.nand.erase_count(key.first, key.second), 0xfff);
+    if (view.erases == want) continue;
+    if (++mismatches <= 4)
+      std::printf("block d%d/b%d %s: BLOCK_INFO erase count %d, the NAND model counted %d erases\n", key.first,
+                  key.second, when, view.erases, want);
+  }
+  std::printf("cycle %llu: erase counts of %zu blocks compared %s, %d mismatches\n", (unsigned long long)env.now(),
+              table.size(), when, mismatches);
+  if (mismatches)
+    deferred.push_back(strf("%d blocks show an erase count other than the NAND model's %s", mismatches, when));
+  return mismatches;
+}
+
+void check_retired(const std::map<std::pair<int, int>, BlockView>& table, std::pair<int, int> block,
+                   const char* when) {
+  int state = table.at(block).state;
+  std::printf("block d%d/b%d %s: state %d\n", block.first, block.second, when, state);
+  if (state != kBlockStateRetiring && state != kBlockStateBad)
+    deferred.push_back(strf("block d%d/b%d, whose program failed, is in state %d %s, expected retiring (4) or bad (5)",
+                            block.first, block.second, state, when));
+}
+
+// Overwrite with collection running until the die has opened half as many
+// blocks as it has, more than its free pool holds, so that a failed block back
+// in the pool would be handed out
+void cycle_blocks(Env& env, Traffic& t, ProgramWatch& watch, int die, uint64_t span, const char* what) {
+  int opened = 0;
+  auto previous = watch.on_packet;
+  watch.on_packet = [&](ProgramWatch::Program& p, uint32_t, uint8_t, uint64_t) {
+    if (p.die == die && p.page == 0 && p.packets == 0 && p.lfns.size() == 1) ++opened;
+  };
+  int wanted = env.config.nand.blocks / 2;
+  uint64_t start = env.now();
+  std::printf("cycle %llu: overwriting until die %d has opened %d blocks (%s)\n", (unsigned long long)env.now(), die,
+              wanted, what);
+  while (opened < wanted) {
+    if (env.now() - start > 40 * env.config.watchdog) {
+      deferred.push_back(strf("die %d opened only %d of %d blocks %s within %llu cycles", die, opened, wanted, what,
+                              (unsigned long long)(40 * env.config.watchdog)));
+      break;
+    }
+    t.write_line(env.rng.below(span), int(env.rng.below(64)));
+  }
+  t.idle();
+  watch.on_packet = previous;
+  std::printf("cycle %llu: die %d opened %d blocks\n", (unsigned long long)env.now(), die, opened);
+}
+
+void test_block_table_reset(Env& env) {
+  Traffic t(env);
+  bring_up(env);
+  const NandConfig& nand = env.config.nand;
+  uint64_t span = std::min<uint64_t>(env.config.logical_frames, uint64_t(nand.dies) * uint64_t(nand.pages) *
+                                                                    kFramesPerPair * uint64_t(nand.blocks) / 4);
+  ProgramWatch watch(env);
+  int die = 1;
+
+  // Fail one program on the die and let GC move the block's data, with the
+  // watermarks of the wear tests. Collection is stopped (CTRL 0) before each
+  // wait for a quiet bridge, because a die of 16 blocks never reaches GC_HIGH
+  // at the reset values and would go on taking victims.
+  env.apb_write(kRegFrameHigh, 64);
+  env.apb_write(kRegGcReserve, 2);
+  env.apb_write(kRegGcLow, 3);
+  env.apb_write(kRegGcHigh, 5);
+  env.nand.fail_next_programs(die, 1);
+  std::printf("cycle %llu: the next program on die %d fails; %llu frames written in turn\n",
+              (unsigned long long)env.now(), die, (unsigned long long)span);
+  uint64_t lfn = 0;
+  while (watch.failed_blocks.empty()) {
+    if (lfn > 4 * span) throw TestFailure("no program failed, so no block was retired");
+    t.write_line(lfn % span, int(lfn % 64));
+    ++lfn;
+  }
+  t.idle();
+  std::pair<int, int> failed = *watch.failed_blocks.begin();
+  std::printf("cycle %llu: program of block d%d/b%d failed\n", (unsigned long long)env.now(), failed.first,
+              failed.second);
+  cycle_blocks(env, t, watch, die, span, "before the reset");
+  env.apb_write(kRegCtrl, 0);
+  env.wait_quiet(5000, 50 * env.config.watchdog);
+
+  // Read the block table at rest, flush, and reset without a drain
+  auto before = read_block_table(env);
+  compare_erase_counts(env, before, "before the reset");
+  check_retired(before, failed, "before the reset");
+  env.flush(50 * env.config.watchdog);
+  env.wait_quiet(5000, 50 * env.config.watchdog);
+  restart(env, t);
+  env.apb_write(kRegCtrl, 0);
+  env.wait_quiet(5000, 50 * env.config.watchdog);
+  auto after = read_block_table(env);
+  int lower = 0;
+  for (const auto& [key, view] : after) {
+    if (view.erases >= before[key].erases) continue;
+    if (++lower <= 4)
+      std::printf("block d%d/b%d: erase count %d after the reset, %d before\n", key.first, key.second, view.erases,
+                  before[key].erases);
+  }
+  if (lower) deferred.push_back(strf("%d blocks show a lower erase count after the reset than before it", lower));
+  compare_erase_counts(env, after, "after the reset");
+  check_retired(after, failed, "after the reset");
+
+  // The failed block takes no program, before or after the reset
+  env.apb_write(kRegGcReserve, 2);
+  env.apb_write(kRegGcLow, 3);
+  env.apb_write(kRegGcHigh, 5);
+  env.apb_write(kRegCtrl, 1);
+  cycle_blocks(env, t, watch, die, span, "after the reset");
+  env.apb_write(kRegCtrl, 0);
+  env.wait_quiet(5000, 50 * env.config.watchdog);
+  check_retired(read_block_table(env), failed, "after traffic that followed the reset");
+  for (const auto& p : watch.programs_of_failed_blocks) std::printf("%s\n", p.c_str());
+  if (!watch.programs_of_failed_blocks.empty())
+    deferred.push_back(watch.programs_of_failed_blocks.front());
+  t.verify("after the reset and the traffic that followed");
   finish(env);
 }
 
@@ -903,6 +1423,18 @@ static TestRegistrar power_suspended_relocation({"power_suspended_relocation", "
 static TestRegistrar power_reserve_budget({"power_reserve_budget", "Power failure; Dirty budgets", false,
                                           test_power_reserve_budget});
 static TestRegistrar accept_power({"accept_power", "Persistence; Power failure", false, test_accept_power});
+static TestRegistrar dr21_redirty_cleaning({"dr21_redirty_cleaning", "Power failure; Where requests meet", false,
+                                           test_dr21_redirty_cleaning});
+static TestRegistrar dr22_drain_gc_busy({"dr22_drain_gc_busy", "Power failure; Dirty budgets; Garbage collection",
+                                        false, test_dr22_drain_gc_busy});
+static TestRegistrar block_table_reset({"block_table_reset", "Static wear leveling; Faults; Reset", false,
+                                       test_block_table_reset});
+static TestRegistrar drain_sparse_4096_fast({"drain_sparse_4096_fast", "Power failure; Dirty budgets", false,
+                                            [](Env& env) { drain_case(env, 4096, Mix::kSparse); }});
+static TestRegistrar drain_uneven_1024_fast({"drain_uneven_1024_fast", "Power failure; Dirty budgets", false,
+                                            [](Env& env) { drain_case(env, 1024, Mix::kUneven); }});
+static TestRegistrar drain_uneven_2048_fast({"drain_uneven_2048_fast", "Power failure; Dirty budgets", false,
+                                            [](Env& env) { drain_case(env, 2048, Mix::kUneven); }});
 static TestRegistrar hist_latency({"hist_latency", "Latency histograms", false, test_hist_latency});
 static TestRegistrar irq_sources({"irq_sources", "Interrupts", false, test_irq_sources});
 static TestRegistrar recovery_regs({"recovery_regs", "Registers; Counters; Reset", false, test_recovery_regs});
