@@ -1062,7 +1062,7 @@ void test_r2_3_no_stale_copy(Env& env) {
   gc_setup(env);
   env.set_drain_budget(512);
   env.apb_write(kRegFrameHigh, 128);
-  gc_load(t, 2000, 20000, 0.1);
+  gc_load(t, 2000, int(plusarg_number(env, "ops", 20000)), 0.1);
   power_cycle(env, drain_bound(env, 512));
   t.verify("after drain under GC");
   env.reset();

@@ -350,12 +350,13 @@ void gc_config(Env& env) {
 
 void test_dr13_journal_gate(Env& env) {
   Traffic t(env);
+  uint64_t frames = plusarg_number(env, "frames", 1500);
   bring_up(env);
   env.set_drain_budget(512);
   gc_config(env);
 
   // Make a set of frames durable, then overwrite around them until GC reclaims blocks
-  for (uint64_t lfn = 0; lfn < 1500; ++lfn) t.write_frame(lfn);
+  for (uint64_t lfn = 0; lfn < frames; ++lfn) t.write_frame(lfn);
   t.idle();
   env.flush(50 * env.config.watchdog);
   for (int round = 0; round < 3; ++round) {
@@ -366,7 +367,7 @@ void test_dr13_journal_gate(Env& env) {
     while (env.nand.reclaim_erases == reclaimed) {
       if (env.now() - start > 40 * env.config.watchdog)
         throw TestFailure("no block was reclaimed and erased under GC load, so the journal gate is not reached");
-      t.mixed_op(0, 1500, 0.9);
+      t.mixed_op(0, frames, 0.9);
     }
 
     // Reset without power failure right behind the erase
@@ -384,13 +385,14 @@ void test_dr13_journal_gate(Env& env) {
 
 void test_dr15_image_vs_merge(Env& env) {
   Traffic t(env);
+  uint64_t frames = plusarg_number(env, "frames", 2000);
   bring_up(env);
   env.set_drain_budget(512);
   gc_config(env);
 
   // Give frames F a NAND home among filler frames that will be overwritten
   std::vector<uint64_t> merged;
-  for (uint64_t i = 0; i < 2000; ++i) {
+  for (uint64_t i = 0; i < frames; ++i) {
     t.write_frame(i);
     if (i % 8 == 0) merged.push_back(i);
   }
@@ -410,7 +412,7 @@ void test_dr15_image_vs_merge(Env& env) {
   uint64_t start = env.now();
   while (env.now() - start < 40 * env.config.watchdog) {
     for (int i = 0; i < 200; ++i) {
-      uint64_t lfn = env.rng.below(2000);
+      uint64_t lfn = env.rng.below(frames);
       if (lfn % 8 == 0) ++lfn;
       t.write_line(lfn, int(env.rng.below(64)));
     }
@@ -434,10 +436,11 @@ void test_dr15_image_vs_merge(Env& env) {
 
 void test_power_suspended_relocation(Env& env) {
   Traffic t(env);
+  uint64_t frames = plusarg_number(env, "frames", 1500);
   bring_up(env);
   env.set_drain_budget(512);
   gc_config(env);
-  for (uint64_t lfn = 0; lfn < 1500; ++lfn) t.write_frame(lfn);
+  for (uint64_t lfn = 0; lfn < frames; ++lfn) t.write_frame(lfn);
   t.idle();
   env.flush(50 * env.config.watchdog);
   t.displace(std::min<uint64_t>(60000, env.config.logical_frames - 1024), 1024);
@@ -448,9 +451,9 @@ void test_power_suspended_relocation(Env& env) {
   bool hit = false;
   while (env.now() - start < 40 * env.config.watchdog) {
     if (env.rng.chance(0.4))
-      t.read_line(env.rng.below(1500), int(env.rng.below(64)));
+      t.read_line(env.rng.below(frames), int(env.rng.below(64)));
     else
-      t.write_line(env.rng.below(1500), int(env.rng.below(64)));
+      t.write_line(env.rng.below(frames), int(env.rng.below(64)));
     if (env.nand.suspended_programs() > 0 && env.nand.background_reads() > 0 && env.nand.reclaim_erases > 0) {
       hit = true;
       break;
@@ -832,13 +835,20 @@ void test_dr22_drain_gc_busy(Env& env) {
 
   // At the fast timings the page writer feeds about one page pair per tPROG, so
   // only a few arrays are busy at once. The CI rows therefore lengthen tPROG
-  // alone (+t_program), and the budgets written for the fast tPROG stay within
-  // the largest line budget of the longer one.
+  // alone (+t_program), and the line budget is the largest for that tPROG.
   uint64_t t_program = plusarg_number(env, "t_program", nand.t_program);
   env.config.nand.t_program = t_program;
   env.nand.mutable_config().t_program = t_program;
-  std::printf("drain with GC busy: D %llu, %llu frames over %d dies, tPROG %llu\n", (unsigned long long)budget,
-              (unsigned long long)span, nand.dies, (unsigned long long)t_program);
+  uint64_t lines = Env::line_budget_max(budget, t_program);
+  auto set_budgets = [&]() {
+    env.apb_write(kRegFrameBudget, uint32_t(budget));
+    env.apb_write(kRegFrameHigh, uint32_t(budget * 7 / 8));
+    env.apb_write(kRegLineBudget, uint32_t(lines));
+    env.apb_write(kRegLineHigh, uint32_t(lines * 7 / 8));
+  };
+  std::printf("drain with GC busy: D %llu, line budget %llu, %llu frames over %d dies, tPROG %llu\n",
+              (unsigned long long)budget, (unsigned long long)lines, (unsigned long long)span, nand.dies,
+              (unsigned long long)t_program);
 
   // Close a block on every die. The random writes below leave its frames stale.
   env.apb_write(kRegFrameHigh, 64);
@@ -851,7 +861,7 @@ void test_dr22_drain_gc_busy(Env& env) {
   env.apb_write(kRegGcReserve, 2);
   env.apb_write(kRegGcLow, per_die + 4);
   env.apb_write(kRegGcHigh, per_die + 5);
-  env.set_drain_budget(budget);
+  set_budgets();
   uint32_t gc_start = env.apb_read(kRegGcFrames);
   std::printf("cycle %llu: %u free blocks, GC_LOW %u, GC_HIGH %u, GC_RESERVE 2\n", (unsigned long long)env.now(),
               free_blocks, per_die + 4, per_die + 5);
@@ -867,10 +877,14 @@ void test_dr22_drain_gc_busy(Env& env) {
   uint64_t ready_at = 0;
   uint64_t next_report = env.now() + 100000;
   while (true) {
+    // Whole frames need no hole reads, so their cleaning keeps the arrays busy
     if (env.host.pending() < 16) {
       uint64_t lfn = env.rng.below(span);
       t.lfns.insert(lfn);
-      env.host.write_random(t.id(), Traffic::addr(lfn, int(env.rng.below(64))), 2, env.rng, false);
+      if (env.rng.chance(0.5))
+        env.host.write_random(t.id(), Traffic::addr(lfn, 0), kBeatsPerFrame, env.rng, false);
+      else
+        env.host.write_random(t.id(), Traffic::addr(lfn, int(env.rng.below(64))), 2, env.rng, false);
     }
     env.step();
     if (env.now() - start > limit)
