@@ -342,9 +342,27 @@ power_fail_after_reset power_fail 0 to 40 cycles after ``rst_n`` rises, after a 
 power_suspended\_      power fails while a program is suspended and a background  Power failure,      suspended program at drain
 relocation             read is in flight after GC has reclaimed a block           NAND channel
                                                                                   contract
-power_reserve_budget   GC off and GC_RESERVE one block below the free pool, so    Power failure,      drain at the GC reserve
-                       that writes stall with the dirty budget full before the    Dirty budgets
-                       power fails
+power_reserve_budget   GC off, GC_RESERVE and GC_LOW 2, GC_HIGH 3, and one line   Power failure,      drain at the GC reserve
+                       of each logical frame written in turn until the free pool  Dirty budgets
+                       is at the reserve and writes stall with the dirty budget
+                       full, then the power fails
+dr21_redirty_cleaning  four rounds: eight lines of 192 frames dirtied with        Power failure,      redirty of a frame whose page
+                       cleaning held off, then FRAME_HIGH 8, a write to each      Where requests      pair is programming at power
+                       frame whose page pair reaches the NAND port and to         meet, Faults        failure, kept page pair that
+                       others at random, and power_fail once three such writes                        fails during the drain
+                       are acknowledged while their pairs program. In odd rounds
+                       the data page pairs queued or started during the drain
+                       fail. Every frame is read back after each recovery
+dr22_drain_gc_busy     one line of each frame of a block row and an eighth,       Power failure,      drain with every die
+                       GC_LOW above the free pool, then random line writes over   Dirty budgets,      programming and GC moving
+                       those frames until GC has moved frames, the dirty frames   Garbage collection  frames
+                       reach three quarters of ``D`` and every die has a program
+                       in its array. The drain must meet its bound, ``D`` 256 or
+                       4,096 (``+budget``), and frames are read back
+block_table_reset      one program failure on die 1, then overwrites with GC      Static wear         erase counts and a retired
+                       until die 1 has opened 8 blocks. BLOCK_INFO of every       leveling, Faults,   block across a reset
+                       block is read at rest before and after a reset that        Reset
+                       follows a flush, and after 8 more blocks are opened
 drain_256,             drain bound at D 256, 1,024, 2,048 and 4,096 with full     Power failure,      every D, full frames
 drain_1024,            frames up to the line budget and one line in each other    Dirty budgets
 drain_2048,            frame, CI timings
@@ -364,6 +382,46 @@ accept_power           acceptance of memory semantics: a sequential fill to     
                        random cycle and every byte read back after each
                        recovery
 ====================== ========================================================== =================== ===============================
+
+``block_table_reset`` expects every good block to show the erase count that
+the NAND model counted since it was blank, before and after the reset, and no
+count to fall across the reset. The block whose program failed must be in
+state 4 or 5 each time, and no program command may name it after its failed
+program. Erase counts that survive a reset need the block table in the
+checkpoint (see the known issues).
+
+``dr22_drain_gc_busy`` meets at most four dies with collection at once,
+because collection takes one victim per die on up to four dies. The other dies
+are kept programming by host cleaning. Among the cycles in which every die has
+a program in its array, the test prefers one in which many dies also hold a
+second program behind it, and it prints both counts at ``power_fail``.
+
+Every power test of ``make test-long`` also runs in CI in a shorter version.
+The rows ending in ``_small`` run on the small geometry of the wear tests, where
+GC, the reserve and recovery come within minutes. The rows ending in ``_fast``
+run the drain tests above ``D`` 1,024 at the fast timings on the 512-set
+build. ``power_fail_in_recovery_small`` runs two rounds (``+rounds=2``), one
+power failure and one reset inside a recovery. ``power_fail_in_recovery_once``
+runs only the first, the power failure inside a recovery, which reaches the
+cover point ``iol_power_chk.c_stop_before_open``. The coverage step merges only
+the tests that pass, and the second round fails the drain bound on this design
+(see the known issues).
+
+In the runs of this version the page writer sent one page pair every 3,500
+cycles or so while GC ran, so even at a tPROG of 12,000 only two to four arrays
+were busy at a time. Once the blocks are closed, the ``dr22_drain_gc_busy``
+rows of CI therefore set tPROG alone to 40,000 cycles on 8 dies and 60,000 on
+16 dies (``+t_program``), set LINE_BUDGET to ``Lmax(D)`` of that tPROG, and hold
+the drain to the bound at that tPROG. The rows ending in ``_full`` of ``make
+test-long`` run every NAND timing at the CI set.
+
+``power_reserve_budget`` reaches the reserve only once every block has held
+data, because a block that never held data is erased whenever its die falls
+below GC_HIGH. On the test geometry that takes more than 100,000 writes (by
+arithmetic, 512 blocks of 256 frames), so the earlier version, which stopped
+after 40,000, never reached its drain. The test now writes one line of each
+logical frame in turn, up to twice the physical frames, and the CI row runs it
+on the small geometry.
 
 In CI, ``accept_power`` fills 90 % of a 1,024-frame range and cuts power
 twice, which does not meet the acceptance fill. The acceptance run fills 90 %
@@ -626,6 +684,11 @@ DR-17  dr17_resident_uncorr       Lines 0 to 31 of 288 kept frames are read, the
                                   made uncorrectable at every level and line 40 is written. After
                                   GC has collected a source block and the frames are evicted, lines
                                   0 to 31 and 40 must read back without SLVERR.
+DR-21  dr21_redirty_cleaning      A write to a frame whose page pair is programming, acknowledged
+                                  before the power fails. The write must survive, also when the
+                                  kept pair fails during the drain.
+DR-22  dr22_drain_gc_busy         Power fails with GC moving frames and a program in every array,
+                                  at ``D`` 256 and 4,096. The drain must meet its bound.
 ====== ========================== ================================================================
 
 Coverage
