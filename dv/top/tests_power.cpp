@@ -489,7 +489,9 @@ void test_power_reserve_budget(Env& env) {
   env.apb_write(kRegGcLow, reserve);
   env.apb_write(kRegGcHigh, reserve + 1);
 
-  // Write one line of each frame in turn, over and over, until the dirty budget stays full at the reserve
+  // Write one line of random frames until the dirty budget stays full at the
+  // reserve. Frames written in turn would empty whole blocks, which are freed
+  // without GC, so the pool would never fall.
   uint64_t writes = 0;
   uint64_t stalled_since = env.now();
   uint64_t writes_seen = 0;
@@ -497,7 +499,7 @@ void test_power_reserve_budget(Env& env) {
   uint64_t next_report = env.now() + 100000;
   while (true) {
     if (env.host.pending() < 32) {
-      uint64_t lfn = writes % env.config.logical_frames;
+      uint64_t lfn = env.rng.below(env.config.logical_frames);
       t.lfns.insert(lfn);
       env.host.write_random(t.id(), Traffic::addr(lfn, int(env.rng.below(64))), 2, env.rng, env.rng.chance(0.2));
       ++writes;
@@ -833,12 +835,11 @@ void test_dr22_drain_gc_busy(Env& env) {
   uint64_t span = plusarg_number(env, "span", row + row / 8);
   ProgramWatch watch(env);
 
-  // At the fast timings the page writer feeds about one page pair per tPROG, so
-  // only a few arrays are busy at once. The CI rows therefore lengthen tPROG
-  // alone (+t_program), and the line budget is the largest for that tPROG.
+  // The page writer feeds one page pair in a few thousand cycles, so at the
+  // fast timings only a few arrays are busy at once. The CI rows therefore
+  // lengthen tPROG alone (+t_program) once the blocks are closed, and the line
+  // budget is the largest for that tPROG.
   uint64_t t_program = plusarg_number(env, "t_program", nand.t_program);
-  env.config.nand.t_program = t_program;
-  env.nand.mutable_config().t_program = t_program;
   uint64_t lines = Env::line_budget_max(budget, t_program);
   auto set_budgets = [&]() {
     env.apb_write(kRegFrameBudget, uint32_t(budget));
@@ -856,6 +857,8 @@ void test_dr22_drain_gc_busy(Env& env) {
   t.idle();
 
   // Start collection on every die, with no die at the reserve
+  env.config.nand.t_program = t_program;
+  env.nand.mutable_config().t_program = t_program;
   uint32_t free_blocks = env.apb_read(kRegFreeBlocks);
   uint32_t per_die = free_blocks / uint32_t(nand.dies);
   env.apb_write(kRegGcReserve, 2);
@@ -877,14 +880,12 @@ void test_dr22_drain_gc_busy(Env& env) {
   uint64_t ready_at = 0;
   uint64_t next_report = env.now() + 100000;
   while (true) {
-    // Whole frames need no hole reads, so their cleaning keeps the arrays busy
+    // Write whole frames, because the hole reads of a partly dirty frame wait
+    // behind the long programs and would hold cleaning back
     if (env.host.pending() < 16) {
       uint64_t lfn = env.rng.below(span);
       t.lfns.insert(lfn);
-      if (env.rng.chance(0.5))
-        env.host.write_random(t.id(), Traffic::addr(lfn, 0), kBeatsPerFrame, env.rng, false);
-      else
-        env.host.write_random(t.id(), Traffic::addr(lfn, int(env.rng.below(64))), 2, env.rng, false);
+      env.host.write_random(t.id(), Traffic::addr(lfn, 0), kBeatsPerFrame, env.rng, false);
     }
     env.step();
     if (env.now() - start > limit)
