@@ -343,7 +343,7 @@ power_suspended\_      power fails while a program is suspended and a background
 relocation             read is in flight after GC has reclaimed a block           NAND channel
                                                                                   contract
 power_reserve_budget   GC off, GC_RESERVE and GC_LOW 2, GC_HIGH 3, and one line   Power failure,      drain at the GC reserve
-                       of each logical frame written in turn until the free pool  Dirty budgets
+                       of random logical frames written until the free pool       Dirty budgets
                        is at the reserve and writes stall with the dirty budget
                        full, then the power fails
 dr21_redirty_cleaning  four rounds: eight lines of 192 frames dirtied with        Power failure,      redirty of a frame whose page
@@ -354,10 +354,10 @@ dr21_redirty_cleaning  four rounds: eight lines of 192 frames dirtied with      
                        the data page pairs queued or started during the drain
                        fail. Every frame is read back after each recovery
 dr22_drain_gc_busy     one line of each frame of a block row and an eighth,       Power failure,      drain with every die
-                       GC_LOW above the free pool, then random line writes over   Dirty budgets,      programming and GC moving
-                       those frames until GC has moved frames, the dirty frames   Garbage collection  frames
-                       reach three quarters of ``D`` and every die has a program
-                       in its array. The drain must meet its bound, ``D`` 256 or
+                       GC_LOW above the free pool, then random whole-frame        Dirty budgets,      programming and GC moving
+                       writes over those frames until GC has moved frames, the    Garbage collection  frames
+                       dirty frames reach three quarters of ``D`` and every die
+                       has a program in its array. The drain must meet its bound, ``D`` 256 or
                        4,096 (``+budget``), and frames are read back
 block_table_reset      one program failure on die 1, then overwrites with GC      Static wear         erase counts and a retired
                        until die 1 has opened 8 blocks. BLOCK_INFO of every       leveling, Faults,   block across a reset
@@ -419,9 +419,10 @@ test-long`` run every NAND timing at the CI set.
 data, because a block that never held data is erased whenever its die falls
 below GC_HIGH. On the test geometry that takes more than 100,000 writes (by
 arithmetic, 512 blocks of 256 frames), so the earlier version, which stopped
-after 40,000, never reached its drain. The test now writes one line of each
-logical frame in turn, up to twice the physical frames, and the CI row runs it
-on the small geometry.
+after 40,000, never reached its drain. The test now writes one line of random
+logical frames, up to twice the physical frames, and the CI row runs it on the
+small geometry. Frames written in turn would leave whole blocks without valid
+data, and such blocks are freed without GC.
 
 In CI, ``accept_power`` fills 90 % of a 1,024-frame range and cuts power
 twice, which does not meet the acceptance fill. The acceptance run fills 90 %
