@@ -410,10 +410,12 @@ the tests that pass, and the second round fails the drain bound on this design
 In the runs of this version the page writer sent one page pair every 3,500
 cycles or so while GC ran, so even at a tPROG of 12,000 only two to four arrays
 were busy at a time. Once the blocks are closed, the ``dr22_drain_gc_busy``
-rows of CI therefore set tPROG alone to 40,000 cycles on 8 dies and 60,000 on
-16 dies (``+t_program``), set LINE_BUDGET to ``Lmax(D)`` of that tPROG, and hold
-the drain to the bound at that tPROG. The rows ending in ``_full`` of ``make
-test-long`` run every NAND timing at the CI set.
+rows of CI therefore set tPROG alone to 60,000 cycles (``+t_program``), set
+LINE_BUDGET to ``Lmax(D)`` of that tPROG, and hold the drain to the bound at
+that tPROG. They run on the 16 dies of the test geometry, because the bound
+counts 128 frames, 8 on each of 16 dies, per tPROG, which 8 dies cannot program
+once tPROG is long. The rows ending in ``_full`` of ``make test-long`` run
+every NAND timing at the CI set.
 
 ``power_reserve_budget`` reaches the reserve only once every block has held
 data, because a block that never held data is erased whenever its die falls
