@@ -852,9 +852,11 @@ void test_dr22_drain_gc_busy(Env& env) {
               (unsigned long long)t_program);
 
   // Close a block on every die. The random writes below leave its frames stale.
+  // A large budget holds the frames in the cache, so a flush writes them out.
   env.apb_write(kRegFrameHigh, 64);
   for (uint64_t lfn = 0; lfn < span; ++lfn) t.write_line(lfn, int(lfn % 64));
   t.idle();
+  env.flush(50 * env.config.watchdog);
 
   // Start collection on every die, with no die at the reserve
   env.config.nand.t_program = t_program;
