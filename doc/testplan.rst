@@ -353,12 +353,13 @@ dr21_redirty_cleaning  four rounds: eight lines of 192 frames dirtied with      
                        are acknowledged while their pairs program. In odd rounds
                        the data page pairs queued or started during the drain
                        fail. Every frame is read back after each recovery
-dr22_drain_gc_busy     one line of each frame of a block row and an eighth,       Power failure,      drain with every die
-                       GC_LOW above the free pool, then random whole-frame        Dirty budgets,      programming and GC moving
+dr22_drain_gc_busy     one line of each frame of a block row and an eighth and a  Power failure,      drain with every die
+                       flush, GC_LOW above the free pool, then random whole-frame Dirty budgets,      programming and GC moving
                        writes over those frames until GC has moved frames, the    Garbage collection  frames
                        dirty frames reach three quarters of ``D`` and every die
-                       has a program in its array. The drain must meet its bound, ``D`` 256 or
-                       4,096 (``+budget``), and frames are read back
+                       has a program in its array. The drain must meet its
+                       bound at ``D`` 256 or 4,096 (``+budget``), and frames are
+                       read back
 block_table_reset      one program failure on die 1, then overwrites with GC      Static wear         erase counts and a retired
                        until die 1 has opened 8 blocks. BLOCK_INFO of every       leveling, Faults,   block across a reset
                        block is read at rest before and after a reset that        Reset
@@ -390,9 +391,9 @@ state 4 or 5 each time, and no program command may name it after its failed
 program. Erase counts that survive a reset need the block table in the
 checkpoint (see the known issues).
 
-``dr22_drain_gc_busy`` meets at most four dies with collection at once,
-because collection takes one victim per die on up to four dies. The other dies
-are kept programming by host cleaning. Among the cycles in which every die has
+Collection takes one victim per die on at most four dies at once, so
+``dr22_drain_gc_busy`` cannot have it on every die. Host cleaning keeps the
+other dies programming. Among the cycles in which every die has
 a program in its array, the test prefers one in which many dies also hold a
 second program behind it, and it prints both counts at ``power_fail``.
 
