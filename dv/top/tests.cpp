@@ -90,11 +90,13 @@ int64_t hit_extra(Env& env, const HostTxn& t) {
 }
 
 void bring_up(Env& env) {
-  if (env.now() == 0) use_geometry(env);
+  bool geometry = plusarg_flag(env, "dies");
+  if (geometry && env.now() == 0) use_geometry(env);
   std::printf("cycle %llu: reset\n", (unsigned long long)env.now());
   env.reset();
   env.wait_port_open();
   env.apply_timing_registers();
+  if (geometry) check_geometry(env);
 }
 
 // Host read latency less the DRAM latency
@@ -1010,7 +1012,7 @@ void test_r2_3_no_stale_copy(Env& env) {
   gc_setup(env);
   env.set_drain_budget(512);
   env.apb_write(kRegFrameHigh, 128);
-  gc_load(t, 2000, 20000, 0.1);
+  gc_load(t, 2000, int(plusarg_number(env, "ops", 20000)), 0.1);
   power_cycle(env, drain_bound(env, 512));
   t.verify("after drain under GC");
   env.reset();

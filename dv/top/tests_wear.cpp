@@ -7,6 +7,12 @@
 
 namespace iol {
 
+static int log2_exact(uint64_t value) {
+  int bits = 0;
+  while ((1ull << bits) < value) ++bits;
+  return bits;
+}
+
 // Rebuild the models for the geometry the test row gives the design. The
 // environment is built for the shared test geometry before the test starts,
 // so this runs first, before any cycle has reached the models.
@@ -25,22 +31,6 @@ void use_geometry(Env& env) {
               nand.channels, nand.blocks, nand.pages, (unsigned long long)logical);
 }
 
-namespace {
-
-constexpr uint32_t kCtrlGcEnable = 1u << 0;
-constexpr uint32_t kCtrlWearLeveling = 1u << 2;
-constexpr int kEraseCountMax = 0xfff;
-constexpr int kBlockStateFree = 0;
-constexpr int kBlockStateClosed = 2;
-constexpr int kBlockStateErasing = 3;
-constexpr int kBlockStateBad = 5;
-
-int log2_exact(uint64_t value) {
-  int bits = 0;
-  while ((1ull << bits) < value) ++bits;
-  return bits;
-}
-
 // Compare the geometry registers with the models
 void check_geometry(Env& env) {
   const NandConfig& nand = env.config.nand;
@@ -56,6 +46,16 @@ void check_geometry(Env& env) {
                  (unsigned long long)env.config.logical_frames));
   env.throw_if_failed();
 }
+
+namespace {
+
+constexpr uint32_t kCtrlGcEnable = 1u << 0;
+constexpr uint32_t kCtrlWearLeveling = 1u << 2;
+constexpr int kEraseCountMax = 0xfff;
+constexpr int kBlockStateFree = 0;
+constexpr int kBlockStateClosed = 2;
+constexpr int kBlockStateErasing = 3;
+constexpr int kBlockStateBad = 5;
 
 void bring_up(Env& env) {
   std::printf("cycle %llu: reset\n", (unsigned long long)env.now());
