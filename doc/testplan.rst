@@ -398,8 +398,11 @@ other dies programming. Among the cycles in which every die has
 a program in its array, the test prefers one in which many dies also hold a
 second program behind it, and it prints both counts at ``power_fail``.
 
-Every power test of ``make test-long`` also runs in CI in a shorter version.
-The rows ending in ``_small`` run on the small geometry of the wear tests, where
+Every power test of ``make test-long`` has a shorter version. Only
+``drain_uneven_1024_fast`` and ``power_fail_in_recovery_once`` run in CI,
+because CI must end within two hours on two cores and the other versions take
+one to three million cycles each; the others are rows of ``make test-long``
+next to their full versions. The rows ending in ``_small`` run on the small geometry of the wear tests, where
 GC, the reserve and recovery come within minutes. The rows ending in ``_fast``
 run the drain tests above ``D`` 1,024 at the fast timings on the 512-set
 build. ``power_fail_in_recovery_small`` runs two rounds (``+rounds=2``), one
@@ -589,13 +592,18 @@ NAND rather than the cache, a test first reads one line of each rewritten
 frame. Reads of frames that were never written are not used for this, because
 the bridge can answer them without taking a cache way.
 
-The collector tests of the long list also run in CI on the small geometry of
-the wear tests (8 dies of 16 blocks of 8 pages, ``LOGICAL_FRAMES`` 4,352), where
+The collector tests of the long list have shorter versions on the small
+geometry of the wear tests (8 dies of 16 blocks of 8 pages, ``LOGICAL_FRAMES`` 4,352), where
 collection starts within thousands of cycles. Their rows carry the suffix
 ``_small``. The victim blocks hold four rows of blocks (2,048 frames), and the
 rows cut the traffic with plusargs: ``+ops`` for ``gc``, ``r2_2_merge_cas``
 and ``r2_6_gc_durable``, ``+writes`` for ``dr8_reserve``, and ``+span`` and
-``+rewrites`` for ``write_amp``. The checks are those of the long rows.
+``+rewrites`` for ``write_amp``. The checks are those of the long rows. CI
+runs ``gc_small``, ``dr16_dirty_victim_small``, ``dr17_resident_uncorr_small``,
+``dr14_gc_reprogram_small``, ``gc_retire_small`` and ``gc_write_race_small``,
+which take about one and a half million cycles or less. The other shorter
+versions, ``gc_steady`` and the tests of DR-17 to DR-19 run in ``make
+test-long``, for the two-hour limit of CI on two cores.
 
 ``gc_steady`` runs on a geometry of its own, 8 dies of 32 blocks of 4 pages
 (8,192 physical frames) with ``LOGICAL_FRAMES`` 7,208, which leaves the
@@ -751,7 +759,6 @@ DR-20  dr20_lookup_burst          With GC collecting on every die, a host read i
                                   misses on distinct mapping lines are sent at once, the last eight
                                   on that die. Four bursts, CI timings, every read against the
                                   read-miss bound.
-
 DR-21  dr21_redirty_cleaning      A write to a frame whose page pair is programming, acknowledged
                                   before the power fails. The write must survive, also when the
                                   kept pair fails during the drain.
