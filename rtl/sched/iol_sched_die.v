@@ -73,6 +73,7 @@ module iol_sched_die (
   localparam TIMER_W = 16;
   localparam [TIMER_W-1:0] TIMER_MAX = {TIMER_W{1'b1}};
   localparam [NCMD_RETRY_W-1:0] LEVEL_ONE = 1;
+  localparam [1:0] PCOUNT_ONE = 2'd1;
   localparam [HIST_LAT_W-1:0] LAT_MAX = {HIST_LAT_W{1'b1}};
   localparam [HIST_LAT_W-1:0] LAT_ONE = 1;
 
@@ -148,13 +149,13 @@ module iol_sched_die (
   reg [SLOTS*FRAMES_PER_PAIR-1:0] slot_redo_q;
   reg [SLOTS*NCMD_RETRY_W-1:0] slot_level_q;
 
-  // Array operations: one erase and one program
+  // Array operations: one erase and up to two programs
   reg erase_valid_q;
   reg erase_suspended_q;
-  reg program_valid_q;
-  reg program_source_q;
-  reg program_loaded_q;
-  reg [NTAG_W-1:0] program_tag_q;
+  reg [1:0] program_count_q;
+  reg [1:0] program_source_q;
+  reg [1:0] program_loaded_q;
+  reg [2*NTAG_W-1:0] program_tag_q;
   reg [NTAG_W-1:0] erase_tag_q;
   reg program_suspended_q;
   reg suspend_pending_q;
@@ -176,10 +177,10 @@ module iol_sched_die (
   reg [SLOTS*NCMD_RETRY_W-1:0] slot_level_n;
   reg erase_valid_n;
   reg erase_suspended_n;
-  reg program_valid_n;
-  reg program_source_n;
-  reg program_loaded_n;
-  reg [NTAG_W-1:0] program_tag_n;
+  reg [1:0] program_count_n;
+  reg [1:0] program_source_n;
+  reg [1:0] program_loaded_n;
+  reg [2*NTAG_W-1:0] program_tag_n;
   reg [NTAG_W-1:0] erase_tag_n;
   reg program_suspended_n;
   reg suspend_pending_n;
@@ -205,9 +206,9 @@ module iol_sched_die (
   wire redo_index = redo_host ? ~redo_host_mask[0] : ~slot_redo[0];
 
   // Array summaries
-  wire program_any = program_valid_q;
+  wire program_any = (program_count_q != 2'd0);
   wire program_running = program_any && !program_suspended_q;
-  wire program_started = program_running && program_loaded_q && !erase_valid_q;
+  wire program_started = program_running && program_loaded_q[0] && !erase_valid_q;
   // The first run of a program is counted from the channel taking its command, so
   // that a host read arriving while the page data moves waits at most the minimum
   // run or the transfer. Every resumed run is pure array time and gets the whole
@@ -247,11 +248,11 @@ module iol_sched_die (
   wire want_back_read = back_path && queue_background && free_slot && !any_back_slot;
   wire want_back = want_back_retry || want_back_read;
 
-  // Programs and erases. A die takes its next program only after the last one has
-  // completed: a queued second program would add a whole tPROG to a power-fail drain.
+  // Programs and erases
+  wire program_room = !program_any || ((program_count_q == PCOUNT_ONE) && !queue_host);
   wire erase_allows = !erase_valid_q || (pwr_stop && erase_suspended_q);
-  wire want_program = queue_program && !suspend_pending_q && !redo_host && !any_out &&
-      !program_any && erase_allows;
+  wire want_program = queue_program && !suspend_pending_q && !program_suspended_q && !redo_host &&
+      !any_out && program_room && erase_allows;
   wire want_erase = queue_erase && !pwr_stop && array_idle && !any_out;
   wire want_array = want_program || want_erase;
 
@@ -306,7 +307,7 @@ module iol_sched_die (
     slot_level_n = slot_level_q;
     erase_valid_n = erase_valid_q;
     erase_suspended_n = erase_suspended_q;
-    program_valid_n = program_valid_q;
+    program_count_n = program_count_q;
     program_source_n = program_source_q;
     program_loaded_n = program_loaded_q;
     program_tag_n = program_tag_q;
@@ -355,8 +356,10 @@ module iol_sched_die (
 
     // Retire a program
     if (cpl_program && program_any) begin
-      program_valid_n = 1'b0;
-      program_loaded_n = 1'b0;
+      program_count_n = program_count_q - 2'd1;
+      program_source_n = {1'b0, program_source_q[1]};
+      program_loaded_n = {1'b0, program_loaded_q[1]};
+      program_tag_n = {{NTAG_W{1'b0}}, program_tag_q[NTAG_W+:NTAG_W]};
       program_suspended_n = 1'b0;
       timer_clear = 1'b1;
     end
@@ -375,14 +378,18 @@ module iol_sched_die (
         if (suspend_erase_q) begin
           erase_suspended_n = erase_valid_n;
         end else begin
-          program_suspended_n = program_valid_n;
+          program_suspended_n = (program_count_n != 2'd0);
         end
       end
     end
 
-    // Note program data on the channel
+    // Note program data on the channel, oldest unloaded first
     if (data_done) begin
-      program_loaded_n = 1'b1;
+      if ((program_count_n != 2'd0) && !program_loaded_n[0]) begin
+        program_loaded_n[0] = 1'b1;
+      end else begin
+        program_loaded_n[1] = 1'b1;
+      end
     end
 
     // Restart the run when an erase or resume reaches the channel, because the die
@@ -391,8 +398,8 @@ module iol_sched_die (
       timer_clear = 1'b1;
     end
 
-    // Start the first run of the program when the channel takes its command
-    if (program_seen) begin
+    // Start the first run of the only program when the channel takes its command
+    if (program_seen && (program_count_q == PCOUNT_ONE)) begin
       timer_clear = 1'b1;
     end
 
@@ -440,10 +447,16 @@ module iol_sched_die (
         KIND_PROGRAM: begin
           prefer_array_n = 1'b0;
           prefer_erase_n = 1'b1;
-          program_valid_n = 1'b1;
-          program_source_n = issue_source;
-          program_loaded_n = 1'b0;
-          program_tag_n = issue_tag;
+          if (program_count_n == 2'd0) begin
+            program_source_n[0] = issue_source;
+            program_loaded_n[0] = 1'b0;
+            program_tag_n[0+:NTAG_W] = issue_tag;
+          end else begin
+            program_source_n[1] = issue_source;
+            program_loaded_n[1] = 1'b0;
+            program_tag_n[NTAG_W+:NTAG_W] = issue_tag;
+          end
+          program_count_n = program_count_n + 2'd1;
         end
         default: begin
           prefer_array_n = 1'b0;
@@ -467,9 +480,9 @@ module iol_sched_die (
       slot_host_q <= {SLOTS{1'b0}};
       erase_valid_q <= 1'b0;
       erase_suspended_q <= 1'b0;
-      program_valid_q <= 1'b0;
-      program_source_q <= 1'b0;
-      program_loaded_q <= 1'b0;
+      program_count_q <= 2'd0;
+      program_source_q <= 2'd0;
+      program_loaded_q <= 2'd0;
       program_suspended_q <= 1'b0;
       suspend_pending_q <= 1'b0;
       suspend_erase_q <= 1'b0;
@@ -486,7 +499,7 @@ module iol_sched_die (
       slot_host_q <= slot_host_n;
       erase_valid_q <= erase_valid_n;
       erase_suspended_q <= erase_suspended_n;
-      program_valid_q <= program_valid_n;
+      program_count_q <= program_count_n;
       program_source_q <= program_source_n;
       program_loaded_q <= program_loaded_n;
       program_suspended_q <= program_suspended_n;
@@ -559,8 +572,8 @@ module iol_sched_die (
   assign slot_block = slot_block_q;
   assign slot_page = slot_page_q;
 
-  assign program_source = program_source_q;
-  assign program_tag = program_tag_q;
+  assign program_source = program_source_q[0];
+  assign program_tag = program_tag_q[0+:NTAG_W];
   assign erase_tag = erase_tag_q;
   assign resume_erase = resume_erase_q;
 
