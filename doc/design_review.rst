@@ -284,11 +284,10 @@ die, programs at power failure) added DR-18 to DR-22.
        programs, five rounds of ``tPROG`` (60,000 cycles) against 53,000. Queued
        page pairs also delay the image's DRAM reads.
      - high
-     - A die holds at most one unfinished program, and its next program is
-       issued only after the previous one completes (no cache program). The
-       release at ``pwr_stop`` of page pairs whose command has not reached the
-       scheduler belongs to the withdrawn page writer change of DR-21 and is not
-       in this release.
-     - ``sched_seed1`` to ``sched_seed3`` and ``sched_strict`` pass with a
-       checker of one program per die; the scheduler proof passes.
-       ``top_dr22_drain_gc_busy`` does not reach its case (known issue)
+     - A die holds at most one unfinished program (no cache program), and at
+       ``pwr_stop`` every page pair whose command has not reached the
+       scheduler is released. Both were built and withdrawn before release:
+       the scheduler rule alone, with the earlier page writer, made
+       ``top_drain_256`` take 59,654 cycles against 53,000, and the page
+       writer change lost a line (DR-21). The finding stays open.
+     - ``top_dr22_drain_gc_busy`` does not reach its case (known issue)

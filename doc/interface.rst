@@ -449,9 +449,7 @@ Program
   ``tlast`` on the last beat of each frame, ``tuser`` equal to the command tag.
   Program data on a channel must follow the order of that channel's program
   commands. A die accepts the data of its next program while the current one
-  runs (cache program) and starts it when the current one ends. The bridge
-  never uses this: it sends a die its next program command only after the
-  completion of the die's previous program. Pages of a
+  runs (cache program) and starts it when the current one ends. Pages of a
   block must be programmed in increasing order, and a page is programmed at
   most once between erases. A program breaking either rule fails.
 

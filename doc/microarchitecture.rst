@@ -1042,17 +1042,12 @@ is answered, so that the data streams at once. The data follows once the
 channel has taken the command, so program data on each channel follows command
 order.
 
-A die holds at most one program that has not completed. Its next program,
-command and data, is issued only after the completion of the previous one, so
-the scheduler never uses the die's cache program. A second program queued in a
-die at a power failure would cost the drain a whole ``tPROG``. The price is
-the page transfer, about 1,060 cycles, that no longer overlaps the previous
-program on the same die.
-
-Programs of one die leave in the order they reached the scheduler. The
+A die may hold a second program behind the one in its array (cache program),
+so the page transfer of the next program overlaps the current one. The
 program command carries no stream or priority class (the page writer's tag
-holds only its descriptor), so the scheduler cannot put a host-stream program
-ahead of a GC-stream program of the same die.
+holds only its descriptor), so programs of one die leave in the order they
+reached the scheduler, and a host-stream program cannot go ahead of a
+GC-stream program of the same die.
 
 The first run of a program is counted from the cycle after the channel takes
 its command, so that it includes the transfer of the page data. A host read
