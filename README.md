@@ -49,11 +49,11 @@ DRAM port and the mapping. The lines are left out of the drawing.
 | DRAM port with host-first arbitration, beat-counted fairness, line hazards, poison map | built |
 | Evictor with frame and line budgets, demand cleaning and persistence-flush sweep | built |
 | Page writer with staged page pairs, hole lines staged in bursts, CRC computed while a frame buffer fills, poison in the spare beats, reprogram on failure | built |
-| Mapping with L2P cache, compare-and-swap, valid and reader counts, journal ring in DRAM, P2L | built |
-| Block manager with free pools, open blocks per stream, erase, bad blocks, victim bins, drain reserve, erase counts | built; erase counts restart at every reset |
-| Die scheduler with per-die queues, read retry, suspend and resume, one unfinished program per die | built |
-| Garbage collector, greedy and cost-benefit victims, cache-aware relocation, merges, GC-stream cleaning of dirty frames | built; some top-level tests still fail or were not run to an end (Known issues) |
-| Power-fail drain with whole and packed image frames, commit record, image reload | built |
+| Mapping with a non-blocking L2P cache (24 miss registers, at most 8 for background clients, write-back buffer, operations on one line in arrival order), compare-and-swap, valid and reader counts with back-pressure to the block manager, journal ring in DRAM, P2L | built |
+| Block manager with free pools, open blocks per stream, erase, bad blocks, victim bins, drain reserve, erase counts, host pacing per die below GC_LOW | built; erase counts restart at every reset |
+| Die scheduler with per-die queues, read retry, suspend and resume | built; one unfinished program per die is not in this release (Known issues) |
+| Garbage collector, greedy and cost-benefit victims, cache-aware relocation (resident frames copied over their valid lines), merges, GC-stream cleaning of dirty frames, groups with no time gap | built; some top-level tests still fail or were not run to an end (Known issues) |
+| Power-fail drain with whole and packed image frames, commit record, image reload | built; cleaning in flight is finished ahead of the image, and the release of page pairs at power failure is not in this release (Known issues) |
 | Recovery after every reset | built as a scan of every used block, drain blocks read once by the image reload; journal pages and checkpoints in NAND are not built |
 | APB4 registers, error log, interrupts, recovery status, GC counters, latency histograms | built |
 | Static wear leveling (forced victims, worn blocks handed out last, erase count in BLOCK_INFO) | built |
@@ -82,8 +82,9 @@ calls it.
 Each step can be run alone. `make test` runs the list in `dv/tests.list`, the
 unit tests and the top-level tests that take minutes. `make test-long` runs
 `dv/tests_long.list`: the top-level tests that run for millions of cycles
-(most garbage collection, drain and recovery tests, the read-miss bound at the
-CI timings, the full wear-leveling runs and the recovery time at 90 % fill) and
+(most garbage collection, drain and recovery tests and their shorter versions,
+which do not fit CI's time on two cores, the read-miss bound at the CI timings,
+the full wear-leveling runs and the recovery time at 90 % fill) and
 the full acceptance runs (`top_accept_power_full`, `top_miss_gc_full`,
 `top_write_amp_full`), which take hours. `make formal` runs the proofs,
 `make model` the protocol models (not part of CI) and `make coverage` the
@@ -94,8 +95,10 @@ product size. Which tool runs each step is listed in `tools/README.rst`.
 
 Figures measured at the test geometry (16 dies, 32 blocks of 32 pages, 64 sets)
 with the fast NAND timings of the harness (tR 200, tPROG 1,200) unless the row
-says otherwise. Rows measured with `make test` come from the CI run of the
-committed RTL. Rows measured with `make test-long` were run while the RTL of
+says otherwise. Rows measured with `make test` come from the last CI run of
+this version, except the drain, program and eviction rows, which come from
+`make test` runs of the committed RTL after the scheduler change was withdrawn
+(CI ran with it). Rows measured with `make test-long` were run while the RTL of
 this version was being finished, and the row says so where later changes to
 other units followed.
 
@@ -103,27 +106,28 @@ other units followed.
 | --- | --- | --- | --- |
 | Read hit latency beyond the DRAM latency | at most 8 cycles | 8 cycles worst and mean over 400 hits | `make test` (`top_hit_latency`) |
 | Random 64-byte hit bandwidth | at least 90 % of the port | 95.2 % | `make test` (`top_hit_bandwidth`) |
-| Hits while full-frame write bursts wait for cleaning | at most 8 cycles | 8 cycles worst over 300 hits (before the last collector, page writer and power changes) | `make test-long` (`top_dr11_hit_fairness`) |
-| Read miss with the host reads ahead, CI timings | the specification's bound for each miss | 9,130 cycles where the harness allows 8,900; a trace showed two older misses of the same die ahead of it, for which the specification allows 10,900 (the harness count of reads ahead is a known issue) | `make test-long` (`top_miss_bound`) |
-| Read-around under the same bound | at most 8,900 cycles | 9,593 cycles (missed; same RTL) | `make test-long` (`top_dr10_read_around`) |
+| Hits while full-frame write bursts wait for cleaning | at most 8 cycles | 8 cycles worst over 300 hits (on the RTL of the timing changes, before the merge of this version) | `make test-long` (`top_dr11_hit_fairness`) |
+| Read miss with the host reads ahead, CI timings | the specification's bound for each miss | 9,313 cycles against 8,900 with the non-blocking mapping (9,130 before), counted with the harness's earlier count of reads ahead; not rerun with the count of reads ahead that the specification defines, which the harness uses now (Known issues) | `make test-long` (`top_miss_bound`) |
+| Read-around under the same bound | at most 8,900 cycles | 9,039 cycles with the non-blocking mapping (missed; 9,593 before) | `make test-long` (`top_dr10_read_around`) |
 | Program stream, first to last beat of a page pair | 1,144 cycles (specification) | 1,060 mean, 1,121 worst | `make test` (`top_program_rate`) |
-| Cost of one program per die (no cache program) | none given | 64 page pairs flushed in 187,477 cycles, as before the change; 2,304 frames of eviction writes took 443,317 cycles against 437,454 before (1.3 % more) | `make test` (`top_program_rate`, `top_eviction`) |
+| 64 mapping lookups that all miss the mapping cache, DRAM round trip 100 cycles | none given | 463 cycles | `make test` (`map_rate`) |
+| Steady random 4 KiB writes at 90 % fill with 12 % spare area, 8 dies of 32 blocks of 4 pages | no die at GC_RESERVE after warm-up | missed: one die at the reserve for 1,128,728 of the measured cycles, the others at 2 free blocks; host writes 5.44 bytes per cycle, write amplification 3.78 | `make test-long` (`top_gc_steady`) |
 | Fill close after the packet's last beat | 150 cycles | 87 cycles worst (unit testbench, DRAM always ready) | `make test` (`miss_e8_s1`, `miss_e8_s2`, `miss_e32_rel`) |
-| Drain at D = 256, CI timings | 53,000 cycles | 47,309 cycles (one program per die, before the page writer's final command rule) | `make test` (`top_drain_256`) |
-| Drain at D = 4,096, fast timings | 45,800 cycles | 17,672 cycles (the run then lost a line, Known issues) | `make test` (`top_power_fail`) |
-| Drain at D = 1,024 with cleaning in flight, fast timings | 17,000 cycles at every cut | 12,021, 9,814, 14,032 and 15,425 cycles | `make test` (`top_power_cut_random`) |
-| Drain at D = 1,024 around cut recoveries, fast timings | 17,000 cycles at every cut | 5,238, 10,399, 16,988, 13,718 and 16,891 cycles, and 5 cycles for the two power failures during recovery | `make test-long` (`top_power_fail_in_recovery`) |
+| Drain at D = 256, CI timings | 53,000 cycles | 47,650 cycles | `make test` (`top_drain_256`) |
+| Drain at D = 4,096, fast timings | 45,800 cycles | 19,108 cycles | `make test` (`top_power_fail`) |
+| Drain at D = 1,024 with cleaning in flight, fast timings | 17,000 cycles at every cut | 12,262, 5,274, 28,274 and 21,769 cycles (missed at two cuts, Known issues) | `make test` (`top_power_cut_random`) |
+| Drain at D = 1,024 around cut recoveries, fast timings | 17,000 cycles at every cut | not run on this RTL; 21,276 and 26,393 cycles at two cuts on the previous version | `make test-long` (`top_power_fail_in_recovery`) |
 | Drain at D = 1,024, CI timings | 125,000 cycles | 111,506 cycles (before the recovery changes of this version) | `make test-long` (`top_drain_1024`) |
 | Drain at D = 2,048, CI timings | 221,000 cycles | 196,521 cycles | `make test-long` (`top_drain_2048`) |
-| Drain at D = 4,096, CI timings | 413,000 cycles | 364,823 cycles (one program per die, before the page writer's final command rule; the run was stopped during its recovery, so its read-back was not run) | `make test-long` (`top_drain_4096`) |
+| Drain at D = 4,096, CI timings | 413,000 cycles | 366,474 cycles on the previous version, not rerun | `make test-long` (`top_drain_4096`) |
 | Recovery of a blank NAND | none given | 96,035 cycles (fast timings), 351,345 cycles (CI timings) | `make test` (`top_flush`, `top_drain_256`) |
-| Recovery after a flush of 1,140 frames | none given | 283,343 cycles | `make test` (`top_flush`) |
+| Recovery after a flush of 1,140 frames | none given | 282,298 cycles | `make test` (`top_flush`) |
 | Recovery after a drain of 256 frames, CI timings | none given | 802,356 cycles | `make test` (`top_drain_256`) |
 | Recovery after a drain at D = 4,096, CI timings | none given | 3,283,967 cycles | `make test-long` (`top_drain_4096`) |
-| Erase count spread with wear leveling, 8 dies of 16 blocks of 8 pages | the rule of the specification | CI version (WEAR_DELTA 1, 32 passes): peak spread 2 on every die during the hot traffic, 9 of 72 cold blocks moved; the full run (WEAR_DELTA 2, 100 passes) moved all 72 cold blocks with a peak spread of 5 on the previous version and has not been run with its final check at rest (Known issues) | `make test` (`top_wear_level`), `make test-long` (`top_wear_level_full`) |
+| Erase count spread with wear leveling, 8 dies of 16 blocks of 8 pages | the rule of the specification | CI version (WEAR_DELTA 1, 32 passes): peak spread 2 on every die during the hot traffic; the full run (WEAR_DELTA 2, 100 passes) passes its checks at rest with a peak spread of 5 during the hot traffic (missed, Known issues; measured before the collector's gap was removed) | `make test` (`top_wear_level`), `make test-long` (`top_wear_level_full`) |
 | Synthesis at the product size, slow corner | 2.5 ns | met by the estimate before placement with 47 ps to spare; 863,071 cells, 186,626 flops, 2,754 register-file macros | `make synth` |
-| Proofs | every proof passes | block manager to depth 37 in 245 to 287 s, miss replay (unbounded) in 277 and 290 s and once over 300 s, die scheduler read bound (unbounded) in 108 to 248 s, run side by side with a limit of 600 s each (300 s before, when a CI run of this version timed out on two proofs) | `make formal` |
-| Protocol models | no error | not run on this version; the models did not change, and their last run gave 15 configurations as expected | `make model` |
+| Proofs | every proof passes | block manager to depth 37 in 430 s, miss replay (unbounded) in 377 s, die scheduler read bound (unbounded) in 192 s, side by side with a limit of 900 s each, on the RTL before the scheduler change was withdrawn; the scheduler proof passed again on the committed RTL in 316 s | `make ci` (`formal`), `make formal` |
+| Protocol models | no error | 19 of 20 configurations as expected, on a machine at a load of about 28: the host line and mapping cache models and every counterexample passed (mapping cache 409,075 states in 45 s), and `dir_pipe` ran into the 300-second limit (80 s on an idle machine in the previous version; its model did not change) | `make model` |
 | Top-level simulation speed, test geometry | none given | 5,357 to 6,071 cycles per CPU second without coverage (`top_smoke`, `top_hits`, `top_eviction`, `top_power_fail`; 5,250 to 5,460 before the build changes of this version) and 3,250 to 3,591 with coverage (`top_smoke`, `top_hits`), at a load of 30 to 50 on 8 cores | the binaries of `make test` and `make test COVERAGE=1`, run with their arguments (summary line) |
 | Write amplification at 90 % fill with 12 % spare area | none given | not measured | `make test-long` (`top_write_amp_full`) |
 
@@ -161,9 +165,9 @@ netlist and the gate-level test (`make pnr`) are not built.
 
 | Coverage | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Lines of the RTL | 90 % | 98.6 % (6,569 of 6,664), lowest unit power 94.5 % | `make ci` (coverage step over the CI test list) |
-| Branches of the RTL | 90 % | 96.8 % (2,917 of 3,012), lowest unit registers 88.5 % | `make ci` |
-| Cover points of the test plan | every one | 28 of 30; `iol_miss_chk.c_orphan_replay` and `iol_power_chk.c_stop_before_open` were never hit (Known issues). The CI test `miss_e8_late_wait` added since hits `c_orphan_replay` (39 times in a coverage run of that test alone, judged by the coverage script); the whole list was not run again | `make ci`; `make test COVERAGE=1 TESTS=miss_e8_late_wait` |
+| Lines of the RTL | 90 % | 98.7 % (6,846 of 6,933), lowest unit power 95.0 % | `make ci` (coverage step over the CI test list) |
+| Branches of the RTL | 90 % | 97.1 % (3,041 of 3,133), lowest unit registers 88.5 % | `make ci` |
+| Cover points of the test plan | every one | 33 of 33, `iol_miss_chk.c_orphan_replay` (by `miss_e8_late_wait`) and `iol_power_chk.c_stop_before_open` (by `top_power_fail_in_recovery_once`) among them | `make ci` |
 
 Verilator counts no continuous assignment, so the line figure leaves those out.
 
@@ -175,15 +179,17 @@ In short:
 
 | Issue | Effect |
 | --- | --- |
-| Journal pages and checkpoints in NAND are not built | recovery scans every used block, so its time grows with the data in NAND (about three minutes for a full NAND at the product size, by arithmetic); flush_ack does not wait for a journal page, and the erase gate of the journal is not needed by this recovery and is not built |
-| Garbage collector top-level tests | `top_gc`, `top_dr8_reserve` and `top_dr17_resident_uncorr` pass now (the last two after harness faults were fixed); `top_dr16_dirty_victim` passed on the RTL before the latest collector changes (the read-back stall listed earlier did not recur) and was not run on this RTL; `top_miss_gc` missed the read bound while GC runs on the previous RTL and was not rerun; `top_r2_2_merge_cas`, `top_r2_6_gc_durable`, `top_dr15_merge_seq` and `top_write_amp` have not been run to an end on this RTL |
-| Power-loss tests not run to an end on this RTL | `top_power_suspended_relocation`, `top_accept_power`, `top_r2_3_no_stale_copy`, `top_dr15_image_vs_merge`, `top_dr13_journal_gate`, three drain-bound variants; `top_power_reserve_budget` stops before its drain because the free pool never reaches the reserve with GC off |
-| Line lost after a power failure | `top_power_fail` reads zero for one acknowledged line after recovery since the page writer's power stop was added. Runs with and without the drain split show that the page writer change loses it, and its cause is not found yet. This is a data loss, so the page writer change is not ready for a release |
-| Read-miss bound at the CI timings | `top_miss_bound` reports 9,130 cycles against 8,900, but a cycle-by-cycle trace showed two older misses of the same die ahead of that read, where the specification's bound is 10,900: the harness counts the reads ahead only at the NAND port, where a die holds two host reads, and this count is not fixed yet. Read-arounds missed by 693 cycles on the previous RTL (not rerun), because the mapping serves the miss handler's lookups one at a time |
-| Wear leveling while hot traffic runs | the erase count spread stayed above WEAR_DELTA until every cold block at the lowest count had moved, when forced moves were paced at one group per 4,096 cycles; collection now has no time gap, and the wear tests were not rerun on this RTL |
+| Journal pages and checkpoints in NAND are not built | recovery scans every used block, so its time grows with the data in NAND (about three minutes for a full NAND at the product size, by arithmetic); flush_ack does not wait for a journal page, and the erase gate of the journal is not needed by this recovery and is not built. The block table is in no checkpoint, so erase counts restart at every reset, and `top_block_table_reset` (8 dies of 16 blocks of 8 pages) found a recovery after a flush and a reset that did not open the host port within 2,000,000 cycles on the RTL before this version's changes (not analysed, not rerun) |
+| Power failure with cleaning in flight | a page writer that releases the page pairs whose command has not reached the scheduler at `pwr_stop` was built and withdrawn, because with it `top_power_fail` read one acknowledged line as zero after recovery (cause not found). The released page writer finishes the cleaning in flight ahead of the image, so drains with cleaning in flight can miss the specification's bound: `top_drain_uneven_1024_fast` 17,817 cycles against 17,000 in CI, `top_power_cut_random` at one cut (19,584 on the previous version), and the shorter power tests of the long list (20,507, 32,809, 19,379 and 13,759 cycles against 12,200 to 17,000, on the RTL before this version's changes). DR-21 (`top_dr21_redirty_cleaning`) misses the bound in every round and, when a kept page pair fails during the drain, never raises `drain_done`; DR-22 (`top_dr22_drain_gc_busy`) never reached its case because the collector did not keep every die programming |
+| Read-miss bound at the CI timings | with the non-blocking mapping, `top_dr10_read_around` took 9,039 cycles against 8,900 (9,593 before) and `top_miss_bound` 9,313 against 8,900 with the harness's earlier count of reads ahead; neither was rerun with the count of reads ahead that the specification defines, which the harness uses now. `top_dr20_lookup_burst` (long list): 4 of 260 reads over the bound, all on the die that had just resumed a program (9,369 against 8,900 and 11,102 against 10,900). `top_miss_gc` was not rerun |
+| Garbage collector tests not run on this RTL | the long versions of the collector tests, and the shorter versions that are not in CI, were not run on the RTL of this version. `top_dr16_dirty_victim`'s read-back stall did not recur on the RTL before this version's collector changes, and its cause is not known |
+| Pacing per die built in part | the block manager holds host page pairs below GC_LOW while the die has a victim in progress, and collection has no time gap, but the scheduler cannot put host programs ahead of GC programs, because the program command carries no stream. `top_gc_steady` still has a die at GC_RESERVE for most of its measurement |
+| `top_dr17_partial_valid` | the test no longer stalls on this RTL but ends before its DR-17 check, because no target frame stays resident with its 24 clean lines |
+| Wear leveling while hot traffic runs | `top_wear_level_full` passes its checks at rest, but the erase count spread peaked at 5 against WEAR_DELTA 2 during the hot traffic, because the host hold does not engage for forced moves while a die has GC_LOW free blocks or more |
 | Paths with less than 100 ps of slack before placement | four paths of the last synthesis run and two of the run before it have no pipeline stage or written reason yet (Measured results); the estimate lists only four paths of each kind, so further paths under 100 ps may not be shown |
-| Block manager count events | the block manager takes count events for one block at most every other cycle, and its 16-entry count queue has no back-pressure, so a burst of events for a single block at the mapping's full rate could overflow it; seen only in a unit test with its own traffic |
+| Count events of one block | the count queue has back-pressure now, but the block manager takes about one count event per 4 cycles for a block that changes bins on every event, so such a burst stalls the mapping pipeline |
+| Relocated frames are read twice from NAND | the collector reads every valid frame's spare beats before its probe and the page writer reads the holes again; for merged and fully dirty frames the first read is not needed |
 | Journal and checkpoint tests | the tests written for the journal and checkpoints (`top_flush_durable`, `top_ckpt_cycle`, `top_recovery_after_drain_ckpt`, `top_power_fail_early`, `top_recovery_fill` and their long versions) run in `make test-long` and fail on this design, which builds neither |
 | Sequence limit | the page writer has the input that holds fresh sequence numbers below the journal's durable limit, tied to all ones until the journal writer exists |
 | Area | the directory's and mapping's two-port RAMs and the wear-leveling shadow table map to 2,754 small register-file macros at the product size |
-| CI time | The last `.ci/run` on a fresh clone, before the build and coverage changes of this version, ended with 171 passed and 1 failed (`top_power_cut_random`, listed since) in about 49 minutes on 8 cores: lint 50 s, test with coverage 2,598 s and 11,541 CPU s, the planted faults beside it in 1,971 s and 3,129 CPU s, coverage report 15 s, proofs 277 s, elab 3 s. The build changes of this version (generated code at -O1, runtime library at -O2, coverage of the RTL only) were measured on a sample and not on the whole list (test plan, section Simulation speed). Scaled part by part, a run needs about 12,000 CPU seconds: test with coverage about 9,000, planted faults about 2,100, proofs about 840 and lint about 100. That is about 100 minutes on 2 cores, within the 120-minute limit, and about 36 minutes on 8 cores, above the half hour aimed at, because the longest top-level runs with coverage, which end the test step, did not get faster. The top-level coverage builds, the longest steps of that run (33 % of the runner's 3,600-second step limit), take about a third of their former CPU time, measured on the build of the main test geometry |
+| CI time | The last `.ci/run`, on a fresh clone with an empty HOME on 8 cores, took about 54 minutes against the half hour aimed at, and ended with 187 passed and 3 failed: lint 26 in 61 s (61 CPU s); test 94 passed and 2 failed in 2,627 s (12,816 CPU s); planted faults 28 in 2,344 s beside the other steps (4,604 CPU s); coverage report 35 passed and 1 failed in 40 s; proofs 3 in 430 s (901 CPU s); elab 1 in 4 s. The three failures were `top_drain_256` (59,654 cycles against 53,000 with the scheduler's one-program rule, which was then withdrawn; 47,650 cycles in `make test` since), `top_drain_uneven_1024_fast` (listed since) and a coverage exclusion whose line the new mapping removed (dropped since). The full `.ci/run` was not repeated after these changes. The run took 18,402 CPU seconds, so 2 cores would need at least about 155 minutes, above CI's 120-minute limit. The longest step was the run of `top_wear_level`, 1,132 s, 31 % of the runner's 3,600-second step limit |
