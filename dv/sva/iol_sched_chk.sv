@@ -43,7 +43,9 @@ module iol_sched_chk #(
     input logic [NUM_CH-1:0] nand_cmd_valid,
     input logic [NUM_CH-1:0] nand_cmd_ready,
     input logic [NUM_CH*64-1:0] nand_cmd_data,
+    input logic [NUM_CH-1:0] nand_cpl_valid,
     input logic [NUM_CH-1:0] nand_cpl_ready,
+    input logic [NUM_CH*32-1:0] nand_cpl_data,
     input logic [NUM_CH-1:0] nand_wr_tvalid,
     input logic [NUM_CH-1:0] nand_wr_tready,
     input logic [NUM_CH*256-1:0] nand_wr_tdata,
@@ -141,6 +143,23 @@ module iol_sched_chk #(
   a_pool_range :
   assert property (@(posedge clk) disable iff (!rst_n) int'(pool_free) <= POOL_ENTRIES);
 
+  // Dies with a program sent and not yet completed. A resumed program completes with
+  // the resume's opcode, so a resume completion also closes it.
+  logic [NUM_DIES-1:0] program_open_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      program_open_q <= '0;
+    end else begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (nand_cpl_valid[ch] && nand_cpl_ready[ch] &&
+            (nand_cpl_data[ch*32+8+:4] == 4'd2 || nand_cpl_data[ch*32+8+:4] == 4'd5))
+          program_open_q[nand_cpl_data[ch*32+12+:4]] <= 1'b0;
+        if (nand_cmd_valid[ch] && nand_cmd_ready[ch] && nand_cmd_data[ch*64+:4] == 4'd2)
+          program_open_q[nand_cmd_data[ch*64+4+:4]] <= 1'b1;
+      end
+    end
+  end
+
   genvar c;
   generate
     for (c = 0; c < NUM_CH; c++) begin : g_ch
@@ -176,6 +195,11 @@ module iol_sched_chk #(
           nand_cmd_valid[c] && word[3:0] == 4'd1 && $stable(
           reg_retry_limit
       ) |-> word[42:40] <= reg_retry_limit);
+      // Before pwr_stop a die takes its next program only after the previous one has
+      // completed. The drain may queue behind it.
+      a_one_program_per_die :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          nand_cmd_valid[c] && word[3:0] == 4'd2 && !pwr_stop |-> !program_open_q[word[7:4]]);
       a_array_planes :
       assert property (@(posedge clk) disable iff (!rst_n)
           nand_cmd_valid[c] && (word[3:0] == 4'd2 || word[3:0] == 4'd3) |-> word[31:30] == 2'b11);

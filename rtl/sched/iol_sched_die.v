@@ -248,8 +248,12 @@ module iol_sched_die (
   wire want_back_read = back_path && queue_background && free_slot && !any_back_slot;
   wire want_back = want_back_retry || want_back_read;
 
-  // Programs and erases
-  wire program_room = !program_any || ((program_count_q == PCOUNT_ONE) && !queue_host);
+  // Programs and erases. In normal operation a die takes its next program only after
+  // the last one has completed, because a program queued behind another at power_fail
+  // would add a whole tPROG to the drain. After pwr_stop the drain's own programs go
+  // in as a cache program behind the one in the array, so the image stream starts at once.
+  wire program_room = !program_any ||
+      (pwr_stop && (program_count_q == PCOUNT_ONE) && !queue_host);
   wire erase_allows = !erase_valid_q || (pwr_stop && erase_suspended_q);
   wire want_program = queue_program && !suspend_pending_q && !program_suspended_q && !redo_host &&
       !any_out && program_room && erase_allows;
