@@ -418,6 +418,7 @@ module tb_iol_page_writer;
     bit stale_given;
     int accept_cycle;
     bit clean;
+    bit let_go;
     bit poisoned;
     logic [127:0] cache_poison;
   } job_t;
@@ -630,6 +631,16 @@ module tb_iol_page_writer;
   beat_t prog_buf[PAIR_BEATS];
   beat_t prog_store[longint];
   bit prog_failed_pending[int];
+
+  // Power stop: frames let go, released jobs, kept programs
+  bit prg_valid_prev = 0;
+  bit alloc_valid_prev = 0;
+  bit stop_prev = 0;
+  int n_let_go = 0;
+  int n_released = 0;
+  int n_kept_done = 0;
+  int n_stop_fail = 0;
+  int stop_cycle = 0;
   bit failed_pfa[int];
   typedef struct {
     int due;
@@ -723,6 +734,10 @@ module tb_iol_page_writer;
         fail($sformatf("program %h frame %0d: LFN %h has no job", pp, i, lfn));
         continue;
       end
+      // A kept page pair reads its valid lines from the cache, so its frames must keep
+      // CLEANING until it has streamed
+      if (jobs[f].let_go)
+        fail($sformatf("program %h streams LFN %h after its frame was let go", pp, lfn));
       if (jobs[f].gc != (stream == int'(STREAM_GC)))
         fail($sformatf(
              "program %h: LFN %h of the %s port in a %0d stream page",
@@ -876,6 +891,15 @@ module tb_iol_page_writer;
   endfunction
 
   // Apply a program completion to the model
+  // A die holds one unfinished program at most, so a die with a program in flight
+  // takes no other
+  function automatic bit die_programming(int die);
+    foreach (prg_q[i]) if ((prog_rec[prg_q[i]].pfa >> PFA_DIE_LSB) % NUM_DIES == die) return 1;
+    foreach (cpl_q[i]) if ((prog_rec[cpl_q[i].id].pfa >> PFA_DIE_LSB) % NUM_DIES == die) return 1;
+    if (collecting && (prog_rec[collect_id].pfa >> PFA_DIE_LSB) % NUM_DIES == die) return 1;
+    return 0;
+  endfunction
+
   function automatic void complete_program(int id, bit pass);
     automatic int pp = prog_rec[id].pfa;
     pres_expect[pp] = 1;
@@ -903,7 +927,8 @@ module tb_iol_page_writer;
     end else begin
       n_prog_fail++;
       failed_pfa[pp] = 1;
-      prog_failed_pending[id] = 1;
+      if (pwr_stop) n_stop_fail++;
+      else prog_failed_pending[id] = 1;
       bad_block[block_key(pp)] = 1;
     end
   endfunction
@@ -971,6 +996,7 @@ module tb_iol_page_writer;
   int gc_budget = -1;
   int gc_rate = 3999;
   int gc_burst = 0;
+  int gc_burst_die = 0;
   int evc_frame = 0;
   int gc_frame = 0;
   int active_evc = 0;
@@ -984,11 +1010,26 @@ module tb_iol_page_writer;
       return;
     end
     if (jobs[f].gc != gc) fail($sformatf("done for LFN %h on the wrong port", lfn));
-    if (jobs[f].state != (jobs[f].clean ? J_CLEANED : J_MAPPED))
-      fail($sformatf("done for LFN %h in state %s, before its CLEAN_DONE", lfn, jobs[f].state.name()
-           ));
+    if (pwr_stop && jobs[f].state != J_MAPPED && jobs[f].state != J_CLEANED) begin
+      // Released after the stop: no mapping update, the way let go first, ok low
+      n_released++;
+      if (jobs[f].clean && !jobs[f].let_go)
+        fail($sformatf("released LFN %h done before its CLEAN_DONE", lfn));
+      if (ok) fail($sformatf("released LFN %h done with ok high", lfn));
+      // A relocation taken after the stop never reaches staging, and its source's
+      // reader count is left for the reset to clear
+      if (gc && jobs[f].accept_cycle > stop_cycle) begin
+        automatic longint key = reader_key(f, l2p_pfa[f]);
+        if (readers.exists(key) && readers[key] > 0) readers[key]--;
+      end
+    end else begin
+      if (jobs[f].state != (jobs[f].clean && !jobs[f].let_go ? J_CLEANED : J_MAPPED))
+        fail($sformatf(
+             "done for LFN %h in state %s, before its CLEAN_DONE", lfn, jobs[f].state.name()));
+      if (jobs[f].let_go) n_kept_done++;
+      if (!gc && !ok) fail($sformatf("evictor job LFN %h done with ok low", lfn));
+    end
     if (!jobs[f].clean) n_relocate_only++;
-    if (!gc && !ok) fail($sformatf("evictor job LFN %h done with ok low", lfn));
     if (cycle - jobs[f].accept_cycle > max_latency) max_latency = cycle - jobs[f].accept_cycle;
     if (cycle - jobs[f].accept_cycle > LATENCY_LIMIT && !hold_host &&
         jobs[f].accept_cycle > hold_end)
@@ -1113,7 +1154,12 @@ module tb_iol_page_writer;
         if (f >= 0) begin
           prepare_job(f, 1);
           active_gc++;
-          // Relocations come in small bursts, as from one victim block
+          // Relocations come in small bursts, as from one victim block, so a burst
+          // stays on one die. Held host programs occupy the lower dies, and a die takes
+          // no program while it holds one, so relocations go to the upper dies meanwhile.
+          if (gc_burst == 0)
+            gc_burst_die = hold_host ? $urandom_range(NUM_DIES / 2, NUM_DIES - 1) :
+                $urandom_range(0, NUM_DIES - 1);
           gc_burst = gc_burst > 0 ? gc_burst - 1 : $urandom_range(0, 4);
           if (gc_budget > 0) gc_budget--;
           gc_frame = f;
@@ -1125,7 +1171,7 @@ module tb_iol_page_writer;
           gc_job_src_pfa <= PFA_W'(jobs[f].old_pfa);
           gc_job_seq_valid <= 1;
           gc_job_seq <= jobs[f].src_seq;
-          gc_job_die <= DIE_W'($urandom_range(0, NUM_DIES - 1));
+          gc_job_die <= DIE_W'(gc_burst_die);
           gc_job_clean <= jobs[f].clean;
           gc_job_poison <= jobs[f].poisoned;
         end
@@ -1149,7 +1195,15 @@ module tb_iol_page_writer;
                ));
         else if (!jobs[f].clean)
           fail($sformatf("CLEAN_DONE for LFN %h, a relocation that owns no way", frame_lfn[f]));
-        else if (jobs[f].state != J_MAPPED)
+        else if (jobs[f].let_go)
+          fail($sformatf("second CLEAN_DONE for LFN %h after it was let go", frame_lfn[f]));
+        else if (jobs[f].state != J_MAPPED && pwr_stop) begin
+          // Let go after the stop: CLEANING drops and the dirty lines stay
+          if (!pgw_dop_flags[DFLAG_KEEP_DIRTY])
+            fail($sformatf("LFN %h let go without KEEP_DIRTY", frame_lfn[f]));
+          jobs[f].let_go = 1;
+          n_let_go++;
+        end else if (jobs[f].state != J_MAPPED)
           fail($sformatf(
                "CLEAN_DONE for LFN %h in state %s, before its mapping answer",
                frame_lfn[f],
@@ -1460,6 +1514,14 @@ module tb_iol_page_writer;
         sch_pgw_rd_user <= rd_user;
       end
 
+      // Nothing new is offered or allocated after the stop
+      if (pwr_stop && pgw_prg_valid && !prg_valid_prev) fail("program offered after pwr_stop");
+      // A page request registered in the cycle of the stop still goes out
+      if (stop_prev && pgw_alloc_valid && !alloc_valid_prev) fail("page requested after pwr_stop");
+      stop_prev <= pwr_stop;
+      prg_valid_prev <= pgw_prg_valid && !sch_pgw_prg_ready;
+      alloc_valid_prev <= pgw_alloc_valid && !blk_pgw_alloc_ready;
+
       // Program commands
       if (pgw_prg_valid && sch_pgw_prg_ready) begin
         automatic prog_t p;
@@ -1475,6 +1537,10 @@ module tb_iol_page_writer;
         if (last_page.exists(bk) && page <= last_page[bk])
           fail($sformatf("program of page %0d after page %0d of the same block", page, last_page[bk]
                ));
+        if (die_programming((pp >> PFA_DIE_LSB) % NUM_DIES))
+          fail($sformatf("program of page %h while its die has a program in flight", pp));
+        if (prg_q.size() != 0 || collecting)
+          fail($sformatf("program of page %h while another page pair waits for its pull or streams", pp));
         if (pgw_prg_tag[NTAG_W-1-:NCLIENT_W] != NCLIENT_PROGRAM)
           fail($sformatf(
                "program tag %h has client %0d", pgw_prg_tag, pgw_prg_tag[NTAG_W-1-:NCLIENT_W]));
@@ -1556,7 +1622,8 @@ module tb_iol_page_writer;
         automatic int count = 0;
         for (int i = 0; i < cpl_q.size(); i++)
         if (cpl_q[i].due <= cycle &&
-              !(hold_host && prog_rec[cpl_q[i].id].stream == int'(STREAM_HOST))) begin
+              !(hold_host && prog_rec[cpl_q[i].id].stream == int'(STREAM_HOST) &&
+                (prog_rec[cpl_q[i].id].pfa >> PFA_DIE_LSB) % NUM_DIES < NUM_DIES / 2)) begin
           count++;
           if ($urandom_range(1, count) == 1) pick = i;
         end
@@ -1911,6 +1978,41 @@ module tb_iol_page_writer;
     end
     print_progress("end");
 
+    // Power stop in mid-traffic: commanded page pairs are kept, the others released
+    begin
+      automatic int start = cycle;
+      $display("tb_iol_page_writer: pwr_stop with both streams busy");
+      evc_enable = 1;
+      evc_cap = 200;
+      gc_budget = -1;
+      gc_rate = 19;
+      gc_enable = 1;
+      while (cycle - start < 30000 && total_held < 6) @(posedge clk);
+      repeat ($urandom_range(0, 400)) @(posedge clk);
+      print_progress("stop");
+      pwr_stop <= 1;
+      stop_cycle = cycle;
+      // A page pair that failed before the stop and waits for a new page is released
+      n_stop_fail += prog_failed_pending.size();
+      prog_failed_pending.delete();
+      // Jobs picked before the stop still arrive
+      repeat (300) @(posedge clk);
+      evc_enable = 0;
+      gc_enable  = 0;
+      start = cycle;
+      while ((jobs.size() != 0 || evc_job_valid || gc_job_valid || prg_q.size() != 0 ||
+              cpl_q.size() != 0 || collecting) && cycle - start < 60000) begin
+        @(posedge clk);
+        last_progress = cycle;
+      end
+      print_progress("stopped");
+      if (jobs.size() != 0) fail($sformatf("%0d jobs never finished after pwr_stop", jobs.size()));
+      $display("tb_iol_page_writer: after pwr_stop %0d frames let go, %0d released, %0d kept, %0d kept programs failed",
+               n_let_go, n_released, n_kept_done, n_stop_fail);
+      if (n_let_go == 0 || n_released == 0 || n_kept_done == 0)
+        fail("the stop phase let go, released or kept no frame");
+    end
+
     // Final checks
     foreach (readers[key])
     if (readers[key] != 0)
@@ -1936,7 +2038,7 @@ module tb_iol_page_writer;
       fail($sformatf("next sequence %h not above the largest used %h", pgw_seq_next, max_seq));
     if (n_programs < 20 || n_prog_fail == 0 || n_reissue == 0 || n_stale == 0 || n_uncorr == 0 ||
         n_cas_fail == 0 || n_empty_slots == 0 || n_mutations == 0 || n_refusals == 0 ||
-        n_relocate_only == 0 || n_pmap_reads == 0 || n_pull_reorder == 0)
+        n_relocate_only == 0 || n_pmap_reads == 0)
       fail("a stimulus class was never exercised");
     $display("tb_iol_page_writer: %0d programs, %0d failed, %0d reissued, %0d empty slots",
              n_programs, n_prog_fail, n_reissue, n_empty_slots);

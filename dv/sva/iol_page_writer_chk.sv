@@ -3,6 +3,7 @@
 module iol_page_writer_chk (
     input logic clk,
     input logic rst_n,
+    input logic pwr_stop,
     input logic pgw_alloc_valid,
     input logic blk_pgw_alloc_ready,
     input logic [1:0] pgw_alloc_stream,
@@ -50,6 +51,14 @@ module iol_page_writer_chk (
   // Each program the scheduler took is pulled once
   a_pull_once :
   assert property (@(posedge clk) disable iff (!rst_n) pull_take |-> !pulled_q[pull_desc]);
+
+  // Nothing new is offered or requested once the stop has been seen
+  a_no_offer_after_stop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pwr_stop && $past(pwr_stop) && pgw_prg_valid |-> $past(pgw_prg_valid && !sch_pgw_prg_ready));
+  a_no_alloc_after_stop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pwr_stop && $past(pwr_stop) && pgw_alloc_valid |-> $past(pgw_alloc_valid));
 
   // The host and GC streams never share a descriptor
   a_open_distinct :

@@ -285,6 +285,8 @@ module iol_page_writer (
   localparam DESC_W = 4;
   localparam HOST_DESC_MAX = 12;
   localparam PSLOT_W = 3;
+  localparam integer LAST_SLOT_INT = FRAMES_PER_PAIR - 1;
+  localparam [PSLOT_W-1:0] LAST_SLOT = LAST_SLOT_INT[PSLOT_W-1:0];
   localparam SLOT_COUNT_W = 4;
   localparam REC_ADDR_W = DESC_W + PSLOT_W;
   localparam NUM_RECS = 1 << REC_ADDR_W;
@@ -318,6 +320,7 @@ module iol_page_writer (
   localparam [2:0] CP_DIR = 3'd4;
   localparam [2:0] CP_DIR_WAIT = 3'd5;
   localparam [2:0] CP_NEXT = 3'd6;
+  localparam [2:0] CP_EMPTY = 3'd7;
 
   integer d;
 
@@ -329,6 +332,8 @@ module iol_page_writer (
   reg [SLOT_COUNT_W-1:0] dused_q[0:NUM_DESC-1];
   reg [SLOT_COUNT_W-1:0] ddone_q[0:NUM_DESC-1];
   reg [SLOT_COUNT_W-1:0] dfill_q[0:NUM_DESC-1];
+  reg [NUM_DESC-1:0] dlet_q;
+  reg [NUM_DESC-1:0] ddrop_q;
 
   // Open descriptor of each stream
   reg host_open_q;
@@ -360,9 +365,10 @@ module iol_page_writer (
   end
 
   // Job intake. Jobs keep coming in after pwr_stop, because the evictor and the
-  // collector picked them before the stop and the drain waits for every frame
-  // they hold.
+  // collector picked them before the stop. They are released at once, since no
+  // page pair is commanded after the stop and the drain images their frames.
   wire frame_job_ready;
+  wire drop_in_ready;
   wire gc_fits = gc_open_q && (gc_die_q == gc_job_die) && (dstate_q[gc_desc_q] == D_OPEN) &&
       (dused_q[gc_desc_q] != FRAMES_PER_PAIR[SLOT_COUNT_W-1:0]);
   wire host_fits = host_open_q && (dstate_q[host_desc_q] == D_OPEN) &&
@@ -371,11 +377,13 @@ module iol_page_writer (
   // reserve the collector offers jobs without a break, and strict priority
   // would keep host cleaning out of the frame contexts until it ran dry.
   reg host_turn_q;
-  wire gc_can = gc_job_valid && gc_fits && frame_job_ready;
-  wire evc_can = evc_job_valid && host_fits && frame_job_ready;
+  wire gc_can = gc_job_valid && gc_fits && frame_job_ready && !pwr_stop;
+  wire evc_can = evc_job_valid && host_fits && frame_job_ready && !pwr_stop;
   wire take_gc = gc_can && !(evc_can && host_turn_q);
   wire take_evc = !take_gc && evc_can;
   wire take_job = take_gc || take_evc;
+  wire drop_gc = pwr_stop && gc_job_valid && drop_in_ready;
+  wire drop_evc = pwr_stop && !drop_gc && evc_job_valid && drop_in_ready;
   wire [DESC_W-1:0] job_desc = take_gc ? gc_desc_q : host_desc_q;
   wire [SLOT_COUNT_W-1:0] job_used = dused_q[job_desc];
   wire [PSLOT_W-1:0] job_slot = job_used[PSLOT_W-1:0];
@@ -389,20 +397,41 @@ module iol_page_writer (
   wire [SEQ_W-1:0] job_seq = (take_gc && gc_job_seq_valid) ? gc_job_seq : dseq_q[job_desc];
   wire [SET_W-1:0] job_set = {{(SET_W - SET_IDX_W) {1'b0}}, job_lfn[SET_IDX_W-1:0]};
 
-  assign pgw_gc_job_ready  = take_gc;
-  assign pgw_evc_job_ready = take_evc;
+  assign pgw_gc_job_ready  = take_gc || drop_gc;
+  assign pgw_evc_job_ready = take_evc || drop_evc;
 
-  // Close an open descriptor when full, idle, or needed on another die, and after
-  // pwr_stop as soon as no job waits for it
-  wire host_close = host_open_q && (dstate_q[host_desc_q] == D_OPEN) && !take_evc &&
+  // Close an open descriptor when full, idle, or needed on another die. After
+  // pwr_stop an open descriptor is released instead.
+  wire host_close = host_open_q && (dstate_q[host_desc_q] == D_OPEN) && !take_evc && !pwr_stop &&
       ((dused_q[host_desc_q] == FRAMES_PER_PAIR[SLOT_COUNT_W-1:0]) ||
-       (pwr_stop && !evc_job_valid && dused_q[host_desc_q] != 0) ||
        (host_idle_q == IDLE_LIMIT[IDLE_W-1:0] && dused_q[host_desc_q] != 0));
-  wire gc_close = gc_open_q && (dstate_q[gc_desc_q] == D_OPEN) && !take_gc &&
+  wire gc_close = gc_open_q && (dstate_q[gc_desc_q] == D_OPEN) && !take_gc && !pwr_stop &&
       ((dused_q[gc_desc_q] == FRAMES_PER_PAIR[SLOT_COUNT_W-1:0]) ||
        (gc_idle_q == IDLE_LIMIT[IDLE_W-1:0] && dused_q[gc_desc_q] != 0) ||
-       (pwr_stop && !gc_job_valid && dused_q[gc_desc_q] != 0) ||
        (gc_job_valid && gc_job_die != gc_die_q));
+
+  // Jobs released after pwr_stop
+  localparam DROP_W = LFN_W + WAY_W + 2;
+  wire drop_valid;
+  wire drop_pop;
+  wire [DROP_W-1:0] drop_entry;
+  wire [1:0] drop_count;
+
+  iol_fifo #(
+      .WIDTH(DROP_W),
+      .DEPTH(2)
+  ) u_drop (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(drop_gc || drop_evc),
+      .in_ready(drop_in_ready),
+      .in_data(drop_gc ? {gc_job_lfn, gc_job_way, 1'b1, gc_job_clean} :
+                         {evc_job_lfn, evc_job_way, 2'b01}),
+      .out_valid(drop_valid),
+      .out_ready(drop_pop),
+      .out_data(drop_entry),
+      .count(drop_count)
+  );
 
   // Allocation of destination pages
   reg [1:0] al_state_q;
@@ -445,7 +474,7 @@ module iol_page_writer (
   // it must not hold the allocator from the GC page pairs that free one.
   wire realloc_any = realloc_gc_any || (!want_gc && realloc_host_any);
   wire [DESC_W-1:0] realloc_desc = realloc_gc_any ? realloc_gc_desc : realloc_host_desc;
-  wire al_start = (al_state_q == AL_IDLE) && (realloc_any || want_gc || want_host);
+  wire al_start = (al_state_q == AL_IDLE) && !pwr_stop && (realloc_any || want_gc || want_host);
   wire al_ok = (al_state_q == AL_WAIT) && blk_pgw_alloc_rsp_valid && blk_pgw_alloc_rsp_ok;
   wire al_fail = (al_state_q == AL_WAIT) && blk_pgw_alloc_rsp_valid && !blk_pgw_alloc_rsp_ok;
   wire al_open = al_ok && !al_realloc_q;
@@ -726,6 +755,13 @@ module iol_page_writer (
   reg [NUM_DESC-1:0] older_q[0:NUM_DESC-1];
   reg [NUM_DESC-1:0] prog_ready;
   reg [NUM_DESC-1:0] prog_blocked;
+  reg [NUM_DESC-1:0] die_busy;
+  reg [NUM_DESC-1:0] next_ready;
+  reg [NUM_DESC-1:0] offer_set;
+  reg stream_busy;
+  reg streaming_q;
+  reg [DESC_W-1:0] stream_desc_q;
+  reg [PSLOT_W-1:0] sent_q;
   reg [NUM_DESC-1:0] primed_q;
   reg [NUM_DESC-1:0] pulled_q;
   reg [NUM_DESC-1:0] offer_oldest;
@@ -747,9 +783,20 @@ module iol_page_writer (
     end
   endfunction
 
+  // Command a page pair only while its die has no unfinished program of this unit and
+  // no other page pair of this unit is between its command and the end of its
+  // stream. At pwr_stop the kept page pairs are then those in the arrays and at
+  // most one that still needs the data path.
   always @(*) begin
+    stream_busy = streaming_q;
+    for (d = 0; d < NUM_DESC; d = d + 1) begin
+      if ((dstate_q[d] == D_PROG) && !pulled_q[d]) begin
+        stream_busy = 1'b1;
+      end
+    end
     for (d = 0; d < NUM_DESC; d = d + 1) begin
       prog_blocked[d] = 1'b0;
+      die_busy[d] = 1'b0;
       for (e = 0; e < NUM_DESC; e = e + 1) begin
         if (older_q[e][d] && pending_program(
                 dstate_q[e]
@@ -757,20 +804,37 @@ module iol_page_writer (
                 (dpfa_q[e][PFA_DIE_LSB+:DIE_W] == dpfa_q[d][PFA_DIE_LSB+:DIE_W])) begin
           prog_blocked[d] = 1'b1;
         end
+        if ((dstate_q[e] == D_PROG) &&
+            (dpfa_q[e][PFA_DIE_LSB+:DIE_W] == dpfa_q[d][PFA_DIE_LSB+:DIE_W])) begin
+          die_busy[d] = 1'b1;
+        end
       end
-      prog_ready[d]  = (dstate_q[d] == D_PROG_Q) && !prog_blocked[d];
-      prime_ready[d] = (dstate_q[d] == D_PROG) && !pulled_q[d] && !primed_q[d];
+      next_ready[d] = (dstate_q[d] == D_PROG_Q) && !prog_blocked[d] && !die_busy[d] && !pwr_stop;
+      prog_ready[d] = next_ready[d] && !stream_busy;
     end
   end
 
-  // Offer the oldest staged page pair first, and keep offering it until the
-  // scheduler takes it
+  // Prefetch the commanded page pair that waits for its pull, or else the page pair
+  // to be commanded next, so that its first frame is ready when the stream before
+  // it ends
   always @(*) begin
     for (d = 0; d < NUM_DESC; d = d + 1) begin
-      offer_oldest[d] = prog_ready[d];
+      prime_ready[d] = (dstate_q[d] == D_PROG) && !pulled_q[d] && !primed_q[d];
+    end
+    if (prime_ready == {NUM_DESC{1'b0}}) begin
+      prime_ready = next_ready & ~primed_q;
+    end
+    offer_set = ((prog_ready & primed_q) != {NUM_DESC{1'b0}}) ? (prog_ready & primed_q) : prog_ready;
+  end
+
+  // Offer the prefetched page pair, else the oldest staged one, and keep offering
+  // it until the scheduler takes it
+  always @(*) begin
+    for (d = 0; d < NUM_DESC; d = d + 1) begin
+      offer_oldest[d] = offer_set[d];
       prime_oldest[d] = prime_ready[d];
       for (e = 0; e < NUM_DESC; e = e + 1) begin
-        if (prog_ready[e] && older_q[e][d]) begin
+        if (offer_set[e] && older_q[e][d]) begin
           offer_oldest[d] = 1'b0;
         end
         if (prime_ready[e] && older_q[e][d]) begin
@@ -807,20 +871,39 @@ module iol_page_writer (
     end
   end
 
-  // Prefetch the oldest page pair the scheduler has taken and not pulled yet,
-  // because it is the likeliest next pull. A pull for another one costs a refetch.
+  // A pull for another page pair than the prefetched one costs a refetch
   assign st_prime_valid = prime_any;
   assign st_prime_desc  = prime_pick;
   wire [DESC_W-1:0] pull_desc = sch_pgw_pull_tag[DESC_W-1:0];
   wire pull_take = sch_pgw_pull_valid && pgw_pull_ready;
+  wire frame_sent = pgw_wd_valid && sch_pgw_wd_ready && pgw_wd_last;
 
+  // Follow the pulled page pair to its last beat
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      streaming_q <= 1'b0;
+      stream_desc_q <= {DESC_W{1'b0}};
+      sent_q <= {PSLOT_W{1'b0}};
+    end else if (pull_take) begin
+      streaming_q <= 1'b1;
+      stream_desc_q <= pull_desc;
+      sent_q <= {PSLOT_W{1'b0}};
+    end else if (frame_sent) begin
+      sent_q <= sent_q + 1'b1;
+      if (sent_q == LAST_SLOT) begin
+        streaming_q <= 1'b0;
+      end
+    end
+  end
+
+  // A page grant starts a new use of the descriptor
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       primed_q <= {NUM_DESC{1'b0}};
       pulled_q <= {NUM_DESC{1'b0}};
     end else begin
       for (d = 0; d < NUM_DESC; d = d + 1) begin
-        if (prog_issue && prog_desc == d[DESC_W-1:0]) begin
+        if (al_ok && al_desc_q == d[DESC_W-1:0]) begin
           primed_q[d] <= 1'b0;
           pulled_q[d] <= 1'b0;
         end else begin
@@ -908,8 +991,18 @@ module iol_page_writer (
       .count(cq_count)
   );
 
-  // Map, then clean, each frame of a programmed page pair
+  // Frame passes: map, then clean, each frame of a programmed page pair. After
+  // pwr_stop the same engine lets go of the frames of every page pair at once, and
+  // reports the frames of a released pair done once its staging jobs have ended.
+  localparam [1:0] PASS_PROGRAMMED = 2'd0;
+  localparam [1:0] PASS_KEEP = 2'd1;
+  localparam [1:0] PASS_RELEASE = 2'd2;
+  localparam [1:0] PASS_JOB = 2'd3;
+
   reg [2:0] cp_state_q;
+  reg [1:0] cp_pass_q;
+  reg [DESC_W-1:0] cp_desc_q;
+  reg cp_dir_q;
   reg [PSLOT_W-1:0] cp_slot_q;
   reg [CPL_REC_W-1:0] cp_rec_q;
   reg cp_ok_q;
@@ -921,41 +1014,99 @@ module iol_page_writer (
   wire cp_cas = cp_rec_q[SEQ_W+PFA_W];
   wire [PFA_W-1:0] cp_old = cp_rec_q[SEQ_W+:PFA_W];
   wire [SEQ_W-1:0] cp_seq = cp_rec_q[SEQ_W-1:0];
-  wire [PFA_W-1:0] cp_pfa = {dpfa_q[cq_desc][PFA_W-1:FRAME_IDX_W], cp_slot_q};
-  wire cp_last = {1'b0, cp_slot_q} == dused_q[cq_desc] - 1'b1;
+  wire [PFA_W-1:0] cp_pfa = {dpfa_q[cp_desc_q][PFA_W-1:FRAME_IDX_W], cp_slot_q};
+  wire cp_last = (cp_pass_q == PASS_JOB) || ({1'b0, cp_slot_q} == dused_q[cp_desc_q] - 1'b1);
   wire cp_map_ready;
   wire cp_rsp_valid = map_pgw_rsp_valid && map_pgw_rsp_tag[TAG_W-1];
+  wire cp_dir_frame = cp_dir_q && cp_owns_way;
+  wire cp_end = ((cp_state_q == CP_NEXT) && cp_last) || (cp_state_q == CP_EMPTY);
+  wire [CPL_REC_W-1:0] drop_rec = {
+    drop_entry[DROP_W-1-:LFN_W + WAY_W], drop_entry[1:0], 1'b0, {PFA_W{1'b0}}, {SEQ_W{1'b0}}
+  };
+
+  // Page pairs to let go after pwr_stop, and released ones to report, except one
+  // that waits for a page grant. An offer held across the stop may still be taken,
+  // so its page pair is neither let go nor reported while it is offered. A kept
+  // page pair streams its valid lines from the cache frames, so its frames keep
+  // CLEANING until its last beat has left. Released earlier, a frame could be
+  // imaged, turn clean and lose its way to a fill still in flight, and the page
+  // pair would then program the fill's data under the frame's LFN.
+  reg let_any;
+  reg [DESC_W-1:0] let_desc;
+  reg let_offered;
+  reg let_streamed;
+  always @(*) begin
+    let_any  = 1'b0;
+    let_desc = {DESC_W{1'b0}};
+    for (d = NUM_DESC - 1; d >= 0; d = d - 1) begin
+      let_offered = prog_hold_q && (prog_hold_desc_q == d[DESC_W-1:0]);
+      let_streamed = (dstate_q[d] == D_PROG) && pulled_q[d] &&
+          !(streaming_q && (stream_desc_q == d[DESC_W-1:0]));
+      if (pwr_stop && !((al_state_q != AL_IDLE) && (al_desc_q == d[DESC_W-1:0])) &&
+          (((let_streamed || (pending_program(dstate_q[d]) && !let_offered)) && !dlet_q[d]) ||
+           (pending_program(dstate_q[d]) && !ddrop_q[d] && (ddone_q[d] == dused_q[d]) &&
+            !let_offered))) begin
+        let_any  = 1'b1;
+        let_desc = d[DESC_W-1:0];
+      end
+    end
+  end
+
+  wire start_programmed = (cp_state_q == CP_IDLE) && cq_valid;
+  wire start_let = (cp_state_q == CP_IDLE) && !cq_valid && let_any;
+  wire start_job = (cp_state_q == CP_IDLE) && !cq_valid && !let_any && drop_valid;
+  assign drop_pop = start_job;
 
   always @(*) begin
     cp_rd_en   = cp_state_q == CP_READ;
-    cp_rd_addr = {cq_desc, cp_slot_q};
+    cp_rd_addr = {cp_desc_q, cp_slot_q};
   end
 
-  assign cq_pop = (cp_state_q == CP_NEXT) && cp_last;
+  assign cq_pop = cp_end && (cp_pass_q == PASS_PROGRAMMED);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cp_state_q <= CP_IDLE;
+      cp_pass_q <= PASS_PROGRAMMED;
+      cp_desc_q <= {DESC_W{1'b0}};
+      cp_dir_q <= 1'b0;
       cp_slot_q <= {PSLOT_W{1'b0}};
       cp_ok_q <= 1'b0;
     end else begin
       case (cp_state_q)
         CP_IDLE: begin
-          if (cq_valid) begin
+          cp_slot_q <= {PSLOT_W{1'b0}};
+          cp_ok_q   <= 1'b0;
+          if (start_programmed) begin
             cp_state_q <= CP_READ;
-            cp_slot_q  <= {PSLOT_W{1'b0}};
+            cp_pass_q  <= PASS_PROGRAMMED;
+            cp_desc_q  <= cq_desc;
+            cp_dir_q   <= !dlet_q[cq_desc];
+          end else if (start_let) begin
+            cp_state_q <= (dused_q[let_desc] == {SLOT_COUNT_W{1'b0}}) ? CP_EMPTY : CP_READ;
+            cp_pass_q  <= dlet_q[let_desc] ? PASS_RELEASE : PASS_KEEP;
+            cp_desc_q  <= let_desc;
+            cp_dir_q   <= !dlet_q[let_desc];
+          end else if (start_job) begin
+            cp_state_q <= CP_MAP;
+            cp_pass_q  <= PASS_JOB;
+            cp_dir_q   <= 1'b1;
           end
         end
         CP_READ: cp_state_q <= CP_MAP;
         CP_MAP: begin
-          if (cp_map_ready) begin
-            cp_state_q <= CP_MAP_WAIT;
+          if (cp_pass_q == PASS_PROGRAMMED) begin
+            if (cp_map_ready) begin
+              cp_state_q <= CP_MAP_WAIT;
+            end
+          end else if (!cp_rec_valid_q) begin
+            cp_state_q <= cp_dir_frame ? CP_DIR : CP_NEXT;
           end
         end
         CP_MAP_WAIT: begin
           if (cp_rsp_valid) begin
             cp_ok_q <= !cp_cas || map_pgw_rsp_ok;
-            cp_state_q <= cp_owns_way ? CP_DIR : CP_NEXT;
+            cp_state_q <= cp_dir_frame ? CP_DIR : CP_NEXT;
           end
         end
         CP_DIR: begin
@@ -989,13 +1140,15 @@ module iol_page_writer (
   always @(posedge clk) begin
     if (cp_rec_valid_q) begin
       cp_rec_q <= cp_rec;
+    end else if (start_job) begin
+      cp_rec_q <= drop_rec;
     end
   end
 
   // Mapping port: completion updates, then frame engine lookups. A lookup carries
   // no old address or sequence, so that its offer stays stable while the
   // completion path loads its next record.
-  wire cp_map_want = (cp_state_q == CP_MAP) && !cp_rec_valid_q;
+  wire cp_map_want = (cp_state_q == CP_MAP) && !cp_rec_valid_q && (cp_pass_q == PASS_PROGRAMMED);
   localparam MAPQ_W = MOP_W + LFN_W + 2 * PFA_W + SEQ_W + TAG_W;
   wire mapq_in_ready;
   reg mapq_hold_q;
@@ -1033,20 +1186,22 @@ module iol_page_writer (
   assign cp_map_ready = mapq_pick_cp && mapq_in_ready;
   assign fm_map_ready = !mapq_pick_cp && mapq_in_ready;
 
-  // Clean done, keeping the dirty lines when a relocation lost its race
+  // Clean done, keeping the dirty lines when a relocation lost its race or the frame
+  // is let go after pwr_stop
   assign pgw_dop_valid = cp_state_q == CP_DIR;
   assign pgw_dop_code = DOP_CLEAN_DONE;
   assign pgw_dop_lfn = cp_lfn;
   assign pgw_dop_way = cp_way;
   assign pgw_dop_mask = {LINE_MASK_W{1'b0}};
   assign pgw_dop_mask2 = {LINE_MASK_W{1'b0}};
-  assign pgw_dop_flags = cp_ok_q ? {DFLAG_W{1'b0}} :
+  assign pgw_dop_flags = (cp_ok_q && (cp_pass_q == PASS_PROGRAMMED)) ? {DFLAG_W{1'b0}} :
       ({{(DFLAG_W - 1) {1'b0}}, 1'b1} << DFLAG_KEEP_DIRTY);
 
   // Report each finished frame to its source. A relocation that owns no way
   // finishes with its mapping answer, because the collector unpins the way itself.
-  wire cp_done = ((cp_state_q == CP_DIR_WAIT) && dir_pgw_rsp_valid) ||
-      ((cp_state_q == CP_NEXT) && !cp_owns_way);
+  // A pass that only lets go of frames reports nothing.
+  wire cp_done = (cp_pass_q != PASS_KEEP) && (((cp_state_q == CP_DIR_WAIT) && dir_pgw_rsp_valid) ||
+      ((cp_state_q == CP_NEXT) && !cp_dir_frame));
   assign pgw_evc_done_valid = cp_done && !cp_gc;
   assign pgw_evc_done_lfn = cp_lfn;
   assign pgw_evc_done_ok = cp_ok_q;
@@ -1064,6 +1219,8 @@ module iol_page_writer (
         ddone_q[d]   <= {SLOT_COUNT_W{1'b0}};
         dfill_q[d]   <= {SLOT_COUNT_W{1'b0}};
       end
+      dlet_q <= {NUM_DESC{1'b0}};
+      ddrop_q <= {NUM_DESC{1'b0}};
       host_open_q <= 1'b0;
       host_desc_q <= {DESC_W{1'b0}};
       gc_open_q <= 1'b0;
@@ -1091,6 +1248,8 @@ module iol_page_writer (
         dused_q[al_desc_q] <= {SLOT_COUNT_W{1'b0}};
         ddone_q[al_desc_q] <= {SLOT_COUNT_W{1'b0}};
         dseq_q[al_desc_q] <= seq_q;
+        dlet_q[al_desc_q] <= 1'b0;
+        ddrop_q[al_desc_q] <= 1'b0;
         if (!pwr_seq_valid) begin
           seq_q <= seq_q + 1'b1;
         end
@@ -1145,10 +1304,10 @@ module iol_page_writer (
         dfill_q[close_desc] <= dfill_q[close_desc] + 1'b1;
       end
 
-      // Program once every frame is staged
+      // Program once every frame is staged, or free a released page pair
       for (d = 0; d < NUM_DESC; d = d + 1) begin
         if (dstate_q[d] == D_WAIT && ddone_q[d] == dused_q[d]) begin
-          dstate_q[d] <= D_PROG_Q;
+          dstate_q[d] <= ddrop_q[d] ? D_FREE : D_PROG_Q;
         end
       end
       if (prog_issue) begin
@@ -1161,6 +1320,20 @@ module iol_page_writer (
       end
       if (cq_pop) begin
         dstate_q[cq_desc] <= D_FREE;
+      end
+
+      // Let go of page pairs after pwr_stop. A released pair waits for its staging
+      // jobs to end before it is freed.
+      if (start_let) begin
+        dlet_q[let_desc] <= 1'b1;
+      end
+      if (cp_end && (cp_pass_q == PASS_RELEASE)) begin
+        dstate_q[cp_desc_q] <= D_WAIT;
+        ddrop_q[cp_desc_q]  <= 1'b1;
+      end
+      if (pwr_stop) begin
+        host_open_q <= 1'b0;
+        gc_open_q   <= 1'b0;
       end
     end
   end
@@ -1204,7 +1377,7 @@ module iol_page_writer (
   wire unused_pgw = &{1'b0, dir_pgw_rsp_code, dir_pgw_rsp_way, dir_pgw_rsp_lfn, dir_pgw_rsp_vmask,
       dir_pgw_rsp_dmask, dir_pgw_rsp_flags, evc_job_src_valid, evc_job_src_pfa,
       evc_job_seq_valid, evc_job_seq, evc_job_die, drm_pgw_dmr_last, drm_pgw_dmb_tag,
-      sch_pgw_pull_tag, sch_pgw_cpl_tag, cq_in_ready, cq_count, reg_base_cache, al_fail};
+      sch_pgw_pull_tag, sch_pgw_cpl_tag, cq_in_ready, cq_count, reg_base_cache, al_fail, drop_count};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
