@@ -729,6 +729,24 @@ module iol_top (
   // open the host port once the tables are ready and recovery has finished
   assign hst_open = map_ready & blk_ready & pwr_open & ~pwr_stop;
 
+  // Stop host line operations at pwr_stop, except one already offered. A write that
+  // reached the directory later could take the way of a frame the drain has already
+  // imaged and be acknowledged, and the image would then hold more frames of a set
+  // than the set has ways for the reload.
+  reg hst_dop_held_q;
+  wire hst_dop_pass = ~pwr_stop | hst_dop_held_q;
+  wire hst_dop_valid_dir = hst_dop_valid & hst_dop_pass;
+  wire hst_dop_ready_dir;
+  assign hst_dop_ready = hst_dop_ready_dir & hst_dop_pass;
+
+  always @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      hst_dop_held_q <= 1'b0;
+    end else begin
+      hst_dop_held_q <= hst_dop_valid_dir & ~hst_dop_ready_dir;
+    end
+  end
+
   // garbage collector and power-loss unit requests, not built yet
 
   // Interrupt, counter and latency sources
@@ -1034,8 +1052,8 @@ module iol_top (
   ) u_dir (
       .clk(clk),
       .rst_n(core_rst_n),
-      .hst_dop_valid(hst_dop_valid),
-      .hst_dop_ready(hst_dop_ready),
+      .hst_dop_valid(hst_dop_valid_dir),
+      .hst_dop_ready(hst_dop_ready_dir),
       .hst_dop_write(hst_dop_write),
       .hst_dop_lfn(hst_dop_lfn),
       .hst_dop_line(hst_dop_line),
