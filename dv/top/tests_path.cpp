@@ -307,12 +307,17 @@ void test_program_rate(Env& env) {
   };
   std::vector<Stream> streams(env.config.nand.channels);
   std::vector<uint64_t> to_first, stream_time;
+  uint64_t first_command = 0, last_beat = 0;
   env.monitors.push_back([&](uint64_t now) {
     for (size_t c = 0; c < env.pins.nand.size(); ++c) {
       const NandBus& bus = env.pins.nand[c];
       Stream& s = streams[c];
-      if (bus.cmd_valid && bus.cmd_ready && (bus.cmd_data & 0xf) == uint64_t(kNandProgram)) s.commands.push_back(now);
+      if (bus.cmd_valid && bus.cmd_ready && (bus.cmd_data & 0xf) == uint64_t(kNandProgram)) {
+        if (first_command == 0) first_command = now;
+        s.commands.push_back(now);
+      }
       if (!(bus.wr_tvalid && bus.wr_tready) || s.commands.empty()) continue;
+      last_beat = now;
       if (s.beats == 0) {
         s.first = now;
         to_first.push_back(now - s.commands.front());
@@ -338,6 +343,14 @@ void test_program_rate(Env& env) {
   };
   report("program command to first data beat", to_first);
   uint64_t worst = report("first to last data beat of a page pair", stream_time);
+
+  // Report the program rate over the whole flush, which one program per die bounds
+  if (!stream_time.empty() && last_beat > first_command) {
+    uint64_t span = last_beat + 1 - first_command;
+    std::printf("program rate: %zu page pairs from the first command to the last data beat in %llu cycles, "
+                "%.2f page pairs per tPROG\n", stream_time.size(), (unsigned long long)span,
+                double(stream_time.size()) * double(timing_set(env.config.ci_timing).t_program) / double(span));
+  }
   env.check(stream_time.size() >= size_t(frames / kFramesPerPair),
             strf("%zu page pairs programmed for %d frames", stream_time.size(), frames));
 
