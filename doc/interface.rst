@@ -326,13 +326,21 @@ at or below the largest line budget given under Registers.
 
 After the following reset and recovery, every byte returns the value of the
 latest acknowledged write. A write that was accepted but not acknowledged
-leaves each of its lines either entirely old or entirely new.
+leaves each of its lines either entirely old or entirely new. A write whose
+lines had all reached the cache when ``power_fail`` was seen may still be
+acknowledged during the drain. Any other write is dropped and gets no
+response.
 
-Cleaning that is in flight when ``power_fail`` rises is finished ahead of the
-image, so a drain that starts while the page writer holds many staged page
-pairs can take longer than the bound allows. This is a known issue of this
-release (README, Known issues), and so is the case of a frame written again
-while its page pair was being programmed.
+Cleaning that is in flight when ``power_fail`` rises is cut short. A page pair
+whose program command had been queued for its die before ``power_fail`` was
+seen is programmed, and every other page pair of cleaning or collection is
+abandoned. Every dirty frame is imaged, including a frame whose page pair is
+programmed, and the image carries a larger sequence number than any such page
+pair, so recovery takes the image. A page pair that fails its program during
+the drain is not programmed again. Its frames are in the image or still at
+their old home. The bound counts one ``tPROG`` for the program that each array
+may hold when ``power_fail`` rises, one for every 128 image frames and one for
+the commit record.
 
 If ``power_fail`` rises after a reset but before the host port has opened,
 recovery stops and ``drain_done`` rises within a few cycles. NAND is left as
@@ -470,6 +478,12 @@ Status
   the last finished operation.
 
 Host-class packets are sent ahead of background packets at packet boundaries.
+
+The bridge sends a die its next program command only after the die has
+completed its previous program, so no die holds a cache program in normal
+operation. Once ``power_fail`` has been seen, the drain's programs may be sent
+as cache programs behind the program in the array, so that the image stream
+starts at once.
 
 Timings are harness parameters. The CI values are ``tR`` 2,000,
 ``tPROG`` 12,000, ``tBERS`` 40,000 and ``tSUS`` 400 cycles.

@@ -351,11 +351,34 @@ staging slot. The host stream may hold at most 12 of them, so the GC and
 system streams always find one. A descriptor is opened only after the block
 manager has granted its destination page, so staging is never held by a page
 pair that has nowhere to go. Frames fill the open descriptor's eight slots in
-arrival order. A descriptor is closed when it is full, after 2,048 cycles in
-which no job waited for it, or at once after ``pwr_stop`` when no job waits
-for it, and its unused slots are then programmed as empty slots. Jobs that the
-evictor or the collector picked before ``pwr_stop`` are still taken and
-programmed, because the drain waits for every frame that is ``CLEANING``.
+arrival order. A descriptor is closed when it is full or after 2,048 cycles
+in which no job waited for it, and its unused slots are then programmed as
+empty slots.
+
+A page pair is offered to the scheduler only while no other page pair of the
+page writer on its die is commanded and unfinished, and only once the page
+pair commanded before it has streamed its last beat. The page pair to be
+commanded next is prefetched meanwhile, so that its first frame is ready when
+the pull comes. At ``pwr_stop`` the kept page pairs are therefore the ones in
+the arrays and at most one that still needs the data path.
+
+After ``pwr_stop`` no page is requested and no page pair is offered, except an
+offer already on the interface, which is held until the scheduler takes it.
+Every page pair that the scheduler has taken is kept. Every other page pair is
+released. Its frames get ``DOP_CLEAN_DONE`` with ``DFLAG_KEEP_DIRTY`` at once,
+so they lose ``CLEANING`` and keep their dirty lines, and once its staging jobs
+have ended its frames are reported done with ``ok`` low and the descriptor is
+freed. Jobs that arrive after ``pwr_stop`` are released the same way without a
+descriptor. A kept page pair lets go of its frames in the same way only after
+its last beat has left, because its valid lines are read from the cache frames
+while it streams. Released earlier, a frame could be imaged by the drain, turn
+clean and be replaced by a fill still in flight, and the page pair would then
+program the fill's data under the frame's LFN. A kept page pair that completes
+updates the mapping and reports its frames done with no directory operation. A
+kept page pair whose program fails is released and not programmed again, so
+``drain_done`` never waits for a new page. Pages of a block stay programmed in
+order with no gap, because the page pairs of one die are commanded in grant
+order and only page pairs behind the last commanded one are released.
 
 Page allocations are served one at a time. A GC page pair that must be
 reprogrammed goes first, then a new GC page pair, then a host page pair that
@@ -859,10 +882,19 @@ The drain starts when ``pwr_stop`` rises after the last reload has finished.
 The sweep walks the directory with ``DOP_FLUSH_SCAN`` one set per cycle, a set
 again after every frame it yields, and the whole pass again while any set
 declined. A set declines while its dirty ways are being filled or cleaned, so
-the drain waits for fills and cleanings in flight to end. A pending partial
-write (a dirty bit on an invalid line) is therefore never imaged. Its fill
-completes first and turns it into a valid dirty line. Each picked frame is
+the drain waits for fills in flight to end. Cleaning ends at once, because the
+page writer lets go of every frame at ``pwr_stop`` (a kept page pair after its
+last beat), so every dirty frame is imaged whether it was being cleaned or
+not. A pending partial write (a dirty bit on an invalid line) is never imaged.
+Its fill completes first and turns it into a valid dirty line. Each picked frame is
 answered with ``DOP_CLEAN_DONE`` once all of its line reads are issued.
+
+The top level stops the host's line operations at ``pwr_stop``, apart from
+one already offered to the directory. An imaged frame is clean and can be
+replaced, and a write that reached the directory later could take its way,
+dirty a new frame and be acknowledged. The image would then hold more frames
+of that set than the set has ways, and the reload would drop the excess. A
+write stopped this way is never acknowledged.
 
 Only the dirty lines are read from the cache, in runs of up to eight lines for
 a whole frame and one line at a time for a packed one.
@@ -886,7 +918,9 @@ poison map entry read first, and the poison bits of its carried beats move with
 the lines to the poison mask in spare beat 1.
 
 Every image frame of one drain carries sequence number ``S``, the page
-writer's next free number when the drain starts. The buffers are written
+writer's next free number when the drain starts. A page pair that opens after
+``pwr_stop`` is released and never programmed, so every page pair that the
+page writer keeps has a smaller number and recovery prefers the image. The buffers are written
 twice, once for a CRC pass and once for the program stream, so that both run at
 one beat per cycle. A page pair is allocated on ``STREAM_DRAIN`` on
 the next die in turn. Its program command is issued once its first frame is
@@ -897,8 +931,9 @@ is sent, so that a drain stream never holds the program path while the sweep
 waits for another unit. An empty slot has LFN field FFFF_FFFFh and sequence
 number 0.
 
-Page pairs of cleaning that were staged before ``pwr_stop`` stream and
-program ahead of the image's page pairs on the same die.
+A page pair of cleaning or collection that the page writer keeps at
+``pwr_stop`` programs ahead of the image's page pairs on its die, and the
+image's first page pair on that die is queued behind it as a cache program.
 
 When the sweep is over and every image page pair is sent, the drain waits for
 ``pwr_img_tail_done`` and programs the commit record: slot 0 with page type 06h,
@@ -1042,12 +1077,19 @@ is answered, so that the data streams at once. The data follows once the
 channel has taken the command, so program data on each channel follows command
 order.
 
-A die may hold a second program behind the one in its array (cache program),
-so the page transfer of the next program overlaps the current one. The
-program command carries no stream or priority class (the page writer's tag
-holds only its descriptor), so programs of one die leave in the order they
-reached the scheduler, and a host-stream program cannot go ahead of a
-GC-stream program of the same die.
+A die is sent its next program only after its previous program has
+completed, although the channel would take the next one as a cache program.
+A second program queued in a die at ``power_fail`` would add a whole ``tPROG``
+to the drain, which the drain bound does not allow. After ``pwr_stop`` the
+drain's programs may again be queued behind the program in the array, because
+the bound counts that program once and expects the image stream to start at
+once. The page transfer of the next program therefore no longer overlaps the
+current program of the same die, and a die programs one page pair every
+``tPROG`` plus one transfer (``top_program_rate`` reports the rate). The
+checker asserts the rule until ``pwr_stop``. The program command carries no
+stream or priority class (the page writer's tag holds only its descriptor), so
+programs of one die leave in the order they reached the scheduler, and a
+host-stream program cannot go ahead of a GC-stream program of the same die.
 
 The first run of a program is counted from the cycle after the channel takes
 its command, so that it includes the transfer of the page data. A host read
