@@ -270,24 +270,31 @@ die, programs at power failure) added DR-18 to DR-22.
        programmed again once the page writer takes no new work.
      - high
      - At ``pwr_stop`` the page writer lets go of every frame it cleans, keeping
-       its dirty bits, so that the drain images every dirty frame, and a kept
-       page pair whose program fails during the drain is dropped. This page
-       writer change was built and withdrawn before release, because with it
-       ``top_power_fail`` read one acknowledged line as zero after recovery and
-       the cause was not found. The released page writer is the earlier one,
-       and the finding stays open.
-     - ``top_dr21_redirty_cleaning`` (known issue: drains above the bound, and
-       no ``drain_done`` when a kept page pair fails)
+       its dirty bits (a kept page pair only after its last beat, because it
+       streams from the cache frames), so that the drain images every dirty
+       frame with a sequence number above every kept page pair, and a kept page
+       pair whose program fails during the drain is released. The line that an
+       earlier build of this change lost in ``top_power_fail`` came from host
+       writes that reached the directory during the drain, took the ways of
+       imaged frames and were acknowledged, so the image held more frames of a
+       set than it has ways. The top level now stops host line operations at
+       ``pwr_stop``.
+     - ``top_dr21_redirty_cleaning`` (``make test-long``, passes, drains of
+       7,807 to 9,453 cycles against 9,800 at D = 256, fast timings; no kept
+       page pair started during a drain, so its failure case was not reached
+       at the top level; ``pgw_seed1`` in ``make test`` fails one kept page
+       pair after its stop and checks its release),
+       ``top_power_fail`` (``make test``, passes, drain 19,429 cycles against
+       45,800)
    * - DR-22
      - GC is busy and every die has a program in its array and a second GC page
        pair queued by cache program. At D = 256 the drain needs 16 + 16 + 32 + 1
        programs, five rounds of ``tPROG`` (60,000 cycles) against 53,000. Queued
        page pairs also delay the image's DRAM reads.
      - high
-     - A die holds at most one unfinished program (no cache program), and at
-       ``pwr_stop`` every page pair whose command has not reached the
-       scheduler is released. Both were built and withdrawn before release:
-       the scheduler rule alone, with the earlier page writer, made
-       ``top_drain_256`` take 59,654 cycles against 53,000, and the page
-       writer change lost a line (DR-21). The finding stays open.
+     - A die holds at most one unfinished program until ``pwr_stop``, after
+       which the drain's programs may queue behind the one in the array, and
+       at ``pwr_stop`` every page pair whose command has not reached the
+       scheduler is released. ``top_drain_256`` (``make test``) drains in
+       47,309 cycles against 53,000 with both changes.
      - ``top_dr22_drain_gc_busy`` does not reach its case (known issue)
