@@ -95,13 +95,20 @@ when their bursts were accepted in the same cycle, and the ordering rules leave
 such a pair unordered, so neither checks the other.
 
 A read line that is not blocked goes straight to the directory when no older
-read line waits for a pick. Otherwise it waits in the table, and the pick stage
+read line waits for a pick. The operation register loads every new read line
+that could go straight, and the hazard check gates only its valid bit, so the
+line address comparison stays off the register's enables. A line loaded while
+blocked is marked issued until its write completes, and then it is picked like
+any other waiting line. Otherwise it waits in the table, and the pick stage
 does not yield to it, so that a younger read never takes the die's read slot
 ahead of an older miss. Other lines are picked round robin, reads and writes in turn. A refused operation is flagged in
 its entry. Because both buffers are allocated in circular order, the oldest
 flagged entry of a kind is the first one at or after the allocation pointer,
-and a priority pick from that pointer finds it. The pick is made a cycle
-before the retry. A refusal of the previous cycle is held in a register of
+and a priority pick from that pointer finds it. The age mask of that pick is
+registered, so it lags the pointer by a cycle. This only ranks the lines of the
+previous cycle's allocation as the oldest, and those cannot be refused yet,
+because a refusal returns at least four cycles after its line was allocated.
+The pick is made a cycle before the retry. A refusal of the previous cycle is held in a register of
 its own and compared with that pick by age, so that a late refusal of an older
 entry is not passed over and the directory response stays off the priority
 pick. A picked line

@@ -179,10 +179,11 @@ module iol_host_table (
     end
   end
 
-  wire r_tail_cpl = (cpl0 && (rsp_widx == r_tail_idx)) || (cpl1 && (drm_hwr_tag == r_tail_idx));
-  wire w_tail_cpl = (cpl0 && (rsp_widx == w_tail_idx)) || (cpl1 && (drm_hwr_tag == w_tail_idx));
-  wire r_lop_blocked = (|r_tail_match) && !r_tail_cpl;
-  wire w_lop_blocked = (|w_tail_match) && !w_tail_cpl;
+  // Decode the completions, so that a tail match needs no encoded index
+  wire [WLINES-1:0] cpl_lines = ({WLINES{cpl0}} & ({{(WLINES - 1) {1'b0}}, 1'b1} << rsp_widx)) |
+      ({WLINES{cpl1}} & ({{(WLINES - 1) {1'b0}}, 1'b1} << drm_hwr_tag));
+  wire r_lop_blocked = |(r_tail_match & ~cpl_lines);
+  wire w_lop_blocked = |(w_tail_match & ~cpl_lines);
   wire [WTAG_W-1:0] lop_widx = hst_wlop_buf;
   wire lop_read = hst_rlop_valid;
   wire lop_write = hst_wlop_valid;
@@ -257,21 +258,29 @@ module iol_host_table (
   endfunction
 
   // Oldest refused operation of each kind, counted from the allocation pointer
-  reg [RLINES-1:0] r_age_mask;
-  reg [WLINES-1:0] w_age_mask;
+  // Register the age masks, so that the pointer reaches only the compares. A mask a cycle old
+  // ranks the lines of the last cycle's allocation as the oldest, which is harmless because a
+  // refusal comes back at least four cycles after its line was allocated.
+  reg [RLINES-1:0] r_age_mask_q;
+  reg [WLINES-1:0] w_age_mask_q;
 
-  always @(*) begin
-    for (i = 0; i < RLINES; i = i + 1) begin
-      r_age_mask[i] = (i[RTAG_W-1:0] >= hst_ralloc_ptr);
-    end
-    for (i = 0; i < WLINES; i = i + 1) begin
-      w_age_mask[i] = (i[WTAG_W-1:0] >= hst_walloc_ptr);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_age_mask_q <= {RLINES{1'b1}};
+      w_age_mask_q <= {WLINES{1'b1}};
+    end else begin
+      for (i = 0; i < RLINES; i = i + 1) begin
+        r_age_mask_q[i] <= (i[RTAG_W-1:0] >= hst_ralloc_ptr);
+      end
+      for (i = 0; i < WLINES; i = i + 1) begin
+        w_age_mask_q[i] <= (i[WTAG_W-1:0] >= hst_walloc_ptr);
+      end
     end
   end
 
   // Oldest flagged entry of each kind
-  wire [RLINES-1:0] r_old_req = r_refused_q & r_age_mask;
-  wire [WLINES-1:0] w_old_req = w_refused_q & w_age_mask;
+  wire [RLINES-1:0] r_old_req = r_refused_q & r_age_mask_q;
+  wire [WLINES-1:0] w_old_req = w_refused_q & w_age_mask_q;
   wire [RLINES-1:0] r_retry_req = (|r_old_req) ? r_old_req : r_refused_q;
   wire [WLINES-1:0] w_retry_req = (|w_old_req) ? w_old_req : w_refused_q;
   wire [RLINES-1:0] r_retry_grant = r_retry_req & (~r_retry_req + {{(RLINES - 1) {1'b0}}, 1'b1});
@@ -279,8 +288,8 @@ module iol_host_table (
 
   // The oldest refused entry of each kind is picked a cycle ahead of its retry, so that the
   // priority pick stays off the pick stage. The pick stays right while the allocation pointer
-  // moves on by one, because a line allocated a cycle ago cannot be refused yet, and a retried
-  // entry drops out of the pick long before the retry gap ends.
+  // moves on by two, because a line allocated two cycles ago cannot be refused yet, and a
+  // retried entry drops out of the pick long before the retry gap ends.
   reg [RTAG_W-1:0] r_retry_idx_q;
   reg [WTAG_W-1:0] w_retry_idx_q;
   reg r_retry_valid_q;
@@ -315,7 +324,10 @@ module iol_host_table (
   wire pick_yield = lop_read && !pick_held_q && !pick_retry_q && !r_any;
   // A new read goes straight only while no older read waits for a pick, so that reads reach
   // the directory in acceptance order and a younger miss cannot take a die's read slot first.
-  wire fast_go = lop_read && !r_lop_blocked && dop_free && !pick_first && !r_any;
+  // The hazard check gates only the valid bit and the entry's blocked flag. The operation
+  // register loads every new read that may go straight, to keep the compare off its enables.
+  wire fast_load = lop_read && dop_free && !pick_first && !r_any;
+  wire fast_go = fast_load && !r_lop_blocked;
   wire pick_go = pick_valid_q && dop_free && !pick_yield;
   wire pick_free = !pick_valid_q || pick_go;
 
@@ -460,7 +472,7 @@ module iol_host_table (
   end
 
   always @(posedge clk) begin
-    if (fast_go) begin
+    if (fast_load) begin
       dop_write_q <= 1'b0;
       dop_addr_q  <= hst_rlop_addr;
       dop_tag_q   <= {1'b0, hst_rlop_buf};
@@ -498,7 +510,7 @@ module iol_host_table (
           r_valid_q[i]   <= 1'b1;
           r_blocked_q[i] <= r_lop_blocked;
           r_wait_q[i]    <= r_tail_idx;
-          r_issued_q[i]  <= fast_go;
+          r_issued_q[i]  <= fast_load;
           r_has_dep_q[i] <= 1'b0;
           r_refused_q[i] <= 1'b0;
         end else begin
@@ -510,8 +522,10 @@ module iol_host_table (
           if (hst_rdone_valid && (hst_rdone_idx == i[RTAG_W-1:0])) begin
             r_valid_q[i] <= 1'b0;
           end
-          if ((cpl0 && (r_wait_q[i] == rsp_widx)) || (cpl1 && (r_wait_q[i] == drm_hwr_tag))) begin
+          // A line loaded as it was blocked counts as issued until its write completes
+          if (r_blocked_q[i] && cpl_lines[r_wait_q[i]]) begin
             r_blocked_q[i] <= 1'b0;
+            r_issued_q[i]  <= 1'b0;
           end
           if (take_read && r_grant[i]) begin
             r_issued_q[i] <= 1'b1;
