@@ -308,6 +308,14 @@ oldest waiting entry, so an older entry that starts to wait late costs one
 idle cycle and keeps its turn. A new entry therefore reaches each of the two
 ports one cycle later than it would without the pick register.
 
+Lookups answer out of order, because a lookup that hits the mapping cache
+overtakes one that reads its line from DRAM. An entry therefore holds its NAND
+read while an older entry is still looking up its address, so that a younger
+read never takes a die ahead of an older one and costs it a whole tR. The hold
+is registered and clears one cycle after the older entry's answer, which still
+lets the older entry go first. It delays an entry at most until the older
+lookup answers, and that lookup started earlier than its own.
+
 A read-around takes no entry: it looks up L2P, reads the frame and sends only
 the requested line to the host on ``mis_hrd`` (two beats). ``mis_hrd_err`` is
 set on both beats of an uncorrectable packet, a failed CRC or a read that ran
@@ -316,11 +324,16 @@ Read-arounds count their stale tries like entries.
 
 The receiver owns a frame buffer from the packet's first beat until the fill
 engine has issued its last write, not until the close, so a second packet can
-stream while the first fill waits for its completions. The unit testbench
+stream while the first fill waits for its completions. The fill engine writes
+one beat per cycle. Its write data queue holds eight beats, which covers the
+time from a line's request to the DRAM port taking its first data beat. With
+four beats a fill took about 256 cycles, both frame buffers stayed busy, and
+the packets of a burst of misses reached the unit once every 257 cycles
+instead of every 135. The unit testbench
 measures the time from the packet's last beat to the ``DOP_FILL_CLOSE``
 response with the DRAM stand-in accepting every beat and completing writes
 within 60 cycles, and fails a fill that takes more than 150 cycles. The worst
-case over the three listed seeds is 87 cycles (``make test
+case over the three listed seeds is 101 cycles (``make test
 TESTS="miss_e8_s1 miss_e8_s2 miss_e32_rel"``). Under the random phases, where
 the stand-in DRAM accepts as few as 30 % of the beats, fills take longer.
 

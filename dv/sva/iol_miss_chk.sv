@@ -97,6 +97,7 @@ module iol_miss_chk #(
     input logic [        MISS_ENTRIES-1:0] nrd_oldest,
     input logic [        MISS_ENTRIES-1:0] lookup_pick_q,
     input logic [        MISS_ENTRIES-1:0] nrd_pick_q,
+    input logic [        MISS_ENTRIES-1:0] ent_nrd_held_q,
     input logic                            lookup_take,
     input logic                            nrd_take_ent
 
@@ -149,6 +150,11 @@ module iol_miss_chk #(
       lookup_take |-> lookup_pick_q == lookup_oldest);
   a_nrd_pick_oldest :
   assert property (@(posedge clk) disable iff (!rst_n) nrd_take_ent |-> nrd_pick_q == nrd_oldest);
+
+  // An entry held behind an older lookup sends no NAND read
+  a_nrd_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      nrd_take_ent |-> (nrd_pick_q & ent_nrd_held_q) == '0);
 
   a_dmq_held :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -425,6 +425,7 @@ module iol_miss (
   reg  [MISS_ENTRIES-1:0] ent_lookup_vec;
   reg  [MISS_ENTRIES-1:0] ent_release_vec;
   reg  [MISS_ENTRIES-1:0] ent_nrd_vec;
+  reg  [MISS_ENTRIES-1:0] ent_finding_vec;
   reg  [MISS_ENTRIES-1:0] ent_job_vec;
   reg  [MISS_ENTRIES-1:0] lookup_oldest;
   reg  [MISS_ENTRIES-1:0] nrd_oldest;
@@ -433,13 +434,30 @@ module iol_miss (
   wire [MISS_ENTRIES-1:0] release_grant;
   wire [MISS_ENTRIES-1:0] job_grant;
 
+  // Hold an entry's NAND read while an older entry still looks up its address
+  // Lookups answer out of order, and a younger entry that reached its die first would cost
+  // the older one a whole tR. The hold is registered, so it clears a cycle after the older
+  // entry's answer, which still lets that entry go first.
+  reg [MISS_ENTRIES-1:0] ent_nrd_held_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_nrd_held_q <= {MISS_ENTRIES{1'b0}};
+    end else begin
+      for (e = 0; e < MISS_ENTRIES; e = e + 1) begin
+        ent_nrd_held_q[e] <= |(ent_finding_vec & ent_older_q[e]);
+      end
+    end
+  end
+
   always @(*) begin
     for (e = 0; e < MISS_ENTRIES; e = e + 1) begin
+      ent_finding_vec[e] = ent_state_q[e] == ES_LOOKUP || ent_state_q[e] == ES_LOOKUP_WAIT;
       ent_lookup_vec[e] = ent_state_q[e] == ES_LOOKUP && !ent_release_q[e];
       ent_release_vec[e] = ent_state_q[e] == ES_RELEASE || ent_state_q[e] == ES_STALE ||
           ent_release_q[e];
       ent_map_vec[e] = ent_lookup_vec[e] || ent_release_vec[e];
-      ent_nrd_vec[e] = ent_state_q[e] == ES_READ;
+      ent_nrd_vec[e] = ent_state_q[e] == ES_READ && !ent_nrd_held_q[e];
       ent_job_vec[e] = ent_state_q[e] == ES_JOB;
     end
   end

@@ -120,9 +120,11 @@ module iol_miss_fill (
 
   // Output queues
   localparam DMQ_DEPTH = 4;
-  localparam DMW_DEPTH = 4;
+  // Eight beats cover the time from a line's request to its first data beat at the DRAM port,
+  // so that a fill writes one beat every cycle. Four beats held the fill to half of that rate.
+  localparam DMW_DEPTH = 8;
   localparam DMQ_CNT_W = 3;
-  localparam DMW_CNT_W = 3;
+  localparam DMW_CNT_W = 4;
   localparam DMQ_W = DRAM_ADDR_W + DLEN_W + TAG_W;
   localparam DMW_W = DATA_W + STRB_W + 1;
   localparam CREDIT_W = 4;
@@ -325,7 +327,7 @@ module iol_miss_fill (
   wire [LINE_W-1:0] we_line = lowest_line(we_rem_q);
   wire we_more = |we_rem_q;
   wire we_space = ({1'b0, dmq_count} + {3'b000, p1_valid_q} < DMQ_DEPTH) &&
-      ({1'b0, dmw_count} + {3'b000, p1_valid_q} < DMW_DEPTH);
+      ({1'b0, dmw_count} + {{DMW_CNT_W{1'b0}}, p1_valid_q} < DMW_DEPTH);
   wire we_need_bm = !we_beat_q && we_lmask_q[we_line];
   // Follow the packet into the frame buffer until it has ended
   wire [RX_BEAT_W-1:0] we_beat_index = {1'b0, we_line, we_beat_q};
