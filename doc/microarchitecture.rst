@@ -314,7 +314,10 @@ read while an older entry is still looking up its address, so that a younger
 read never takes a die ahead of an older one and costs it a whole tR. The hold
 is registered and clears one cycle after the older entry's answer, which still
 lets the older entry go first. It delays an entry at most until the older
-lookup answers, and that lookup started earlier than its own.
+lookup answers, and that lookup started earlier than its own. Read-arounds send
+their NAND reads oldest first and hold them behind older read-arounds in the
+same way. An entry and a read-around never hold each other, so a younger
+read-around can still reach a die ahead of an older entry, and the reverse.
 
 A read-around takes no entry: it looks up L2P, reads the frame and sends only
 the requested line to the host on ``mis_hrd`` (two beats). ``mis_hrd_err`` is

@@ -167,6 +167,8 @@ module iol_miss_around (
   reg [SLOTS-1:0] as_free_vec;
   reg [SLOTS-1:0] as_map_vec;
   reg [SLOTS-1:0] as_nrd_vec;
+  reg [SLOTS-1:0] as_finding_vec;
+  reg [SLOTS-1:0] as_nrd_held_q;
   reg [SLOTS-1:0] as_zero_vec;
   integer s;
 
@@ -175,7 +177,9 @@ module iol_miss_around (
       as_free_vec[s] = as_state_q[s] == AS_FREE;
       as_map_vec[s]  = as_state_q[s] == AS_LOOKUP || as_state_q[s] == AS_RELEASE ||
           as_state_q[s] == AS_RELOOK;
-      as_nrd_vec[s] = as_state_q[s] == AS_READ;
+      as_finding_vec[s] = as_state_q[s] == AS_LOOKUP || as_state_q[s] == AS_LOOKUP_WAIT ||
+          as_state_q[s] == AS_RELOOK;
+      as_nrd_vec[s] = as_state_q[s] == AS_READ && !as_nrd_held_q[s];
       as_zero_vec[s] = as_state_q[s] == AS_ZERO;
     end
   end
@@ -183,9 +187,47 @@ module iol_miss_around (
   wire [ASLOT_W-1:0] as_free_slot = lowest(as_free_vec);
   wire [ASLOT_W-1:0] as_zero_slot = lowest(as_zero_vec);
   wire [  SLOTS-1:0] as_map_grant;
-  wire [  SLOTS-1:0] as_nrd_grant;
+  reg  [  SLOTS-1:0] as_nrd_grant;
   wire [ASLOT_W-1:0] as_map_slot = lowest(as_map_grant);
   wire [ASLOT_W-1:0] as_nrd_slot = lowest(as_nrd_grant);
+
+  // Slot age, set when a slot opens
+  // Bit b of as_older_q[a] is set when slot b opened before slot a.
+  reg [SLOTS-1:0] as_older_q[0:SLOTS-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        as_older_q[s] <= {SLOTS{1'b0}};
+      end
+    end else if (aro_open_valid) begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        if (as_free_slot == s[ASLOT_W-1:0]) begin
+          as_older_q[s] <= ~as_free_vec;
+        end else begin
+          as_older_q[s][as_free_slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Hold a slot's NAND read while an older slot still looks up its address, as for entries
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      as_nrd_held_q <= {SLOTS{1'b0}};
+    end else begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        as_nrd_held_q[s] <= |(as_finding_vec & as_older_q[s]);
+      end
+    end
+  end
+
+  // Send the oldest NAND read first
+  always @(*) begin
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      as_nrd_grant[s] = as_nrd_vec[s] && !(|(as_nrd_vec & as_older_q[s]));
+    end
+  end
 
   iol_rr_arb #(
       .N(SLOTS)
@@ -195,16 +237,6 @@ module iol_miss_around (
       .req    (as_map_vec),
       .advance(aro_map_take),
       .grant  (as_map_grant)
-  );
-
-  iol_rr_arb #(
-      .N(SLOTS)
-  ) u_nrd_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (as_nrd_vec),
-      .advance(aro_nrd_take),
-      .grant  (as_nrd_grant)
   );
 
   // Ages of the granted slots
