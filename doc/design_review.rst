@@ -105,7 +105,7 @@ die, programs at power failure) added DR-18 to DR-22.
      - high
      - A miss that finds no free entry becomes a read-around that uses its host
        request slot as context and returns its line straight from the channel.
-     - ``top_dr10_read_around`` fails as a known issue (9,593 cycles against 8,900); ``dir_sets4_seed1`` and ``miss_e8_s1``
+     - ``top_dr10_read_around`` in ``make test-long`` passes, with no read over its bound (worst 11,488 cycles against 12,900 with three reads ahead); ``dir_sets4_seed1`` and ``miss_e8_s1``
    * - DR-11
      - Fairness counted in grants lets 16-beat background bursts take most of the
        read data channel, and a hit that loses one arbitration misses its budget.
@@ -258,9 +258,9 @@ die, programs at power failure) added DR-18 to DR-22.
        lookups are granted first and their line reads are host-class at the
        DRAM port.
      - ``map_rate`` (64 lookups that all miss finish in 463 cycles against about
-       480). ``top_dr10_read_around`` in ``make test-long`` still fails, with a
-       worst read of 9,039 cycles against the harness's 8,900 (it was 9,593
-       before), and is a known issue
+       480). ``top_dr20_lookup_burst`` in ``make test-long`` passes, with no
+       read of its four bursts over the bound (worst 19,434 cycles against
+       20,900 with seven reads ahead)
    * - DR-21
      - Frame F is cleaning and its page pair's program command has reached the
        scheduler. The host writes line 5 of F and gets its B response. Power

@@ -980,7 +980,7 @@ Test                               Cycles      Run (s)    Result
 ``top_gc_steady``                  2,548,694   1,723      fails (known issue)
 ``top_dr18_update_before_release`` 1,999,120   1,206      pass
 ``top_dr19_writeback_order``       1,505,696   734        pass
-``top_dr20_lookup_burst``          5,525,028   2,879      fails (known issue)
+``top_dr20_lookup_burst``          5,429,740   1,443      pass
 ``top_dr15_merge_seq_small``       3,849,303   1,065      pass, drain 13,749 cycles
 ================================== =========== ========== ==================================
 
