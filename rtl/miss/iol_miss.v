@@ -438,7 +438,7 @@ module iol_miss (
   // Lookups answer out of order, and a younger entry that reached its die first would cost
   // the older one a whole tR. The hold is registered, so it clears a cycle after the older
   // entry's answer, which still lets that entry go first.
-  reg [MISS_ENTRIES-1:0] ent_nrd_held_q;
+  reg  [MISS_ENTRIES-1:0] ent_nrd_held_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -186,8 +186,8 @@ module iol_miss_around (
 
   wire [ASLOT_W-1:0] as_free_slot = lowest(as_free_vec);
   wire [ASLOT_W-1:0] as_zero_slot = lowest(as_zero_vec);
-  wire [  SLOTS-1:0] as_map_grant;
-  reg  [  SLOTS-1:0] as_nrd_grant;
+  wire [SLOTS-1:0] as_map_grant;
+  reg [SLOTS-1:0] as_nrd_grant;
   wire [ASLOT_W-1:0] as_map_slot = lowest(as_map_grant);
   wire [ASLOT_W-1:0] as_nrd_slot = lowest(as_nrd_grant);
 
