@@ -95,13 +95,20 @@ when their bursts were accepted in the same cycle, and the ordering rules leave
 such a pair unordered, so neither checks the other.
 
 A read line that is not blocked goes straight to the directory when no older
-read line waits for a pick. Otherwise it waits in the table, and the pick stage
+read line waits for a pick. The operation register loads every new read line
+that could go straight, and the hazard check gates only its valid bit, so the
+line address comparison stays off the register's enables. A line loaded while
+blocked is marked issued until its write completes, and then it is picked like
+any other waiting line. Otherwise it waits in the table, and the pick stage
 does not yield to it, so that a younger read never takes the die's read slot
 ahead of an older miss. Other lines are picked round robin, reads and writes in turn. A refused operation is flagged in
 its entry. Because both buffers are allocated in circular order, the oldest
 flagged entry of a kind is the first one at or after the allocation pointer,
-and a priority pick from that pointer finds it. The pick is made a cycle
-before the retry. A refusal of the previous cycle is held in a register of
+and a priority pick from that pointer finds it. The age mask of that pick is
+registered, so it lags the pointer by a cycle. This only ranks the lines of the
+previous cycle's allocation as the oldest, and those cannot be refused yet,
+because a refusal returns at least four cycles after its line was allocated.
+The pick is made a cycle before the retry. A refusal of the previous cycle is held in a register of
 its own and compared with that pick by age, so that a late refusal of an older
 entry is not passed over and the directory response stays off the priority
 pick. A picked line
@@ -301,6 +308,17 @@ oldest waiting entry, so an older entry that starts to wait late costs one
 idle cycle and keeps its turn. A new entry therefore reaches each of the two
 ports one cycle later than it would without the pick register.
 
+Lookups answer out of order, because a lookup that hits the mapping cache
+overtakes one that reads its line from DRAM. An entry therefore holds its NAND
+read while an older entry is still looking up its address, so that a younger
+read never takes a die ahead of an older one and costs it a whole tR. The hold
+is registered and clears one cycle after the older entry's answer, which still
+lets the older entry go first. It delays an entry at most until the older
+lookup answers, and that lookup started earlier than its own. Read-arounds send
+their NAND reads oldest first and hold them behind older read-arounds in the
+same way. An entry and a read-around never hold each other, so a younger
+read-around can still reach a die ahead of an older entry, and the reverse.
+
 A read-around takes no entry: it looks up L2P, reads the frame and sends only
 the requested line to the host on ``mis_hrd`` (two beats). ``mis_hrd_err`` is
 set on both beats of an uncorrectable packet, a failed CRC or a read that ran
@@ -309,11 +327,16 @@ Read-arounds count their stale tries like entries.
 
 The receiver owns a frame buffer from the packet's first beat until the fill
 engine has issued its last write, not until the close, so a second packet can
-stream while the first fill waits for its completions. The unit testbench
+stream while the first fill waits for its completions. The fill engine writes
+one beat per cycle. Its write data queue holds eight beats, which covers the
+time from a line's request to the DRAM port taking its first data beat. With
+four beats a fill took about 256 cycles, both frame buffers stayed busy, and
+the packets of a burst of misses reached the unit once every 257 cycles
+instead of every 135. The unit testbench
 measures the time from the packet's last beat to the ``DOP_FILL_CLOSE``
 response with the DRAM stand-in accepting every beat and completing writes
 within 60 cycles, and fails a fill that takes more than 150 cycles. The worst
-case over the three listed seeds is 87 cycles (``make test
+case over the three listed seeds is 101 cycles (``make test
 TESTS="miss_e8_s1 miss_e8_s2 miss_e32_rel"``). Under the random phases, where
 the stand-in DRAM accepts as few as 30 % of the beats, fills take longer.
 
