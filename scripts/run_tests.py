@@ -2,10 +2,10 @@
 """Test runner"""
 
 import argparse
-import concurrent.futures
 import hashlib
 import os
 import pathlib
+import queue
 import signal
 import subprocess
 import sys
@@ -109,29 +109,48 @@ def make_variables(test, sim, build_root):
     }
 
 
-def build_once(test, sim, timeout, build_root, builds, lock):
-    """Build a test's binary unless a test with the same build did; return True when it built."""
-    key = build_key(test)
-    with lock:
-        event = builds.get(key)
-        first = event is None
-        if first:
-            event = builds[key] = {"done": threading.Event(), "ok": False}
-    if first:
-        folder = ROOT / build_root / key
-        folder.mkdir(parents=True, exist_ok=True)
-        code, seconds, cpu = run_make("sim-build", make_variables(test, sim, build_root),
-                                      folder / f"{sim}_build.log", timeout)
-        event["ok"] = code == 0
-        event["timeout"] = code is None
-        event["seconds"] = seconds
-        event["cpu"] = cpu
-        event["done"].set()
-    event["done"].wait()
-    return event, first
+def next_test(waiting, builds, condition):
+    """Take the first waiting test that can start now, and whether its worker makes its build.
+
+    A test whose build another worker is still making is passed over, so that the worker runs
+    something else meanwhile. Returns None once no test is left."""
+    with condition:
+        while waiting:
+            for index, test in enumerate(waiting):
+                build = builds.get(build_key(test))
+                if build is None or build["done"].is_set():
+                    break
+            else:
+                condition.wait()
+                continue
+            waiting.pop(index)
+            if build is None:
+                builds[build_key(test)] = {"done": threading.Event(), "ok": False}
+            return test, build is None
+        return None
 
 
-def run_test(test, sim, timeout, build_root, builds, lock):
+def build_once(test, owner, sim, timeout, build_root, builds, condition):
+    """Make a test's build if this worker owns it; return the build's record once it is done."""
+    with condition:
+        build = builds[build_key(test)]
+    if owner:
+        try:
+            folder = ROOT / build_root / build_key(test)
+            folder.mkdir(parents=True, exist_ok=True)
+            code, seconds, cpu = run_make("sim-build", make_variables(test, sim, build_root),
+                                          folder / f"{sim}_build.log", timeout)
+            build.update(ok=code == 0, timeout=code is None, seconds=seconds, cpu=cpu)
+        finally:
+            # Wake the workers that passed over this build's tests, even if the build crashed
+            with condition:
+                build["done"].set()
+                condition.notify_all()
+    build["done"].wait()
+    return build
+
+
+def run_test(test, owner, sim, timeout, build_root, builds, condition):
     """Build (once per build) and run one test; return its status, seconds and the times of its steps."""
     start = time.time()
     folder = ROOT / build_root / test["name"]
@@ -140,8 +159,8 @@ def run_test(test, sim, timeout, build_root, builds, lock):
     steps = {"build_seconds": 0.0, "build_cpu": 0.0, "run_seconds": 0.0, "run_cpu": 0.0}
 
     # Build the testbench, shared with the tests of the same build, which count its times once
-    built, first = build_once(test, sim, timeout, build_root, builds, lock)
-    if first:
+    built = build_once(test, owner, sim, timeout, build_root, builds, condition)
+    if owner:
         steps.update(build_seconds=built["seconds"], build_cpu=built["cpu"])
     if not built["ok"]:
         return ("timeout" if built.get("timeout") else "build"), time.time() - start, steps
@@ -194,6 +213,8 @@ def main():
         known[words[0]] = " ".join(words[1:]) or "no reason given"
         if len(words) < 2:
             broken.append(f"dv/known_issues.list line {number}: needs a reason")
+    # Take names separated by spaces or commas
+    args.only = [name for word in args.only for name in word.split(",") if name]
     if args.only:
         missing = [name for name in args.only if name not in {test["name"] for test in tests}]
         broken += [f"no test named {name}" for name in missing]
@@ -204,13 +225,14 @@ def main():
     for problem in broken:
         print(f"ERROR {problem}", flush=True)
 
-    # Start one test of each harness build first and queue the others of that build last,
-    # so that no worker sits waiting for a long build while unit tests could run
+    # Start one test of each harness build first, then the other harness tests in list order, so
+    # that the long top-level runs start as soon as their build is made, and the unit tests last.
+    # A worker passes over a test whose build is still being made and runs a later one meanwhile.
     leaders = {}
     for test in tests:
         if test["harness"]:
             leaders.setdefault(build_key(test), test["name"])
-    tests.sort(key=lambda test: 0 if test["name"] in leaders.values() else (2 if test["harness"] else 1))
+    tests.sort(key=lambda test: 0 if test["name"] in leaders.values() else (1 if test["harness"] else 2))
 
     # Run the tests
     passed = failed = known_failed = 0
@@ -219,28 +241,43 @@ def main():
     started = time.time()
     for number in (signal.SIGINT, signal.SIGTERM, signal.SIGHUP):
         signal.signal(number, stop_all)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        builds = {}
-        lock = threading.Lock()
-        futures = {pool.submit(run_test, test, args.sim, args.timeout, args.build_root, builds, lock): test
-                   for test in tests}
-        for future in concurrent.futures.as_completed(futures):
-            test = futures[future]
-            status, seconds, steps = future.result()
-            results.append((test["name"], status, seconds, steps))
-            note = ""
-            if status == "pass":
-                passed += 1
-                if test["name"] in known:
-                    note = " (listed as a known issue, now passes)"
-            elif test["name"] in known:
-                known_failed += 1
-                note = f" (known issue: {known[test['name']]})"
-            else:
-                failed += 1
-                note = f" (log: {args.build_root}/{test['name']}/{args.sim}_*.log)"
-            print(f"{status.upper():8} {test['name']:32} {seconds:7.1f} s, run {steps['run_seconds']:6.0f} s, "
-                  f"CPU {steps['run_cpu'] + steps['build_cpu']:6.0f} s{note}", flush=True)
+    waiting = list(tests)
+    builds = {}
+    condition = threading.Condition()
+    finished = queue.Queue()
+
+    def work():
+        while True:
+            item = next_test(waiting, builds, condition)
+            if item is None:
+                return
+            test, owner = item
+            try:
+                outcome = run_test(test, owner, args.sim, args.timeout, args.build_root, builds, condition)
+            except Exception as error:
+                print(f"ERROR {test['name']}: {error!r}", flush=True)
+                outcome = ("error", 0.0, {"build_seconds": 0.0, "build_cpu": 0.0, "run_seconds": 0.0, "run_cpu": 0.0})
+            finished.put((test, outcome))
+
+    workers = [threading.Thread(target=work, daemon=True) for _ in range(max(1, args.jobs))]
+    for worker in workers:
+        worker.start()
+    for _ in range(len(tests)):
+        test, (status, seconds, steps) = finished.get()
+        results.append((test["name"], status, seconds, steps))
+        note = ""
+        if status == "pass":
+            passed += 1
+            if test["name"] in known:
+                note = " (listed as a known issue, now passes)"
+        elif test["name"] in known and status != "error":
+            known_failed += 1
+            note = f" (known issue: {known[test['name']]})"
+        else:
+            failed += 1
+            note = f" (log: {args.build_root}/{test['name']}/{args.sim}_*.log)"
+        print(f"{status.upper():8} {test['name']:32} {seconds:7.1f} s, run {steps['run_seconds']:6.0f} s, "
+              f"CPU {steps['run_cpu'] + steps['build_cpu']:6.0f} s{note}", flush=True)
 
     results_path = ROOT / args.build_root / "test_results.tsv"
     results_path.parent.mkdir(parents=True, exist_ok=True)
