@@ -138,19 +138,20 @@ ci-step:
 	echo "ci: $(STEP): $$step_passed passed, $$step_failed failed in $$seconds s, $$cpu CPU s"; \
 	echo "$$step_passed $$step_failed" > build/ci_$(STEP).counts
 
-# Run the CI steps, the planted faults alongside the others, and sum their counts
+# Run the CI steps, the proofs and planted faults alongside the tests, and sum their counts
 # The tests are built with coverage, so the coverage step only merges and judges their data.
-# The planted faults run at a lower priority from the end of lint to the end of the run, so they
-# take the cores that the tests and proofs leave idle, and the proofs need not wait for them.
+# The proofs start with the tests, so that their few long processes fill the cores that the last
+# long test runs leave idle. The planted faults run at a lower priority from the end of lint to
+# the end of the run, so they take the cores that the tests and proofs leave idle.
 CI_STEPS := lint test coverage-report formal elab mutants
 
 ci:
 	@mkdir -p build; rm -f $(foreach step,$(CI_STEPS),build/ci_$(step).counts); \
 	$(MAKE) --no-print-directory ci-step STEP=lint; \
 	$(MAKE) --no-print-directory ci-step STEP=mutants MUTANTS_NICE="nice -n 10" & \
+	$(MAKE) --no-print-directory ci-step STEP=formal & \
 	$(MAKE) --no-print-directory ci-step STEP=test STEP_VARIABLES=COVERAGE=1; \
 	$(MAKE) --no-print-directory ci-step STEP=coverage-report STEP_VARIABLES="COVERAGE_ROOT=build PRUNE=1"; \
-	$(MAKE) --no-print-directory ci-step STEP=formal; \
 	$(MAKE) --no-print-directory ci-step STEP=elab; \
 	wait; \
 	passed=0; failed=0; \

@@ -5,7 +5,7 @@ set -u
 cd "$(dirname "$0")/.."
 
 SBY=${SBY:-sby}
-TIME_LIMIT=${FORMAL_TIME_LIMIT:-900}
+TIME_LIMIT=${FORMAL_TIME_LIMIT:-1800}
 BUILD=build/formal
 
 # Proofs: name, script, task
