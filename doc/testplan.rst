@@ -169,8 +169,9 @@ order_bp           per-ID order with 50 % R and B backpressure and  Outstanding 
                    DRAM backpressure on every channel
 errors             DECERR, SLVERR for size and FIXED, precedence,   Responses, Error log and interrupt    each row of the precedence table
                    nothing written, empty strobes, error log
-reset_traffic      three resets in mid-traffic, one after a flush,  Reset                                 access in the first cycle after reset
-                   an AR and an AW waiting from the first cycle
+reset_traffic      resets in mid-traffic, one after a flush, an AR  Reset                                 access in the first cycle after reset
+                   and an AW waiting from the first cycle (two
+                   rounds in CI, three in ``reset_traffic_full``)
 eviction           2,304 frames written over 1,024 ways, all read   DRAM layout, Persistence              clean and dirty eviction, hole fill
                    back, mapping invariants
 random_long        6,000 mixed requests on 1,500 frames with        Host port                             mixed burst lengths
@@ -595,13 +596,17 @@ the bridge can answer them without taking a cache way.
 The collector tests of the long list have shorter versions on the small
 geometry of the wear tests (8 dies of 16 blocks of 8 pages, ``LOGICAL_FRAMES`` 4,352), where
 collection starts within thousands of cycles. Their rows carry the suffix
-``_small``. The victim blocks hold four rows of blocks (2,048 frames), and the
+``_small``. The victim blocks hold four rows of blocks (2,048 frames), or two
+rows (1,024 frames, ``+field_frames=1024``) in the CI rows of
+``dr16_dirty_victim``, ``dr17_resident_uncorr``, ``dr14_gc_reprogram``,
+``gc_retire`` and ``gc_write_race``, which still leaves two victim blocks on
+every die. The
 rows cut the traffic with plusargs: ``+ops`` for ``gc``, ``r2_2_merge_cas``
 and ``r2_6_gc_durable``, ``+writes`` for ``dr8_reserve``, and ``+span`` and
 ``+rewrites`` for ``write_amp``. The checks are those of the long rows. CI
 runs ``gc_small``, ``dr16_dirty_victim_small``, ``dr17_resident_uncorr_small``,
 ``dr14_gc_reprogram_small``, ``gc_retire_small`` and ``gc_write_race_small``,
-which take about one and a half million cycles or less. The other shorter
+which take about 750,000 cycles or less. The other shorter
 versions, ``gc_steady`` and the tests of DR-17 to DR-19 run in ``make
 test-long``, for the two-hour limit of CI on two cores.
 

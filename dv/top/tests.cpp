@@ -450,7 +450,8 @@ void random_traffic(Ctx& t, int ops, uint64_t span, double write_share) {
 void test_reset_traffic(Env& env) {
   Ctx t(env);
   bring_up(env);
-  for (int round = 0; round < 3; ++round) {
+  int rounds = int(plusarg_number(env, "rounds", 3));
+  for (int round = 0; round < rounds; ++round) {
     random_traffic(t, 1500, 3000, 0.6);
     if (round == 1) {
       t.idle();
