@@ -17,12 +17,14 @@ Running the proofs
 
 ``make formal`` runs ``scripts/formal.sh``, and ``make ci`` runs it beside the
 tests, while the planted faults go on at a lower priority. The script runs
-every proof with ``sby -f`` in its own folder under ``build/formal/`` and a
-1,800-second limit (``FORMAL_TIME_LIMIT``), about four times the longest proof
-seen on a loaded machine, because the proofs share the cores with the tests.
-The proofs run side by side with at most one proof per core, and the script
-prints one line per proof with its result, its depth (``full`` for an
-unbounded proof) and its run time. It ends with
+every proof with ``sby -f`` in its own folder under ``build/formal/``. Each
+process of a proof may use 1,200 CPU seconds (``FORMAL_CPU_LIMIT``), and the
+whole proof 7,200 seconds of wall time (``FORMAL_TIME_LIMIT``). The limit is
+set in CPU time because the proofs share the cores with the tests, and on a
+loaded machine their wall time grows several times over while their work does
+not. The proofs run side by side with at most one proof per core, and the
+script prints one line per proof with its result, its depth (``full`` for an
+unbounded proof), its wall time and its CPU time. It ends with
 ``N passed, N failed`` and exits non-zero if any proof failed. A failed
 assertion, a tool error, a missing tool, a time-out or an undecided proof all
 count as failures. You can name proofs on the command line to run only those,

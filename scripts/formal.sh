@@ -5,7 +5,10 @@ set -u
 cd "$(dirname "$0")/.."
 
 SBY=${SBY:-sby}
-TIME_LIMIT=${FORMAL_TIME_LIMIT:-1800}
+# Each proof process may use this many CPU seconds, so that the limit holds on a loaded machine,
+# and the whole proof this many seconds of wall time
+CPU_LIMIT=${FORMAL_CPU_LIMIT:-1200}
+TIME_LIMIT=${FORMAL_TIME_LIMIT:-7200}
 BUILD=build/formal
 
 # Proofs: name, script, task
@@ -38,10 +41,18 @@ failed=0
 run_proof() {
   local name=$1 script=$2 task=$3
   local log="$BUILD/$name.log"
-  local start code seconds mode bound depth status
+  local start code seconds cpu mode bound depth status
   start=$(date +%s)
+  rm -f "$BUILD/$name.times"
   if command -v "$SBY" >/dev/null; then
-    (cd formal && timeout --kill-after=10 "$TIME_LIMIT" "$SBY" -f -d "../$BUILD/$name" "$script" "$task") >"$log" 2>&1
+    (
+      cd formal || exit 1
+      ulimit -t "$CPU_LIMIT"
+      timeout --kill-after=10 "$TIME_LIMIT" "$SBY" -f -d "../$BUILD/$name" "$script" "$task"
+      code=$?
+      times >"../$BUILD/$name.times"
+      exit $code
+    ) >"$log" 2>&1
     code=$?
   else
     echo "formal: $SBY not found" >"$log"
@@ -49,18 +60,22 @@ run_proof() {
   fi
   seconds=$(($(date +%s) - start))
 
+  # Sum the user and system time of the proof's processes
+  cpu=$(awk 'NR == 2 { for (i = 1; i <= 2; ++i) { split($i, part, "m"); total += part[1] * 60 + part[2] } }
+    END { printf "%.0f", total }' "$BUILD/$name.times" 2>/dev/null)
+
   # Name the depth: full for an unbounded proof, else the bound of the script
   mode=$(sed -n "s/^$task: mode //p" "formal/$script")
   bound=$(sed -n "s/^$task: depth //p" "formal/$script")
   if [ "$mode" = prove ]; then depth=full; else depth="depth=${bound:-20}"; fi
 
   if [ $code -eq 0 ] && grep -q 'DONE (PASS, rc=0)' "$log"; then
-    echo "PASS $name $depth ${seconds}s" >"$BUILD/$name.verdict"
+    echo "PASS $name $depth ${seconds}s, ${cpu:-unknown} CPU s" >"$BUILD/$name.verdict"
   else
     status=$(grep -o 'DONE ([A-Z]*' "$log" | tail -n 1 | cut -c7-)
     [ $code -eq 124 ] && status="TIMEOUT"
     {
-      echo "FAIL $name $depth ${seconds}s ${status:-ERROR} (see $log)"
+      echo "FAIL $name $depth ${seconds}s, ${cpu:-unknown} CPU s, ${status:-ERROR} (see $log)"
       grep -E 'Assert failed|summary: .*(failed|returned)' "$log" | sed 's/^/  /' | head -n 8
     } >"$BUILD/$name.verdict"
   fi

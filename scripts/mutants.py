@@ -23,6 +23,10 @@ UNIT_FOLDERS = {"page_writer": "rtl/pgw"}
 CPU_SECONDS = {}
 MAX_WAIVERS = 2
 
+# Limits of an equivalence job: CPU seconds of each of its processes, and wall seconds in all
+EQY_CPU_SECONDS = 1200
+EQY_WALL_SECONDS = 7200
+
 # Lines that hold logic, and the names that mark control logic
 SKIP_LINE = re.compile(r"^\s*(//|`|module\b|input\b|output\b|inout\b|integer\b|localparam\b"
                        r"|parameter\b|genvar\b|function\b|task\b|for\b|case\b|always\b|initial\b|\.)")
@@ -222,12 +226,16 @@ def run_one(row):
         job = (ROOT / row["waiver"].split()[1]).read_text()
         config = WORK / f"{row['id']}.eqy"
         config.write_text(job.replace("GOLD", str(ROOT)).replace("GATE", str(copy)))
+        # Limit the CPU time of each solver process rather than the wall time alone, because the
+        # planted faults run at a low priority and a loaded machine can stretch their wall time
+        # many times over
         with open(WORK / f"{row['id']}.log", "w") as handle:
             try:
-                code = subprocess.run(["eqy", "-f", "-j", str(os.cpu_count() or 2), "-d",
-                                       str(WORK / f"{row['id']}_eqy"), str(config)],
+                code = subprocess.run(["prlimit", f"--cpu={EQY_CPU_SECONDS}", "eqy", "-f", "-j",
+                                       str(os.cpu_count() or 2), "-d", str(WORK / f"{row['id']}_eqy"),
+                                       str(config)],
                                       cwd=WORK, stdout=handle, stderr=subprocess.STDOUT,
-                                      timeout=2400).returncode
+                                      timeout=EQY_WALL_SECONDS).returncode
             except subprocess.TimeoutExpired:
                 return "undecided"
         return "equivalent" if code == 0 else "not proved"
