@@ -855,103 +855,97 @@ pgw      99.5 % (742/746)       98.4 % (359/365)
 Continuous integration
 ----------------------
 
-``make ci`` runs lint, then the tests, the coverage report, the proofs and
-elaboration. The planted faults start after lint and run beside all of these
-at nice level 10, so they take the cores that the others leave idle instead
-of slowing the longest tests, and the proofs do not wait for them. The runner prints the wall and CPU seconds of every
-build and run, and their sums. It fails the list when a single build or run
-takes more than 75 % of the step limit of 3,600 seconds, and it warns above
-50 %.
+``make ci`` runs lint first. The tests then run with coverage, and the proofs
+run beside them, so that their three long processes take the cores that the
+last long test runs leave idle. The coverage report and elaboration follow the
+tests. The planted faults start after lint and run at nice level 10 until the
+end, so they take the cores that the other steps leave idle.
 
-The two wear-leveling tests run shortened in CI with ``+passes=32
-+wear_delta=1``. With WEAR_DELTA 1 the spread that starts forced moves is
-reached between passes 16 and 24 instead of 40 and 48, so 32 passes move cold
-blocks (9 of 72 in the measured run) and the checks are unchanged. The test
-skips its check of the rule at rest whenever ``+passes`` is given. The full
-runs are ``top_wear_level_full`` and ``top_wear_level_off_full`` in ``make
-test-long``. ``top_dr3_gc_pin`` runs in CI with ``+erases=4``, so it waits for
-four erases of blocks that held data instead of one on every die, and
-``top_dr3_gc_pin_full`` in ``make test-long`` waits for all sixteen.
+The runner prints the wall and CPU seconds of every build and run, and their
+sums. It fails the list when a single build or run takes more than 75 % of the
+step limit of 3,600 seconds, and it warns above 50 %. Its workers take one test
+of each top-level build first, then the other top-level tests in list order,
+then the unit tests. A worker passes over a test whose build another worker is
+still making, so the unit tests fill the cores while the top level is built,
+and the long top-level runs start as soon as their build is done.
 
-The figures below come from the CPU times that the runner printed while this
-machine carried a load of about 20 on 8 cores. They were taken on the
-committed RTL of this version, except the run without coverage of
-``top_hit_latency``, which was taken on a working copy of the same hour.
+Several CI rows are shortened versions of longer tests, with the same checks:
 
-================================== ==================================================== ====================
-Part                               Measured                                             Make target
-================================== ==================================================== ====================
-57 unit tests with coverage        1,647 CPU seconds, 1,545 of them in builds           ``make coverage``
-25 top-level tests with coverage   5,445 CPU seconds of runs for 22.6 million cycles    ``make coverage``
-``top_hit_latency``                27 CPU seconds with coverage, 17 without             ``make coverage``,
-                                                                                        ``make test``
-``top_dr3_gc_pin`` with coverage   1,037 CPU seconds, 1,424 s of wall time with three   ``make coverage``
-                                   tests at a time (the whole test, before ``+erases``)
-Wear tests, shortened              481 and 455 CPU seconds for 3.36 and 3.24 million    ``make test``
-                                   cycles, where the rows of 56 passes ran 4.19 and
-                                   4.06 million
-================================== ==================================================== ====================
+* The two wear-leveling tests run with ``+passes=32 +wear_delta=1``. With
+  WEAR_DELTA 1 the spread that starts forced moves is reached between passes
+  16 and 24 instead of 40 and 48, so 32 passes move cold blocks. The test skips
+  its check of the rule at rest whenever ``+passes`` is given. The full runs
+  are ``top_wear_level_full`` and ``top_wear_level_off_full`` in ``make
+  test-long``.
+* ``top_dr3_gc_pin`` waits for four erases of blocks that held data
+  (``+erases=4``) instead of one on every die, and ``top_dr3_gc_pin_full``
+  waits for all sixteen.
+* The collector rows on the small geometry write a field of two block rows
+  (``+field_frames=1024``), except ``top_gc_small``. The rows on the test
+  geometry in ``make test-long`` keep the larger field.
+* ``top_reset_traffic`` runs two rounds (``+rounds=2``), the plain reset and
+  the reset after a flush, and ``top_reset_traffic_full`` runs three.
 
-From these figures, the test step of the whole list with coverage needs about
-10,000 CPU seconds, the planted faults about 4,000 (an estimate from the
-builds of their tests, four of which build the top level), the proofs about
-570 and lint about 60. That is an estimate of about 2 hours on 2 cores, at the
-120-minute limit, and of 35 to 40 minutes on 8 cores, above the half hour
-aimed at. Without coverage the test step needs about 7,500 CPU seconds, or
-about 100 minutes for the whole run on 2 cores. The next run of ``.ci/run``
-prints the CPU sums of the tests and of the planted faults, and they replace
-this estimate. Simulation speed ~~~~~~~~~~~~~~~~ A profile of ``top_smoke``
-showed the generated model at about 95 % of the run time and the harness
-models and checks at under 3 %. Three changes made the builds and runs cheaper
-without changing any stimulus, check or result: * The generated code is
-compiled at -O1 instead of Verilator's default of -Os. The simulator's runtime
-library is compiled at -O2, because every assertion and cover calls its
-assertion control query each cycle. At -Os that query took 6 % of a plain run
-and 15 % of a coverage run. * Coverage builds count lines and branches of the
-RTL only (``lint/coverage.vlt``). The cover properties of the checkers are
-kept. * Tests that differ only in their plusargs share one build, with or
-without coverage, and ccache shares the runtime library between builds. The
-figures below are CPU seconds, measured while the machine carried a load of 30
-to 50 on 8 cores, before and after these changes. The cycle counts did not
-change. Wall times under that load say little, so they are left out.
-==================================== ====== ====== ========================
-Part Before After Make target ==================================== ======
-====== ======================== Top-level build 502 298 ``make test`` Top-
-level build with coverage 1,150 342 ``make test COVERAGE=1`` ``top_smoke``,
-96,143 cycles 18.3 17.9 ``make test`` ``top_hits``, 133,816 cycles 25.5 22.6
-``make test`` ``top_eviction``, 1,256,841 cycles 230.1 207.0 ``make test``
-``top_power_fail``, 1,435,008 cycles 270.3 237.6 ``make test`` ``top_smoke``
-with coverage 27.3 26.8 ``make test COVERAGE=1`` ``top_hits`` with coverage
-38.3 41.2 ``make test COVERAGE=1`` ``miss_e8_s1`` build 107.8 85.8 ``make
-test`` ``miss_e8_s1`` build with coverage 171.4 72 ``make test COVERAGE=1``
-``miss_e8_s1`` run 3.1 1.9 ``make test`` ====================================
-====== ====== ======================== The top-level figures after the changes
-come from the generated code of a ``make test`` build, split into one compile
-unit per file, recompiled with the new options in a copy of its folder and run
-with the runner's arguments. The coverage build of ``miss_e8_s1`` before the
-changes compiled the runtime library itself (about 24 CPU seconds), and after
-them took it from ccache, as every build but the first does in a CI run. Every
-top-level run prints its cycles per CPU second in its summary. Without
-coverage the top level runs at 5,357 to 6,071 cycles per CPU second now (5,250
-to 5,460 before). With coverage it runs at 3,250 to 3,591, which is no faster
-than before (3,494 to 3,522) within the noise of the loaded machine. The
-coverage builds gained most, because the testbenches no longer carry counters
-and -O1 compiles the large generated files much faster than -Os. From these
-figures, the test step of the whole list with coverage needs about 9,000 CPU
-seconds instead of the 11,541 of the last CI run: the unit builds take about
-0.6 of their CPU time (0.49 for ``miss_e8_s1``, and less is assumed for the
-smaller testbenches), the two top-level coverage builds about 0.3, and the
-top-level runs with coverage the same as before. The planted faults need about
-2,100 CPU seconds instead of 3,129, because four of them build the top level
-without coverage, now in 298 CPU seconds instead of 502. With the proofs at
-about 840 and lint at about 100, a run needs about 12,000 CPU seconds, or
-about 100 minutes on 2 cores. On 8 cores the test step still ends with the
-longest top-level runs with coverage, which took about 1,400 seconds after
-their build in the last CI run. Its build now takes about 350 seconds instead
-of about 1,180, so the test step is estimated at about 1,800 seconds and the
-whole run at about 36 minutes, above the half hour aimed at. The longest step
-stays under half of the runner's step limit. This is an estimate from a
-sample, scaled part by part. The whole list was not run with these changes.
+Each planted fault is applied to a copy of the tree, whose testbench is built
+and run against the row's test. The builds share the compiler cache of the
+main tree, so they take the simulator's runtime library and the harness's own
+C++ from the cache. Only the register row (M24) builds the top level. The page
+writer's rows M26 and M27 run against ``pgw_seed1``, which kills both. A row
+settled by the equivalence checker limits each of its processes to 1,200 CPU
+seconds and the job to 7,200 seconds of wall time, because the faults run at a
+low priority and a loaded machine stretches their wall time many times over.
+
+Simulation speed
+~~~~~~~~~~~~~~~~
+
+A profile of ``top_eviction`` (the first 900,000 cycles of the ``make test``
+build, sampled with perf) put 86 % of the time in the generated model, 9 % in
+the simulator's runtime library (4.3 % in the assertion control query that
+every assertion and cover makes each cycle, 4.2 % in wide-word inserts) and
+2.9 % in the harness's models and checks. The harness's C++ is therefore left
+as it is, and the CPU time of CI follows the cycles simulated and the number of
+builds. The coverage build runs ``top_smoke`` in 26 CPU seconds against 18
+without coverage.
+
+The figures below are CPU seconds measured on the committed RTL of this
+version while the machine carried a load of 10 to 20 on 8 cores. Wall times
+under that load say little, so they are left out.
+
+========================================== ============================================ ========================================
+Part                                       Measured                                     Make target
+========================================== ============================================ ========================================
+Top-level build, test geometry             357 CPU s, 381 with coverage                 ``make test``, ``make test COVERAGE=1``
+Top-level build, small geometry            273 CPU s                                    ``make test``
+``top_smoke``                              96,143 cycles, 18 CPU s (26 with coverage)   ``make test``, ``make test COVERAGE=1``
+``top_reset_traffic``                      2,988,165 cycles and 616 CPU s with three    ``make test``
+                                           rounds, 1,912,467 and 386 with two
+``top_dr17_resident_uncorr_small``         1,317,504 cycles and 259 CPU s with four     ``make test``
+                                           block rows, 730,702 and 136 with two
+Other collector rows with two block rows   542,158 to 717,415 cycles, 103 to 134 CPU s  ``make test``
+                                           each
+Planted fault M24 (registers)              294 CPU s, 275 of them in the top-level      ``make mutants``
+                                           build
+Planted faults of unit rows                14 to 44 CPU s each (7 rows), M26 and M27 95 ``make mutants``
+                                           and 54 against ``pgw_seed1``
+Equivalence job of M25                     253 CPU s                                    ``make mutants``
+Lint, 26 builds                            56 CPU s                                     ``make lint``
+Elaboration                                5 CPU s                                      ``make elab``
+========================================== ============================================ ========================================
+
+The whole list, the whole set of planted faults and the proofs were not run
+with these changes on this machine. Against the last ``.ci/run`` (18,402 CPU
+seconds), the shorter rows save about 4.0 million cycles of top-level runs, or
+about 1,100 CPU seconds at the 3,700 cycles per CPU second of a coverage build,
+and the page writer's rows about 860 CPU seconds of planted faults. That is an
+estimate of about 16,400 CPU seconds, or about 137 minutes on 2 cores, above
+CI's 120-minute limit, and at least 34 minutes on 8 cores.
+
+The largest remaining costs are the top-level runs with coverage (each bring-up
+alone recovers for 96,035 cycles on the test geometry), the equivalence jobs of
+the planted faults, which prove each of up to 5,452 partitions in a process of
+its own, and the two wear-leveling tests of about 3.1 million cycles each. With
+24 passes instead of 32, ``top_wear_level`` took 3,105,582 cycles and moved
+only 4 of 72 cold blocks, so its row keeps 32 passes.
 
 Two costs remain in the RTL and are not changed here. The power-loss unit's
 image drain flattens its 336 line headers (11,760 bits) in a combinational
