@@ -925,20 +925,27 @@ Other collector rows with two block rows   542,158 to 717,415 cycles, 103 to 134
                                            each
 Planted fault M24 (registers)              294 CPU s, 275 of them in the top-level      ``make mutants``
                                            build
-Planted faults of unit rows                14 to 44 CPU s each (7 rows), M26 and M27 95 ``make mutants``
-                                           and 54 against ``pgw_seed1``
-Equivalence job of M25                     253 CPU s                                    ``make mutants``
+Planted faults of unit rows                12 to 77 CPU s each, 382 in all for 10       ``make mutants``
+                                           rows, and 95 and 54 for M26 and M27
+                                           against ``pgw_seed1``
+Equivalence jobs of M09, M12 and M25       255, 69 and 253 CPU s                        ``make mutants``
 Lint, 26 builds                            56 CPU s                                     ``make lint``
 Elaboration                                5 CPU s                                      ``make elab``
 ========================================== ============================================ ========================================
 
 The whole list, the whole set of planted faults and the proofs were not run
 with these changes on this machine. Against the last ``.ci/run`` (18,402 CPU
-seconds), the shorter rows save about 4.0 million cycles of top-level runs, or
-about 1,100 CPU seconds at the 3,700 cycles per CPU second of a coverage build,
-and the page writer's rows about 860 CPU seconds of planted faults. That is an
-estimate of about 16,400 CPU seconds, or about 137 minutes on 2 cores, above
-CI's 120-minute limit, and at least 34 minutes on 8 cores.
+seconds), the shorter rows save about 4.0 million cycles of top-level runs
+(``gc_write_race_small`` not counted, and three collector rows counted against
+their cycles on the previous version in the table below), or about 1,100 CPU
+seconds at the 3,700 cycles per CPU second of a coverage build,
+which leaves about 11,700 CPU seconds for the test step. The planted faults
+measured so far, with about 45 CPU seconds for each of the 11 unit rows not
+measured and 250 to 500 for the equivalence jobs of M05 and M17, come to about
+2,650 CPU seconds, against 4,604 in that run. With lint, elaboration, the
+coverage report and the proofs (about 900 CPU seconds in that run), that is an
+estimate of about 15,350 CPU seconds, or about 128 minutes on 2 cores, above
+CI's 120-minute limit, and at least 32 minutes on 8 cores.
 
 The largest remaining costs are the top-level runs with coverage (each bring-up
 alone recovers for 96,035 cycles on the test geometry), the equivalence jobs of
