@@ -925,27 +925,34 @@ Other collector rows with two block rows   542,158 to 717,415 cycles, 103 to 134
                                            each
 Planted fault M24 (registers)              294 CPU s, 275 of them in the top-level      ``make mutants``
                                            build
-Planted faults of unit rows                12 to 77 CPU s each, 382 in all for 10       ``make mutants``
+Planted faults of unit rows                12 to 171 CPU s each, 881 in all for 13      ``make mutants``
                                            rows, and 95 and 54 for M26 and M27
                                            against ``pgw_seed1``
-Equivalence jobs of M09, M12 and M25       255, 69 and 253 CPU s                        ``make mutants``
+Equivalence jobs of M09, M12, M17 and M25  255, 69, 545 and 253 CPU s                   ``make mutants``
+Proofs                                     459 CPU s for the block manager (depth 37),  ``make formal``
+                                           395 for the miss replay and 318 for the die
+                                           scheduler, all passed
 Lint, 26 builds                            56 CPU s                                     ``make lint``
 Elaboration                                5 CPU s                                      ``make elab``
 ========================================== ============================================ ========================================
 
-The whole list, the whole set of planted faults and the proofs were not run
-with these changes on this machine. Against the last ``.ci/run`` (18,402 CPU
+The whole list and the whole set of planted faults were not run with these
+changes. Against the last ``.ci/run`` (18,402 CPU
 seconds), the shorter rows save about 4.0 million cycles of top-level runs
 (``gc_write_race_small`` not counted, and three collector rows counted against
 their cycles on the previous version in the table below), or about 1,100 CPU
 seconds at the 3,700 cycles per CPU second of a coverage build,
 which leaves about 11,700 CPU seconds for the test step. The planted faults
-measured so far, with about 45 CPU seconds for each of the 11 unit rows not
-measured and 250 to 500 for the equivalence jobs of M05 and M17, come to about
-2,650 CPU seconds, against 4,604 in that run. With lint, elaboration, the
-coverage report and the proofs (about 900 CPU seconds in that run), that is an
-estimate of about 15,350 CPU seconds, or about 128 minutes on 2 cores, above
-CI's 120-minute limit, and at least 32 minutes on 8 cores.
+measured so far come to 2,446 CPU seconds. With about 75 CPU seconds for each
+of the 8 unit rows not measured and 100 to 900 for the equivalence job of M05,
+the step needs about 3,150 to 3,950 CPU seconds, against 4,604 in that run.
+With lint, elaboration, the coverage report and the proofs, that is an
+estimate of about 16,100 to 16,900 CPU seconds, or 134 to 141 minutes on 2
+cores, above CI's 120-minute limit, and at least 34 minutes on 8 cores.
+
+The proofs took 2,253 to 2,584 seconds of wall time for 318 to 459 CPU
+seconds, so the former limit of 900 seconds of wall time would
+have failed all three.
 
 The largest remaining costs are the top-level runs with coverage (each bring-up
 alone recovers for 96,035 cycles on the test geometry), the equivalence jobs of
