@@ -925,7 +925,7 @@ Other collector rows with two block rows   542,158 to 717,415 cycles, 103 to 134
                                            each
 Planted fault M24 (registers)              294 CPU s, 275 of them in the top-level      ``make mutants``
                                            build
-Planted faults of unit rows                12 to 171 CPU s each, 881 in all for 13      ``make mutants``
+Planted faults of unit rows                12 to 171 CPU s each, 1,372 in all for 21    ``make mutants``
                                            rows, and 95 and 54 for M26 and M27
                                            against ``pgw_seed1``
 Equivalence jobs of M09, M12, M17 and M25  255, 69, 545 and 253 CPU s                   ``make mutants``
@@ -943,12 +943,14 @@ seconds), the shorter rows save about 4.0 million cycles of top-level runs
 their cycles on the previous version in the table below), or about 1,100 CPU
 seconds at the 3,700 cycles per CPU second of a coverage build,
 which leaves about 11,700 CPU seconds for the test step. The planted faults
-measured so far come to 2,446 CPU seconds. With about 75 CPU seconds for each
-of the 8 unit rows not measured and 100 to 900 for the equivalence job of M05,
-the step needs about 3,150 to 3,950 CPU seconds, against 4,604 in that run.
-With lint, elaboration, the coverage report and the proofs, that is an
-estimate of about 16,100 to 16,900 CPU seconds, or 134 to 141 minutes on 2
-cores, above CI's 120-minute limit, and at least 34 minutes on 8 cores.
+took 2,953 CPU seconds for 28 of the 29 rows, all killed, proved equivalent
+or waived as listed. The equivalence job of M05 did not end within its former
+limit of 2,400 seconds of wall time at nice level 10 on the loaded machine, so
+with 100 to 900 CPU seconds for it the step needs about 3,050 to 3,850 CPU
+seconds, against 4,604 in that run. With lint, elaboration, the coverage
+report and the proofs, that is an estimate of about 16,000 to 16,800 CPU
+seconds, or 134 to 140 minutes on 2 cores, above CI's 120-minute limit, and
+at least 34 minutes on 8 cores.
 
 The proofs took 2,253 to 2,584 seconds of wall time for 318 to 459 CPU
 seconds, so the former limit of 900 seconds of wall time would
