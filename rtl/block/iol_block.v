@@ -1193,6 +1193,17 @@ module iol_block (
   // Free pools, drain reserves, readiness and GC demand
   wire [NUM_DIES*FREE_CNT_W-1:0] free_counts;
 
+  // Find the dies that have walked every block and have no erase left
+  wire [NUM_DIES-1:0] die_settled;
+  genvar settled_die;
+
+  generate
+    for (settled_die = 0; settled_die < NUM_DIES; settled_die = settled_die + 1) begin : g_settled
+      assign die_settled[settled_die] = (init_ptr_q[settled_die] == ALL_BLOCKS) && !blank_left_q[settled_die] &&
+          !erasing_q[settled_die] && !list_nonempty[settled_die*NLISTS+NBINS];
+    end
+  endgenerate
+
   iol_block_pool #(
       .NUM_DIES(NUM_DIES),
       .BLOCKS  (BLOCKS),
@@ -1222,6 +1233,7 @@ module iol_block (
       .candidate_die(reserve_die_q),
       .erase_die(erase_die_q),
       .erase_die_free(erase_die_free),
+      .die_settled(die_settled),
       .candidate_needs_reserve(reserve_needed),
       .blk_free_blocks(blk_free_blocks),
       .blk_reserve_low(blk_reserve_low),

@@ -31,6 +31,7 @@ module iol_block_pool (
     // erase candidate
     erase_die,
     erase_die_free,
+    die_settled,
     // status
     blk_free_blocks,
     blk_reserve_low,
@@ -79,6 +80,7 @@ module iol_block_pool (
 
   input [DIE_W-1:0] erase_die;
   output [FREE_CNT_W-1:0] erase_die_free;
+  input [NUM_DIES-1:0] die_settled;
 
   output [BLOCK_ID_W:0] blk_free_blocks;
   output blk_reserve_low;
@@ -183,10 +185,13 @@ module iol_block_pool (
   integer need_index;
   wire [BLK_W+1:0] stock_level = {1'b0, reg_gc_reserve} + {{BLK_W{1'b0}}, 2'd2};
 
+  // A die whose recovery erases are over counts as stocked with its drain reserve alone, because
+  // only the collector can free more blocks there and it starts once the block manager is ready.
   always @(*) begin
     for (stock_index = 0; stock_index < NUM_DIES; stock_index = stock_index + 1) begin
       die_stocked[stock_index] = reserve_valid_q[stock_index] &&
-          ({{(BLK_W + 2 - FREE_CNT_W) {1'b0}}, count_q[stock_index]} >= stock_level);
+          (({{(BLK_W + 2 - FREE_CNT_W) {1'b0}}, count_q[stock_index]} >= stock_level) ||
+          die_settled[stock_index]);
     end
   end
 
