@@ -543,6 +543,12 @@ die has fewer than GC_HIGH free blocks and its erase list is empty, erases each
 block that is not yet erased and ends after the last block. The drain reserve
 is one erased block per die, taken from the free pool and refilled after use.
 
+The block manager becomes ready (``blk_ready``) once every die holds its drain
+reserve and GC_RESERVE + 2 free blocks. A die whose walker and second pass
+have ended, with no erase listed or running, needs only its drain reserve.
+Recovery can find a die with fewer free blocks than that, and only the
+collector can free more, which starts once the block manager is ready.
+
 ``blk_reserve_low`` is high while the free pool of any die is at or below
 GC_RESERVE, from the time the block manager is ready.
 
