@@ -1055,6 +1055,13 @@ holds only its descriptor), so programs of one die leave in the order they
 reached the scheduler, and a host-stream program cannot go ahead of a
 GC-stream program of the same die.
 
+A program is suspended only when every program issued to its die has had its
+command taken by the channel. The die runs its commands in order and starts no
+program while one is suspended, so a second program command that reached the
+die after the suspend would hold the resume behind it, and the die would stop.
+A host read that arrives while the second program waits for its pull therefore
+waits for that pull as well.
+
 The first run of a program is counted from the cycle after the channel takes
 its command, so that it includes the transfer of the page data. A host read
 that arrives behind a fresh program therefore waits for the source to answer

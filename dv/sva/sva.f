@@ -7,6 +7,7 @@ dv/sva/iol_regs_chk.sv
 dv/sva/iol_map_chk.sv
 dv/sva/iol_block_chk.sv
 dv/sva/iol_sched_chk.sv
+dv/sva/iol_sched_die_chk.sv
 dv/sva/iol_host_chk.sv
 dv/sva/iol_miss_chk.sv
 dv/sva/iol_power_chk.sv

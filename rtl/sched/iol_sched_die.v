@@ -218,11 +218,29 @@ module iol_sched_die (
   wire array_busy = erase_running || program_running || suspend_pending_q;
   wire array_idle = !erase_valid_q && !program_any && !suspend_pending_q;
 
+  // Count programs issued whose command the channel has not yet taken. A program is suspended
+  // only when there is none, because the die runs its commands in order and takes no program
+  // while one is suspended, so a program command landing behind the suspend would hold the
+  // resume behind it for ever.
+  reg [1:0] unsent_q;
+  wire program_issue = issue_valid && (issue_kind == KIND_PROGRAM);
+  wire program_unsent = (unsent_q != 2'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unsent_q <= 2'd0;
+    end else if (program_issue && !program_seen) begin
+      unsent_q <= unsent_q + 2'd1;
+    end else if (!program_issue && program_seen && program_unsent) begin
+      unsent_q <= unsent_q - 2'd1;
+    end
+  end
+
   // Suspend and resume
   wire timer_done = (timer_q >= reg_min_run);
   wire host_waiting = queue_host || (redo_any && redo_host);
   wire suspend_host = !pwr_stop && host_waiting && !suspend_pending_q &&
-      (erase_running || program_started) && timer_done;
+      (erase_running || (program_started && !program_unsent)) && timer_done;
   wire suspend_power = pwr_stop && erase_running && !suspend_pending_q;
   wire want_suspend = suspend_host || suspend_power;
   wire serve_left = (serve_q != {COUNT_W{1'b0}});
