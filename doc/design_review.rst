@@ -181,7 +181,7 @@ die, programs at power failure) added DR-18 to DR-22.
      - A block whose counts reach zero is erased only once the mapping updates
        that emptied it are durable in NAND. Recovery also scans the blocks
        opened after the last durable mapping state.
-     - ``top_dr13_journal_gate`` in ``make test-long``, not run on the final RTL. The journal is not written to NAND yet; recovery instead rebuilds the mapping from the spare beats of every used block, so a mapping can only point at a page that exists
+     - ``top_dr13_journal_gate_small`` in ``make test-long`` passes (three resets behind erases of reclaimed blocks, 1,894,898 cycles); ``top_dr13_journal_gate`` on the larger geometry was not run on the final RTL. The journal is not written to NAND yet; recovery instead rebuilds the mapping from the spare beats of every used block, so a mapping can only point at a page that exists
    * - DR-14
      - GC copies a clean frame from the cache and unpins the way when the copy
        is read. A miss replaces the way, the program fails, and the reissue
