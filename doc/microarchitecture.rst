@@ -589,6 +589,12 @@ die has fewer than GC_HIGH free blocks and its erase list is empty, erases each
 block that is not yet erased and ends after the last block. The drain reserve
 is one erased block per die, taken from the free pool and refilled after use.
 
+The block manager becomes ready (``blk_ready``) once every die holds its drain
+reserve and GC_RESERVE + 2 free blocks. A die whose walker and second pass
+have ended, with no erase listed or running, needs only its drain reserve.
+Recovery can find a die with fewer free blocks than that, and only the
+collector can free more, which starts once the block manager is ready.
+
 ``blk_reserve_low`` is high while the free pool of any die is at or below
 GC_RESERVE, from the time the block manager is ready.
 
@@ -1113,6 +1119,13 @@ checker asserts the rule until ``pwr_stop``. The program command carries no
 stream or priority class (the page writer's tag holds only its descriptor), so
 programs of one die leave in the order they reached the scheduler, and a
 host-stream program cannot go ahead of a GC-stream program of the same die.
+
+A program is suspended only when every program issued to its die has had its
+command taken by the channel. The die runs its commands in order and starts no
+program while one is suspended, so a second program command that reached the
+die after the suspend would hold the resume behind it, and the die would stop.
+A host read that arrives while the second program waits for its pull therefore
+waits for that pull as well.
 
 The first run of a program is counted from the cycle after the channel takes
 its command, so that it includes the transfer of the page data. A host read
