@@ -600,8 +600,10 @@ rows cut the traffic with plusargs: ``+ops`` for ``gc``, ``r2_2_merge_cas``
 and ``r2_6_gc_durable``, ``+writes`` for ``dr8_reserve``, and ``+span`` and
 ``+rewrites`` for ``write_amp``. The checks are those of the long rows. CI
 runs ``gc_small``, ``dr16_dirty_victim_small``, ``dr17_resident_uncorr_small``,
-``dr14_gc_reprogram_small``, ``gc_retire_small`` and ``gc_write_race_small``,
-which take about one and a half million cycles or less. The other shorter
+``dr17_partial_valid_short``, ``dr14_gc_reprogram_small``, ``gc_retire_small``
+and ``gc_write_race_small``, which take about one and a half million cycles or
+less. ``dr17_partial_valid_short`` writes a field of 384 frames instead of 768
+(``+field_frames``). The other shorter
 versions, ``gc_steady`` and the tests of DR-17 to DR-19 run in ``make
 test-long``, for the two-hour limit of CI on two cores.
 
@@ -733,12 +735,14 @@ DR-17  dr17_resident_uncorr       Lines 0 to 31 of 288 kept frames are read, the
                                   0 to 31 and 40 must read back without SLVERR.
 DR-17  dr17_partial_valid         Whole-line writes to lines 0 to 23 of every eighth frame and one
                                   line of the others, a clean, and whole rewrites of the others while
-                                  lines of the targets are read now and then. The targets that are
-                                  still resident (a read of line 0 reaches no NAND) have their
-                                  sources made uncorrectable at every level, and GC collects every
-                                  source block. Each target must then return data on lines 0 to 23
+                                  lines of the targets are read now and then. The field holds three
+                                  quarters of the cache frames, so that no set holds more frames
+                                  than ways. The targets that are still resident (a read of line 0
+                                  reaches no NAND) have their sources made uncorrectable at every
+                                  level, and GC collects every source block. Each target must then return data on lines 0 to 23
                                   and SLVERR on exactly the 80 beats of lines 24 to 63, first from
-                                  the cache and again after it is displaced.
+                                  the cache and again after one line of each of 1.25 times the
+                                  cache frames beyond the field is written.
 DR-18  dr18_update_before_release A target frame is written and flushed. When the program that holds
                                   it completes, 64 read misses on distinct mapping lines, 20 reads
                                   of other mapped frames of its set (a set is taken as the LFN
@@ -976,7 +980,8 @@ Test                               Cycles      Run (s)    Result
 ``top_r2_2_merge_cas_small``       2,921,086   1,517      pass
 ``top_r2_6_gc_durable_small``      2,928,241   1,353      pass
 ``top_write_amp_small``            1,018,183   307        pass, no GC in the short run
-``top_dr17_partial_valid``         534,778     346        fails (known issue)
+``top_dr17_partial_valid``         1,755,843   401        pass, 96 of 96 targets resident
+``top_dr17_partial_valid_short``   958,879     207        pass, 48 of 48 targets resident
 ``top_gc_steady``                  2,548,694   1,723      fails (known issue)
 ``top_dr18_update_before_release`` 1,999,120   1,206      pass
 ``top_dr19_writeback_order``       1,505,696   734        pass

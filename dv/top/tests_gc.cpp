@@ -800,9 +800,20 @@ void test_dr17_partial_valid(Env& env) {
   bring_up(env);
   gc_enable(env, false);
   env.apb_write(kRegFrameHigh, kFieldFrameHigh);
-  const NandConfig& nand = env.config.nand;
-  uint64_t row = uint64_t(nand.dies) * uint64_t(nand.pages) * kFramesPerPair;
-  uint64_t count = std::min<uint64_t>(plusarg_number(env, "field_frames", 4 * row), env.config.logical_frames);
+  // Size the field to three quarters of the cache, so that no set holds more
+  // frames than it has ways and the clean targets are never replaced. A field
+  // of four block rows put 32 targets in each of 8 sets, and the reads that were
+  // to keep them resident replaced every one of them.
+  uint32_t cache_geometry = env.apb_read(kRegCacheGeometry);
+  uint64_t cache_frames = (uint64_t(1) << (cache_geometry & 0xff)) * ((cache_geometry >> 8) & 0xff);
+  uint64_t count = plusarg_number(env, "field_frames", cache_frames * 3 / 4);
+  uint64_t displacers = cache_frames + cache_frames / 4;
+  if (count + displacers > env.config.logical_frames)
+    throw TestFailure(strf("the field of %llu frames and %llu displacing frames exceed the %llu logical frames",
+                           (unsigned long long)count, (unsigned long long)displacers,
+                           (unsigned long long)env.config.logical_frames));
+  std::printf("cache of %llu frames: field of %llu frames, %llu more frames to displace the targets\n",
+              (unsigned long long)cache_frames, (unsigned long long)count, (unsigned long long)displacers);
 
   // Host reads that reach the NAND fill a target whole, so it no longer qualifies
   std::set<uint64_t> filled;
@@ -879,7 +890,14 @@ void test_dr17_partial_valid(Env& env) {
   // Valid lines keep their data and every other beat is poisoned, first from
   // the cache and then from the relocated copy
   for (int pass = 0; pass < 2; ++pass) {
-    if (pass == 1) b.displace(others);
+    // Write one line of frames beyond the field, more than the cache holds.
+    // They are dirty when they arrive, so the clean targets are replaced first.
+    if (pass == 1) {
+      std::printf("cycle %llu: displacing the cache with one line of %llu new frames\n", (unsigned long long)env.now(),
+                  (unsigned long long)displacers);
+      for (uint64_t i = 0; i < displacers; ++i) b.write_line(count + i, int(i % kLinesPerFrame));
+      b.idle();
+    }
     int wrong = 0;
     for (uint64_t lfn : resident) {
       auto t = b.read_frame(lfn);
