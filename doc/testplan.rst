@@ -354,13 +354,15 @@ dr21_redirty_cleaning  four rounds: eight lines of 192 frames dirtied with      
                        are acknowledged while their pairs program. In odd rounds
                        the data page pairs queued or started during the drain
                        fail. Every frame is read back after each recovery
-dr22_drain_gc_busy     one line of each frame of a block row and an eighth and a  Power failure,      drain with every die
-                       flush, GC_LOW above the free pool, then random whole-frame Dirty budgets,      programming and GC moving
-                       writes over those frames until GC has moved frames, the    Garbage collection  frames
-                       dirty frames reach three quarters of ``D`` and every die
-                       has a program in its array. The drain must meet its
-                       bound at ``D`` 256 or 4,096 (``+budget``), and frames are
-                       read back
+dr22_drain_gc_busy     with GC off, one line of each frame of a block row and an  Power failure,      drain with every die
+                       eighth and a flush, then whole-frame writes of new frames  Dirty budgets,      programming and GC moving
+                       with FRAME_HIGH at ``D`` / 8 until twelve of 16 dies are   Garbage collection  frames
+                       programming, then GC on with GC_LOW and GC_HIGH at the
+                       blocks of a die, until the collector has read or moved
+                       frames within two tPROG, the dirty frames reach three
+                       quarters of ``D`` and every die has a program in its
+                       array. The drain must meet its bound at ``D`` 256 or
+                       4,096 (``+budget``), and frames are read back
 block_table_reset      one program failure on die 1, then overwrites with GC      Static wear         erase counts and a retired
                        until die 1 has opened 8 blocks. BLOCK_INFO of every       leveling, Faults,   block across a reset
                        block is read at rest before and after a reset that        Reset
@@ -394,9 +396,19 @@ checkpoint (see the known issues).
 
 Collection takes one victim per die on at most four dies at once, so
 ``dr22_drain_gc_busy`` cannot have it on every die. Host cleaning keeps the
-other dies programming. Among the cycles in which every die has
-a program in its array, the test prefers one in which many dies also hold a
-second program behind it, and it prints both counts at ``power_fail``.
+other dies programming. In the runs of this version, host cleaning had only
+one or two page pairs in flight over all dies while the collector had a
+victim, also with CTRL bit 0 clear, and ten to twelve once the collector was
+idle (see the known issues). The test therefore loads the arrays with host
+cleaning first, with GC off and FRAME_HIGH at an eighth of ``D``, and turns GC
+on once twelve dies are programming, so that the collector can take the dies
+that host cleaning leaves idle. Among the cycles in which
+every die has a program in its array, the test prefers one in which many dies
+also hold a second program behind it. At ``power_fail`` it prints the dies
+programming, the dies with a second program, the programs outstanding on each
+die and the dies that the collector read in the last two tPROG. On this
+design at most 13 dies were programming once GC was on, so the case is not
+reached (see the known issues).
 
 Every power test of ``make test-long`` has a shorter version. Only
 ``drain_uneven_1024_fast`` and ``power_fail_in_recovery_once`` run in CI,
@@ -420,7 +432,9 @@ LINE_BUDGET to ``Lmax(D)`` of that tPROG, and hold the drain to the bound at
 that tPROG. They run on the 16 dies of the test geometry, because the bound
 counts 128 frames, 8 on each of 16 dies, per tPROG, which 8 dies cannot program
 once tPROG is long. The rows ending in ``_full`` of ``make test-long`` run
-every NAND timing at the CI set.
+every NAND timing at the CI set. ``dr22_drain_gc_busy_256_small`` runs the
+same case on 16 dies of 16 blocks of 8 pages (``LOGICAL_FRAMES`` 8,704), where
+a block row holds 1,024 frames.
 
 ``power_reserve_budget`` reaches the reserve only once every block has held
 data, because a block that never held data is erased whenever its die falls

@@ -160,7 +160,9 @@ uint64_t drain(Env& env, const char* what, uint64_t reset_frames = 0, uint64_t t
   std::printf("cycle %llu: power_fail (%s), %d reads and %d writes outstanding\n", (unsigned long long)env.now(), what,
               env.host.outstanding_reads(), env.host.outstanding_writes());
   env.raise_power_fail();
-  uint64_t took = env.wait_drain(bound + bound / 2 + 20000);
+
+  // Wait longer with +drain_wait, to tell a slow drain from one that never ends
+  uint64_t took = env.wait_drain(plusarg_number(env, "drain_wait", bound + bound / 2 + 20000));
   uint64_t frames = reset_frames ? reset_frames : env.drain_frames() ? env.drain_frames() : 4096;
   std::printf("drain took %llu cycles, bound %llu for D %llu\n", (unsigned long long)took, (unsigned long long)bound,
               (unsigned long long)frames);
@@ -592,7 +594,11 @@ class ProgramWatch {
   };
 
   explicit ProgramWatch(Env& env)
-      : env_(env), dies_(size_t(env.config.nand.dies)), channels_(env.pins.nand.size()), slot_(env.monitors.size()) {
+      : env_(env),
+        dies_(size_t(env.config.nand.dies)),
+        background_read_(size_t(env.config.nand.dies), 0),
+        channels_(env.pins.nand.size()),
+        slot_(env.monitors.size()) {
     env.monitors.push_back([this](uint64_t now) { sample(now); });
   }
   ~ProgramWatch() { env_.monitors[slot_] = [](uint64_t) {}; }
@@ -616,6 +622,15 @@ class ProgramWatch {
     for (const auto& d : dies_) n += d.size() > 1 ? 1 : 0;
     return n;
   }
+
+  // Dies that accepted a read without the host-class bit since the given cycle
+  int background_read_dies(uint64_t since) const {
+    int n = 0;
+    for (uint64_t cycle : background_read_) n += cycle && cycle >= since ? 1 : 0;
+    return n;
+  }
+  uint64_t background_reads = 0;
+  uint64_t last_background_read = 0;
 
   uint64_t completed = 0;
   uint64_t failed = 0;
@@ -665,6 +680,15 @@ class ProgramWatch {
         }
       }
 
+      // Note reads made for no host request
+      if (bus.cmd_valid && bus.cmd_ready && (bus.cmd_data & 0xf) == uint64_t(kNandRead) &&
+          !((bus.cmd_data >> 43) & 1)) {
+        size_t die = size_t((bus.cmd_data >> 4) & 0xf);
+        if (die < background_read_.size()) background_read_[die] = now;
+        ++background_reads;
+        last_background_read = now;
+      }
+
       // Follow the data, which comes in command order on each channel
       if (bus.wr_tvalid && bus.wr_tready && !channel.data_order.empty()) {
         auto [die, tag] = channel.data_order.front();
@@ -708,6 +732,7 @@ class ProgramWatch {
 
   Env& env_;
   std::vector<std::deque<Program>> dies_;
+  std::vector<uint64_t> background_read_;
   std::vector<Channel> channels_;
   size_t slot_;
 };
@@ -824,7 +849,9 @@ void test_dr21_redirty_cleaning(Env& env) {
 
 // The drain with the collector running and a program in the array of every
 // die at power_fail. The collector runs on at most four dies at once, so host
-// cleaning keeps the other dies programming.
+// cleaning keeps the other dies programming. Host cleaning loads the arrays
+// before collection starts, because it had only one or two page pairs in
+// flight over all dies while the collector had a victim.
 void test_dr22_drain_gc_busy(Env& env) {
   Traffic t(env);
   uint64_t budget = plusarg_number(env, "budget", 256);
@@ -841,55 +868,120 @@ void test_dr22_drain_gc_busy(Env& env) {
   // budget is the largest for that tPROG.
   uint64_t t_program = plusarg_number(env, "t_program", nand.t_program);
   uint64_t lines = Env::line_budget_max(budget, t_program);
+
+  // Start cleaning at an eighth of D, so that most dirty frames are on their
+  // way to the arrays while the host keeps the budget full
+  uint64_t frame_high = plusarg_number(env, "frame_high", budget / 8);
   auto set_budgets = [&]() {
     env.apb_write(kRegFrameBudget, uint32_t(budget));
-    env.apb_write(kRegFrameHigh, uint32_t(budget * 7 / 8));
+    env.apb_write(kRegFrameHigh, uint32_t(frame_high));
     env.apb_write(kRegLineBudget, uint32_t(lines));
     env.apb_write(kRegLineHigh, uint32_t(lines * 7 / 8));
   };
-  std::printf("drain with GC busy: D %llu, line budget %llu, %llu frames over %d dies, tPROG %llu\n",
-              (unsigned long long)budget, (unsigned long long)lines, (unsigned long long)span, nand.dies,
-              (unsigned long long)t_program);
+  std::printf("drain with GC busy: D %llu, FRAME_HIGH %llu, line budget %llu, %llu frames over %d dies, "
+              "tPROG %llu\n",
+              (unsigned long long)budget, (unsigned long long)frame_high, (unsigned long long)lines,
+              (unsigned long long)span, nand.dies, (unsigned long long)t_program);
 
-  // Close a block on every die. The random writes below leave its frames stale.
-  // A large budget holds the frames in the cache, so a flush writes them out.
+  // Close a block on every die, for the collector to move. A large budget
+  // holds the frames in the cache, so a flush writes them out. GC stays off,
+  // because a victim taken here slows host cleaning until it is finished.
+  env.apb_write(kRegCtrl, env.apb_read(kRegCtrl) & ~1u);
   env.apb_write(kRegFrameHigh, 64);
   for (uint64_t lfn = 0; lfn < span; ++lfn) t.write_line(lfn, int(lfn % 64));
   t.idle();
   env.flush(50 * env.config.watchdog);
 
-  // Start collection on every die, with no die at the reserve
+  // Load the arrays with host cleaning first, with collection off
   env.config.nand.t_program = t_program;
   env.nand.mutable_config().t_program = t_program;
   uint32_t free_blocks = env.apb_read(kRegFreeBlocks);
-  uint32_t per_die = free_blocks / uint32_t(nand.dies);
-  env.apb_write(kRegGcReserve, 2);
-  env.apb_write(kRegGcLow, per_die + 4);
-  env.apb_write(kRegGcHigh, per_die + 5);
+  uint32_t top = uint32_t(nand.blocks);
+  uint32_t reserve = 2;
+  env.apb_write(kRegGcReserve, reserve);
+  env.apb_write(kRegGcHigh, top);
+  env.apb_write(kRegGcLow, top);
   set_budgets();
   uint32_t gc_start = env.apb_read(kRegGcFrames);
-  std::printf("cycle %llu: %u free blocks, GC_LOW %u, GC_HIGH %u, GC_RESERVE 2\n", (unsigned long long)env.now(),
-              free_blocks, per_die + 4, per_die + 5);
+  std::printf("cycle %llu: %u free blocks, GC off, GC_LOW %u, GC_HIGH %u, GC_RESERVE %u\n",
+              (unsigned long long)env.now(), free_blocks, top, top, reserve);
 
-  // Write until GC has moved frames, the dirty frames are near D, and then
-  // until every die is programming, preferring cycles with programs queued
-  uint64_t start = env.now();
-  uint64_t limit = 40 * env.config.watchdog;
-  uint64_t next_poll = env.now();
-  bool ready = false;
-  uint32_t gc_seen = gc_start;
-  uint32_t dirty = 0;
-  uint64_t ready_at = 0;
-  uint64_t next_report = env.now() + 100000;
-  while (true) {
-    // Write whole frames, because the hole reads of a partly dirty frame wait
-    // behind the long programs and would hold cleaning back
+  // Write whole frames of LFNs not written before. Cleaning can take a frame
+  // whose burst has not yet arrived whole, and the hole read of a frame with a
+  // NAND copy would wait behind programs of tPROG. The collector moves the
+  // closed frames, whether stale or not.
+  uint64_t fresh = 0;
+  uint64_t fresh_span = env.config.logical_frames - span;
+  auto write_some = [&]() {
     if (env.host.pending() < 16) {
-      uint64_t lfn = env.rng.below(span);
+      uint64_t lfn = span + fresh++ % fresh_span;
       t.lfns.insert(lfn);
       env.host.write_random(t.id(), Traffic::addr(lfn, 0), kBeatsPerFrame, env.rng, false);
     }
     env.step();
+  };
+
+  // Wait until the dirty frames are near D and host cleaning leaves at most
+  // four dies without a program
+  uint64_t start = env.now();
+  uint64_t limit = 40 * env.config.watchdog;
+  uint64_t next_poll = env.now();
+  uint32_t dirty = 0;
+  int loaded = std::max(1, nand.dies - 4);
+  uint64_t next_load_report = env.now() + 100000;
+  while (true) {
+    write_some();
+    if (env.now() >= next_poll) {
+      next_poll = env.now() + 2000;
+      dirty = env.apb_read(kRegDirtyFrames);
+    }
+    if (env.now() >= next_load_report) {
+      next_load_report = env.now() + 100000;
+      std::printf("cycle %llu: %d dies programming, %u dirty frames, %llu background reads\n",
+                  (unsigned long long)env.now(), watch.busy_dies(), dirty,
+                  (unsigned long long)watch.background_reads);
+    }
+    if (dirty * 4 >= budget * 3 && watch.busy_dies() >= loaded) break;
+    if (env.now() - start > limit)
+      throw TestFailure(strf("host cleaning never had %d dies programming with %u dirty frames within %llu cycles",
+                             loaded, dirty, (unsigned long long)limit));
+  }
+  std::printf("cycle %llu: %d dies programming, %u dirty frames\n", (unsigned long long)env.now(), watch.busy_dies(),
+              dirty);
+
+  // Start collection with every die below GC_LOW. The collector takes victims
+  // on up to four dies, which can be those that host cleaning leaves idle, and
+  // GC_HIGH at the blocks of a die keeps it going.
+  env.apb_write(kRegCtrl, env.apb_read(kRegCtrl) | 1u);
+  std::printf("cycle %llu: GC on\n", (unsigned long long)env.now());
+
+  // Write until the dirty frames are near D and the collector has read a
+  // source or moved frames within the last two program times, and then until
+  // every die is programming, preferring cycles with programs queued
+  uint64_t window = 2 * t_program;
+  bool ready = false;
+  uint32_t gc_seen = gc_start;
+  uint32_t gc_last = gc_start;
+  uint64_t gc_moved_at = 0;
+  uint64_t ready_at = 0;
+  uint64_t next_report = env.now() + 100000;
+  auto gc_busy = [&]() {
+    uint64_t last = std::max(gc_moved_at, watch.last_background_read);
+    return last && env.now() - last <= window;
+  };
+
+  // Count the programs each die accepts between reports
+  std::vector<int> accepted(size_t(nand.dies), 0);
+  watch.on_packet = [&](ProgramWatch::Program& p, uint32_t, uint8_t, uint64_t) {
+    if (p.lfns.size() == 1) ++accepted[size_t(p.die)];
+  };
+  auto per_die = [&](const std::function<size_t(int)>& value) {
+    std::string text;
+    for (int die = 0; die < nand.dies; ++die) text += strf(" %zu", value(die));
+    return text;
+  };
+  while (true) {
+    write_some();
     if (env.now() - start > limit)
       throw TestFailure(strf("no cycle with GC moving frames, %u dirty frames and every die programming within %llu "
                              "cycles, so the case was not reached",
@@ -897,27 +989,42 @@ void test_dr22_drain_gc_busy(Env& env) {
     if (env.now() >= next_poll) {
       next_poll = env.now() + 2000;
       gc_seen = env.apb_read(kRegGcFrames);
+      if (gc_seen != gc_last) {
+        gc_last = gc_seen;
+        gc_moved_at = env.now();
+      }
       dirty = env.apb_read(kRegDirtyFrames);
       if (env.now() >= next_report) {
         next_report = env.now() + 100000;
         std::printf("cycle %llu: GC moved %u frames, %u dirty frames, %d dies programming, %d with a second program "
-                    "queued\n",
-                    (unsigned long long)env.now(), gc_seen - gc_start, dirty, watch.busy_dies(), watch.queued_dies());
+                    "queued, %d dies read by the collector in the last %llu cycles\n",
+                    (unsigned long long)env.now(), gc_seen - gc_start, dirty, watch.busy_dies(), watch.queued_dies(),
+                    watch.background_read_dies(env.now() - std::min(env.now(), window)),
+                    (unsigned long long)window);
+        std::printf("  programs accepted per die since the last report:%s; outstanding now:%s\n",
+                    per_die([&](int die) { return size_t(accepted[size_t(die)]); }).c_str(),
+                    per_die([&](int die) { return watch.outstanding(die).size(); }).c_str());
+        std::fill(accepted.begin(), accepted.end(), 0);
       }
-      if (!ready && gc_seen > gc_start && dirty * 4 >= budget * 3) {
-        ready = true;
-        ready_at = env.now();
-      }
+      bool near = gc_busy() && dirty * 4 >= budget * 3;
+      if (near && !ready) ready_at = env.now();
+      ready = near;
     }
     if (!ready) continue;
     int waited = int((env.now() - ready_at) / 500);
     int queued_wanted = std::max(0, nand.dies - waited);
     if (watch.busy_dies() == nand.dies && watch.queued_dies() >= queued_wanted) break;
   }
-  std::printf("cycle %llu: GC moved %u frames so far, %u dirty frames, %d dies programming, %d with a second program "
-              "queued, at most %zu programs outstanding on a die\n",
-              (unsigned long long)env.now(), gc_seen - gc_start, dirty, watch.busy_dies(), watch.queued_dies(),
-              watch.most_outstanding);
+  int collecting = watch.background_read_dies(env.now() - std::min(env.now(), window));
+  bool gc_was_busy = gc_busy();
+  std::printf("cycle %llu: GC moved %u frames so far, the last %llu cycles ago, %u dirty frames, %d dies programming, "
+              "%d with a second program queued, at most %zu programs outstanding on a die, %d dies read by the "
+              "collector in the last %llu cycles\n",
+              (unsigned long long)env.now(), gc_seen - gc_start, (unsigned long long)(env.now() - gc_moved_at), dirty,
+              watch.busy_dies(), watch.queued_dies(), watch.most_outstanding, collecting, (unsigned long long)window);
+  std::printf("programs outstanding per die at power_fail:%s\n",
+              per_die([&](int die) { return watch.outstanding(die).size(); }).c_str());
+  watch.on_packet = nullptr;
 
   // Cut power at once and hold the drain to the specification's bound
   int busy = watch.busy_dies();
@@ -928,6 +1035,7 @@ void test_dr22_drain_gc_busy(Env& env) {
               "second program queued at power_fail\n",
               (unsigned long long)budget, (unsigned long long)took, (unsigned long long)bound, busy, queued);
   env.check(busy == nand.dies, "not every die was programming at power_fail");
+  env.check(gc_was_busy, "the collector neither read nor moved a frame in the two program times before power_fail");
   restart(env, t);
   t.verify_sample("after the drain", 256);
   report_recovery(env);
