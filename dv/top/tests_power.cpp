@@ -969,6 +969,8 @@ void test_dr22_drain_gc_busy(Env& env) {
     uint64_t last = std::max(gc_moved_at, watch.last_background_read);
     return last && env.now() - last <= window;
   };
+  int peak = 0;
+  uint64_t peak_at = 0;
 
   // Count the programs each die accepts between reports
   std::vector<int> accepted(size_t(nand.dies), 0);
@@ -982,10 +984,15 @@ void test_dr22_drain_gc_busy(Env& env) {
   };
   while (true) {
     write_some();
+    if (watch.busy_dies() > peak) {
+      peak = watch.busy_dies();
+      peak_at = env.now();
+    }
     if (env.now() - start > limit)
       throw TestFailure(strf("no cycle with GC moving frames, %u dirty frames and every die programming within %llu "
-                             "cycles, so the case was not reached",
-                             dirty, (unsigned long long)limit));
+                             "cycles, so the case was not reached (at most %d dies programming after GC was turned "
+                             "on, at cycle %llu)",
+                             dirty, (unsigned long long)limit, peak, (unsigned long long)peak_at));
     if (env.now() >= next_poll) {
       next_poll = env.now() + 2000;
       gc_seen = env.apb_read(kRegGcFrames);
@@ -1001,9 +1008,11 @@ void test_dr22_drain_gc_busy(Env& env) {
                     (unsigned long long)env.now(), gc_seen - gc_start, dirty, watch.busy_dies(), watch.queued_dies(),
                     watch.background_read_dies(env.now() - std::min(env.now(), window)),
                     (unsigned long long)window);
-        std::printf("  programs accepted per die since the last report:%s; outstanding now:%s\n",
+        std::printf("  programs accepted per die since the last report:%s; outstanding now:%s; at most %d dies "
+                    "programming since GC was turned on, at cycle %llu\n",
                     per_die([&](int die) { return size_t(accepted[size_t(die)]); }).c_str(),
-                    per_die([&](int die) { return watch.outstanding(die).size(); }).c_str());
+                    per_die([&](int die) { return watch.outstanding(die).size(); }).c_str(), peak,
+                    (unsigned long long)peak_at);
         std::fill(accepted.begin(), accepted.end(), 0);
       }
       bool near = gc_busy() && dirty * 4 >= budget * 3;
