@@ -355,13 +355,15 @@ dr21_redirty_cleaning  four rounds: eight lines of 192 frames dirtied with      
                        are acknowledged while their pairs program. In odd rounds
                        the data page pairs queued or started during the drain
                        fail. Every frame is read back after each recovery
-dr22_drain_gc_busy     one line of each frame of a block row and an eighth and a  Power failure,      drain with every die
-                       flush, GC_LOW above the free pool, then random whole-frame Dirty budgets,      programming and GC moving
-                       writes over those frames until GC has moved frames, the    Garbage collection  frames
-                       dirty frames reach three quarters of ``D`` and every die
-                       has a program in its array. The drain must meet its
-                       bound at ``D`` 256 or 4,096 (``+budget``), and frames are
-                       read back
+dr22_drain_gc_busy     with GC off, one line of each frame of a block row and an  Power failure,      drain with every die
+                       eighth and a flush, then whole-frame writes of new frames  Dirty budgets,      programming and GC moving
+                       with FRAME_HIGH at ``D`` / 8 until twelve of 16 dies are   Garbage collection  frames
+                       programming, then GC on with GC_LOW and GC_HIGH at the
+                       blocks of a die, until the collector has read or moved
+                       frames within two tPROG, the dirty frames reach three
+                       quarters of ``D`` and every die has a program in its
+                       array. The drain must meet its bound at ``D`` 256 or
+                       4,096 (``+budget``), and frames are read back
 block_table_reset      one program failure on die 1, then overwrites with GC      Static wear         erase counts and a retired
                        until die 1 has opened 8 blocks. BLOCK_INFO of every       leveling, Faults,   block across a reset
                        block is read at rest before and after a reset that        Reset
@@ -395,9 +397,19 @@ checkpoint (see the known issues).
 
 Collection takes one victim per die on at most four dies at once, so
 ``dr22_drain_gc_busy`` cannot have it on every die. Host cleaning keeps the
-other dies programming. Among the cycles in which every die has
-a program in its array, the test prefers one in which many dies also hold a
-second program behind it, and it prints both counts at ``power_fail``.
+other dies programming. In the runs of this version, host cleaning had only
+one or two page pairs in flight over all dies while the collector had a
+victim, also with CTRL bit 0 clear, and ten to twelve once the collector was
+idle (see the known issues). The test therefore loads the arrays with host
+cleaning first, with GC off and FRAME_HIGH at an eighth of ``D``, and turns GC
+on once twelve dies are programming, so that the collector can take the dies
+that host cleaning leaves idle. Among the cycles in which
+every die has a program in its array, the test prefers one in which many dies
+also hold a second program behind it. At ``power_fail`` it prints the dies
+programming, the dies with a second program, the programs outstanding on each
+die and the dies that the collector read in the last two tPROG. On this
+design at most 13 dies were programming once GC was on, so the case is not
+reached (see the known issues).
 
 Every power test of ``make test-long`` has a shorter version. Only
 ``drain_uneven_1024_fast`` and ``power_fail_in_recovery_once`` run in CI,
@@ -421,7 +433,9 @@ LINE_BUDGET to ``Lmax(D)`` of that tPROG, and hold the drain to the bound at
 that tPROG. They run on the 16 dies of the test geometry, because the bound
 counts 128 frames, 8 on each of 16 dies, per tPROG, which 8 dies cannot program
 once tPROG is long. The rows ending in ``_full`` of ``make test-long`` run
-every NAND timing at the CI set.
+every NAND timing at the CI set. ``dr22_drain_gc_busy_256_small`` runs the
+same case on 16 dies of 16 blocks of 8 pages (``LOGICAL_FRAMES`` 8,704), where
+a block row holds 1,024 frames.
 
 ``power_reserve_budget`` reaches the reserve only once every block has held
 data, because a block that never held data is erased whenever its die falls
@@ -605,8 +619,10 @@ rows cut the traffic with plusargs: ``+ops`` for ``gc``, ``r2_2_merge_cas``
 and ``r2_6_gc_durable``, ``+writes`` for ``dr8_reserve``, and ``+span`` and
 ``+rewrites`` for ``write_amp``. The checks are those of the long rows. CI
 runs ``gc_small``, ``dr16_dirty_victim_small``, ``dr17_resident_uncorr_small``,
-``dr14_gc_reprogram_small``, ``gc_retire_small`` and ``gc_write_race_small``,
-which take about 750,000 cycles or less. The other shorter
+``dr17_partial_valid_short``, ``dr14_gc_reprogram_small``, ``gc_retire_small``
+and ``gc_write_race_small``, which take about one million cycles or less.
+``dr17_partial_valid_short`` writes a field of 384 frames instead of 768
+(``+field_frames``). The other shorter
 versions, ``gc_steady`` and the tests of DR-17 to DR-19 run in ``make
 test-long``, for the two-hour limit of CI on two cores.
 
@@ -738,12 +754,14 @@ DR-17  dr17_resident_uncorr       Lines 0 to 31 of 288 kept frames are read, the
                                   0 to 31 and 40 must read back without SLVERR.
 DR-17  dr17_partial_valid         Whole-line writes to lines 0 to 23 of every eighth frame and one
                                   line of the others, a clean, and whole rewrites of the others while
-                                  lines of the targets are read now and then. The targets that are
-                                  still resident (a read of line 0 reaches no NAND) have their
-                                  sources made uncorrectable at every level, and GC collects every
-                                  source block. Each target must then return data on lines 0 to 23
+                                  lines of the targets are read now and then. The field holds three
+                                  quarters of the cache frames, so that no set holds more frames
+                                  than ways. The targets that are still resident (a read of line 0
+                                  reaches no NAND) have their sources made uncorrectable at every
+                                  level, and GC collects every source block. Each target must then return data on lines 0 to 23
                                   and SLVERR on exactly the 80 beats of lines 24 to 63, first from
-                                  the cache and again after it is displaced.
+                                  the cache and again after one line of each of 1.25 times the
+                                  cache frames beyond the field is written.
 DR-18  dr18_update_before_release A target frame is written and flushed. When the program that holds
                                   it completes, 64 read misses on distinct mapping lines, 20 reads
                                   of other mapped frames of its set (a set is taken as the LFN
@@ -991,7 +1009,8 @@ Test                               Cycles      Run (s)    Result
 ``top_r2_2_merge_cas_small``       2,921,086   1,517      pass
 ``top_r2_6_gc_durable_small``      2,928,241   1,353      pass
 ``top_write_amp_small``            1,018,183   307        pass, no GC in the short run
-``top_dr17_partial_valid``         534,778     346        fails (known issue)
+``top_dr17_partial_valid``         1,755,843   401        pass, 96 of 96 targets resident
+``top_dr17_partial_valid_short``   958,879     207        pass, 48 of 48 targets resident
 ``top_gc_steady``                  2,548,694   1,723      fails (known issue)
 ``top_dr18_update_before_release`` 1,999,120   1,206      pass
 ``top_dr19_writeback_order``       1,505,696   734        pass
