@@ -747,8 +747,6 @@ module iol_top (
     end
   end
 
-  // garbage collector and power-loss unit requests, not built yet
-
   // Interrupt, counter and latency sources
   wire [BASE_W-1:0] reg_base_seq;
   wire blk_reserve_low;
