@@ -181,7 +181,7 @@ die, programs at power failure) added DR-18 to DR-22.
      - A block whose counts reach zero is erased only once the mapping updates
        that emptied it are durable in NAND. Recovery also scans the blocks
        opened after the last durable mapping state.
-     - ``top_dr13_journal_gate_small`` in ``make test-long`` passes (three resets behind erases of reclaimed blocks, 1,894,898 cycles); ``top_dr13_journal_gate`` on the larger geometry was not run on the final RTL. The journal is not written to NAND yet; recovery instead rebuilds the mapping from the spare beats of every used block, so a mapping can only point at a page that exists
+     - ``top_dr13_journal_gate_small`` in ``make test`` passes (three resets behind erases of reclaimed blocks, 1,835,335 cycles); ``top_dr13_journal_gate`` on the larger geometry was not run on the final RTL. The journal is not written to NAND yet; recovery instead rebuilds the mapping from the spare beats of every used block, so a mapping can only point at a page that exists
    * - DR-14
      - GC copies a clean frame from the cache and unpins the way when the copy
        is read. A miss replaces the way, the program fails, and the reissue
@@ -279,12 +279,12 @@ die, programs at power failure) added DR-18 to DR-22.
        imaged frames and were acknowledged, so the image held more frames of a
        set than it has ways. The top level now stops host line operations at
        ``pwr_stop``.
-     - ``top_dr21_redirty_cleaning`` (``make test-long``, passes, drains of
-       7,807 to 9,453 cycles against 9,800 at D = 256, fast timings; no kept
+     - ``top_dr21_redirty_cleaning`` (``make test``, passes, drains of
+       7,822 to 9,506 cycles against 9,800 at D = 256, fast timings; no kept
        page pair started during a drain, so its failure case was not reached
        at the top level; ``pgw_seed1`` in ``make test`` fails one kept page
        pair after its stop and checks its release),
-       ``top_power_fail`` (``make test``, passes, drain 19,429 cycles against
+       ``top_power_fail`` (``make test``, passes, drain 19,841 cycles against
        45,800)
    * - DR-22
      - GC is busy and every die has a program in its array and a second GC page
