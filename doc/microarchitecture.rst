@@ -686,7 +686,10 @@ count). The walker takes one stale die at a time and reads one block per
 cycle, so a die of 2,048 blocks is refreshed in 2,048 cycles. Changes to blocks
 it has already read are folded into its running figures, and a departure that
 removes one of its running extremes starts the die again. A read of a block
-written in the same cycle takes the written word. At the end of the walk the
+written in the same cycle takes the written word. Each word read is registered
+once before it is folded, to keep the RAM output off the extremes, and a write
+to the block in that register replaces the word, because the change is also
+folded as one to a block already read. At the end of the walk the
 figures replace the die's own and the stale mark is cleared.
 
 A stale die forces no victim, because its figures are then only bounds. The

@@ -144,7 +144,21 @@ module iol_block_wear (
   end
 
   wire [SW_W-1:0] read_word = bypass_q ? bypass_word_q : shadow_rd;
-  wire [ECOUNT_W-1:0] read_count = read_word[ECOUNT_W-1:0];
+
+  // Register the word before it is folded, to keep the RAM output off the extremes. A write to
+  // the block in this register replaces its word, because the fold also takes that write as an
+  // event of a block already read.
+  reg fold_valid_q;
+  reg [BLK_IDX_W-1:0] fold_blk_q;
+  reg [SW_W-1:0] fold_word_q;
+  wire fold_hit = shadow_we && (shadow_wa == {walk_die_q[DIE_IDX_W-1:0], read_blk_q});
+
+  always @(posedge clk) begin
+    fold_blk_q <= read_blk_q;
+    fold_word_q <= fold_hit ? shadow_wd : read_word;
+  end
+
+  wire [ECOUNT_W-1:0] fold_count = fold_word_q[ECOUNT_W-1:0];
 
   // Per-die extremes and whether a departure made them stale
   reg [NUM_DIES-1:0] free_valid_q;
@@ -184,19 +198,19 @@ module iol_block_wear (
     next_closed_blk = run_closed_blk_q;
     restart = 1'b0;
 
-    if (read_valid_q && read_word[SW_FREE_BIT]) begin
-      if (!next_free_valid || (read_count < next_free_min)) begin
-        next_free_min = read_count;
+    if (fold_valid_q && fold_word_q[SW_FREE_BIT]) begin
+      if (!next_free_valid || (fold_count < next_free_min)) begin
+        next_free_min = fold_count;
       end
-      if (!next_free_valid || (read_count > next_free_max)) begin
-        next_free_max = read_count;
+      if (!next_free_valid || (fold_count > next_free_max)) begin
+        next_free_max = fold_count;
       end
       next_free_valid = 1'b1;
     end
-    if (read_valid_q && read_word[SW_CLOSED_BIT]) begin
-      if (!next_closed_valid || (read_count < next_closed_min)) begin
-        next_closed_min = read_count;
-        next_closed_blk = read_blk_q;
+    if (fold_valid_q && fold_word_q[SW_CLOSED_BIT]) begin
+      if (!next_closed_valid || (fold_count < next_closed_min)) begin
+        next_closed_min = fold_count;
+        next_closed_blk = fold_blk_q;
       end
       next_closed_valid = 1'b1;
     end
@@ -230,7 +244,7 @@ module iol_block_wear (
 
   wire [NUM_DIES-1:0] die_stale = free_stale_q | closed_stale_q;
   wire walk_start = !walk_active_q && die_stale[walk_die_q];
-  wire publish = walk_active_q && read_valid_q && (read_blk_q == LAST_BLK) && !restart;
+  wire publish = walk_active_q && fold_valid_q && (fold_blk_q == LAST_BLK) && !restart;
   wire [DIE_W-1:0] walk_next_die = (walk_die_q == LAST_DIE) ? {DIE_W{1'b0}} : walk_die_q + 1'b1;
 
   // Walk one stale die at a time, one block per cycle
@@ -240,11 +254,13 @@ module iol_block_wear (
       walk_die_q <= {DIE_W{1'b0}};
       walk_ptr_q <= {PTR_W{1'b0}};
       read_valid_q <= 1'b0;
+      fold_valid_q <= 1'b0;
       bypass_q <= 1'b0;
       run_free_valid_q <= 1'b0;
       run_closed_valid_q <= 1'b0;
     end else begin
       read_valid_q <= walk_issue && !restart;
+      fold_valid_q <= read_valid_q && !restart;
       bypass_q <= walk_issue && shadow_we && (shadow_wa == walk_addr);
       if (!walk_active_q) begin
         walk_ptr_q <= {PTR_W{1'b0}};
