@@ -442,9 +442,9 @@ data, because a block that never held data is erased whenever its die falls
 below GC_HIGH. On the test geometry that takes more than 100,000 writes (by
 arithmetic, 512 blocks of 256 frames), so the earlier version, which stopped
 after 40,000, never reached its drain. The test now writes one line of random
-logical frames, up to twice the physical frames, and the CI row runs it on the
-small geometry. Frames written in turn would leave whole blocks without valid
-data, and such blocks are freed without GC.
+logical frames, up to twice the physical frames, and ``make test-long`` also
+runs it on 8 dies of 16 blocks of 8 pages. Frames written in turn would leave
+whole blocks without valid data, and such blocks are freed without GC.
 
 In CI, ``accept_power`` fills 90 % of a 1,024-frame range and cuts power
 twice, which does not meet the acceptance fill. The acceptance run fills 90 %
