@@ -87,7 +87,7 @@ die, programs at power failure) added DR-18 to DR-22.
      - Staging is reserved per stream (the host stream holds at most 12 of 16 page
        pairs), a page pair takes staging only after its page is granted, and the
        drain bypasses staging.
-     - ``pgw_seed1`` checks that relocations are programmed while the host stream holds its 12 page pairs (passes); ``top_dr8_reserve`` in ``make test-long`` passes (GC_RESERVE 28, 3,000 writes in 2,297,192 cycles after GC was enabled, 19 blocks reclaimed), with GC page pairs allocated ahead of host page pairs
+     - ``pgw_seed1`` checks that relocations are programmed while the host stream holds its 12 page pairs (passes); ``top_dr8_reserve`` in ``make test-long`` passes (GC_RESERVE 28, 3,000 writes in 2,297,192 cycles after GC was enabled, 19 blocks reclaimed), with GC page pairs allocated ahead of host page pairs; ``top_power_reserve_budget_small`` in ``make test-long`` passes (8 dies, GC off, power fails at the reserve with 256 dirty frames, drain 3,908 cycles against 9,800, fast timings, all 3,553 frames read back)
    * - DR-9
      - 4,096 fully dirty frames need 524,288 cycles of DRAM reads against a bound of
        413,000 cycles at the CI timings.
