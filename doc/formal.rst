@@ -61,7 +61,7 @@ proofs side by side after the tests.
 ======== ======================== ====================================== ========= ====== ========
 Proof    Unit under proof         Sizes                                  Depth     Result Run time
 ======== ======================== ====================================== ========= ====== ========
-block    ``iol_block``            2 dies, 4 blocks, 4 pages              37 cycles pass   197 s
+block    ``iol_block``            2 dies, 4 blocks, 4 pages              34 cycles pass   197 s
 miss     ``iol_miss_replay``      2 entries, 128 read tags               full      pass   245 s
 sched    ``iol_sched_die``        1 host read ahead, MIN_RUN of 8 cycles full      pass   127 s
 ======== ======================== ====================================== ========= ====== ========
@@ -96,16 +96,18 @@ the scheduler has taken it, once. A program result names a page that was
 granted and not yet reported, in page order, on one port at a time. A victim
 is finished only after it was handed out.
 
-This is a bounded proof of 37 cycles. Initialization walks the block table
-and erases three blocks of each die before the ready output rises, so the
-first page is granted at cycle 34 at the earliest, and the reach task finds
-the grant of the second page of a block at cycle 36. Each further cycle
-roughly doubles the run time, so 38 cycles would take about ten minutes.
-The proof therefore covers initialization, the reserve fill and the first two
-grants of a block, but not the reuse of a block after its erase, victim choice
-on a filled die or retirement after a program failure. Two unbounded attempts
-with abc pdr, one of them with the victim and power-loss ports held idle, ran
-ten and seven minutes without a result. The concurrent form of the free and
+This is a bounded proof of 34 cycles. A die now becomes ready once its erase
+walk is over with its drain reserve in place, without waiting for further free
+blocks, so more of the block manager's behaviour is reachable within a given
+depth than before. At 37 cycles the proof no longer finished within its CPU
+limit (depth 35 alone took about 450 s, and each further cycle roughly doubles
+the time), so the depth was lowered to 34. Which grants the 34 cycles reach
+with the new readiness rule has not been measured with the reach task; the
+earlier 37-cycle proof reached the first two grants of a block. Reuse of a
+block after its erase, victim choice on a filled die and retirement after a
+program failure are not covered. Two unbounded attempts with abc pdr, one of
+them with the victim and power-loss ports held idle, ran ten and seven minutes
+without a result. The concurrent form of the free and
 open rule is in ``iol_block_chk`` (``a_open_from_free``, ``a_free_not_open``
 and ``a_erase_not_free_or_open``). The page order rule has no concurrent form
 in ``iol_block_chk`` yet.

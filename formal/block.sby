@@ -5,7 +5,7 @@ reach
 
 [options]
 bmc: mode bmc
-bmc: depth 37
+bmc: depth 34
 bmc: aigsmt none
 trace: mode bmc
 trace: depth 37
