@@ -775,7 +775,7 @@ module iol_page_writer (
   reg [DESC_W-1:0] prime_pick;
   integer e;
 
-  function pending_program;
+  function automatic pending_program;
     input [2:0] state;
     begin
       pending_program = (state == D_OPEN) || (state == D_CLOSING) || (state == D_WAIT) ||
