@@ -55,15 +55,16 @@ an unchanged harness on an idle machine: the miss replay proof took 245 s,
 longest time measured. Why the engine's time varies this much has not been
 looked at.
 
-The table gives the run of ``make ci`` on the landed RTL, with the three
-proofs side by side after the tests.
+The table gives the last run of ``make ci``, with the three proofs side by
+side and beside the tests, as CPU time, because their wall time follows the
+load of the machine.
 
 ======== ======================== ====================================== ========= ====== ========
-Proof    Unit under proof         Sizes                                  Depth     Result Run time
+Proof    Unit under proof         Sizes                                  Depth     Result CPU time
 ======== ======================== ====================================== ========= ====== ========
-block    ``iol_block``            2 dies, 4 blocks, 4 pages              34 cycles pass   197 s
-miss     ``iol_miss_replay``      2 entries, 128 read tags               full      pass   245 s
-sched    ``iol_sched_die``        1 host read ahead, MIN_RUN of 8 cycles full      pass   127 s
+block    ``iol_block``            2 dies, 4 blocks, 4 pages              34 cycles pass   297 s
+miss     ``iol_miss_replay``      2 entries, 128 read tags               full      pass   365 s
+sched    ``iol_sched_die``        1 host read ahead, MIN_RUN of 8 cycles full      pass   318 s
 ======== ======================== ====================================== ========= ====== ========
 
 Block manager
