@@ -1,5 +1,6 @@
 +incdir+rtl/include
 -f rtl/common/common.f
+rtl/miss/iol_miss_age.v
 rtl/miss/iol_miss_rx.v
 rtl/miss/iol_miss_around.v
 rtl/miss/iol_miss_fill.v

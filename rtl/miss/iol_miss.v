@@ -369,26 +369,22 @@ module iol_miss (
   );
 
   // Entry age, set when an entry opens
-  // Bit b of ent_older_q[a] is set when entry b opened before entry a. Lookups and NAND
-  // reads go out oldest first, so that a younger miss never takes a die's read slot ahead
-  // of an older one and adds a whole tR to its latency.
-  reg [MISS_ENTRIES-1:0] ent_older_q[0:MISS_ENTRIES-1];
+  // Bit MISS_ENTRIES * a + b of ent_older is set when entry b opened before entry a. Lookups
+  // and NAND reads go out oldest first, so that a younger miss never takes a die's read slot
+  // ahead of an older one and adds a whole tR to its latency.
+  wire [MISS_ENTRIES*MISS_ENTRIES-1:0] ent_older;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (e = 0; e < MISS_ENTRIES; e = e + 1) begin
-        ent_older_q[e] <= {MISS_ENTRIES{1'b0}};
-      end
-    end else if (s0_open) begin
-      for (e = 0; e < MISS_ENTRIES; e = e + 1) begin
-        if (s0_free_id == e[EID_W-1:0]) begin
-          ent_older_q[e] <= ~ent_free_vec;
-        end else begin
-          ent_older_q[e][s0_free_id] <= 1'b0;
-        end
-      end
-    end
-  end
+  iol_miss_age #(
+      .SLOTS  (MISS_ENTRIES),
+      .INDEX_W(EID_W)
+  ) u_entry_age (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .open_valid(s0_open),
+      .open_index(s0_free_id),
+      .free_vec  (ent_free_vec),
+      .older     (ent_older)
+  );
 
   // Event ages over entries and read-arounds, which decide between the two on the ports
   localparam AGE_W = 12;
@@ -445,7 +441,7 @@ module iol_miss (
       ent_nrd_held_q <= {MISS_ENTRIES{1'b0}};
     end else begin
       for (e = 0; e < MISS_ENTRIES; e = e + 1) begin
-        ent_nrd_held_q[e] <= |(ent_finding_vec & ent_older_q[e]);
+        ent_nrd_held_q[e] <= |(ent_finding_vec & ent_older[e*MISS_ENTRIES+:MISS_ENTRIES]);
       end
     end
   end
@@ -465,8 +461,8 @@ module iol_miss (
   // Pick the oldest entry waiting for a lookup and for a NAND read
   always @(*) begin
     for (e = 0; e < MISS_ENTRIES; e = e + 1) begin
-      lookup_oldest[e] = ent_lookup_vec[e] && !(|(ent_lookup_vec & ent_older_q[e]));
-      nrd_oldest[e] = ent_nrd_vec[e] && !(|(ent_nrd_vec & ent_older_q[e]));
+      lookup_oldest[e] = ent_lookup_vec[e] && !(|(ent_lookup_vec & ent_older[e*MISS_ENTRIES+:MISS_ENTRIES]));
+      nrd_oldest[e] = ent_nrd_vec[e] && !(|(ent_nrd_vec & ent_older[e*MISS_ENTRIES+:MISS_ENTRIES]));
     end
   end
 
@@ -482,8 +478,8 @@ module iol_miss (
 
   always @(*) begin
     for (e = 0; e < MISS_ENTRIES; e = e + 1) begin
-      lookup_after[e] = lookup_rest[e] && !(|(lookup_rest & ent_older_q[e]));
-      nrd_after[e] = nrd_rest[e] && !(|(nrd_rest & ent_older_q[e]));
+      lookup_after[e] = lookup_rest[e] && !(|(lookup_rest & ent_older[e*MISS_ENTRIES+:MISS_ENTRIES]));
+      nrd_after[e] = nrd_rest[e] && !(|(nrd_rest & ent_older[e*MISS_ENTRIES+:MISS_ENTRIES]));
     end
   end
 

@@ -192,24 +192,20 @@ module iol_miss_around (
   wire [ASLOT_W-1:0] as_nrd_slot = lowest(as_nrd_grant);
 
   // Slot age, set when a slot opens
-  // Bit b of as_older_q[a] is set when slot b opened before slot a.
-  reg [SLOTS-1:0] as_older_q[0:SLOTS-1];
+  // Bit SLOTS * a + b of as_older is set when slot b opened before slot a.
+  wire [SLOTS*SLOTS-1:0] as_older;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (s = 0; s < SLOTS; s = s + 1) begin
-        as_older_q[s] <= {SLOTS{1'b0}};
-      end
-    end else if (aro_open_valid) begin
-      for (s = 0; s < SLOTS; s = s + 1) begin
-        if (as_free_slot == s[ASLOT_W-1:0]) begin
-          as_older_q[s] <= ~as_free_vec;
-        end else begin
-          as_older_q[s][as_free_slot] <= 1'b0;
-        end
-      end
-    end
-  end
+  iol_miss_age #(
+      .SLOTS  (SLOTS),
+      .INDEX_W(ASLOT_W)
+  ) u_slot_age (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .open_valid(aro_open_valid),
+      .open_index(as_free_slot),
+      .free_vec  (as_free_vec),
+      .older     (as_older)
+  );
 
   // Hold a slot's NAND read while an older slot still looks up its address, as for entries
   always @(posedge clk or negedge rst_n) begin
@@ -217,7 +213,7 @@ module iol_miss_around (
       as_nrd_held_q <= {SLOTS{1'b0}};
     end else begin
       for (s = 0; s < SLOTS; s = s + 1) begin
-        as_nrd_held_q[s] <= |(as_finding_vec & as_older_q[s]);
+        as_nrd_held_q[s] <= |(as_finding_vec & as_older[s*SLOTS+:SLOTS]);
       end
     end
   end
@@ -225,7 +221,7 @@ module iol_miss_around (
   // Send the oldest NAND read first
   always @(*) begin
     for (s = 0; s < SLOTS; s = s + 1) begin
-      as_nrd_grant[s] = as_nrd_vec[s] && !(|(as_nrd_vec & as_older_q[s]));
+      as_nrd_grant[s] = as_nrd_vec[s] && !(|(as_nrd_vec & as_older[s*SLOTS+:SLOTS]));
     end
   end
 
