@@ -437,6 +437,13 @@ module tb_iol_page_writer;
   int n_updates = 0, n_cas = 0, n_clean_done = 0, n_lookups = 0, n_releases = 0;
   int n_err_prog_fail = 0, n_err_other = 0, n_hole_reads = 0, n_cache_reads = 0;
   int n_staging_writes = 0, n_full_lfn = 0, n_gc_ok = 0, n_gc_not_ok = 0;
+
+  // A die whose pool refuses every GC-stream page pair for a while
+  localparam int REFUSE_DIE = 0;
+  bit refuse_gc = 0;
+  int gc_refused = 0;
+  int host_past_refusal = 0;
+
   int max_latency = 0;
   int n_gc_full = 0;
   int n_relocate_only = 0;
@@ -1436,8 +1443,14 @@ module tb_iol_page_writer;
         checks++;
         if (pgw_alloc_stream != STREAM_HOST && pgw_alloc_stream != STREAM_GC)
           fail($sformatf("allocation for stream %0d", pgw_alloc_stream));
-        rsp.ok  = ($urandom_range(0, 7) != 0);
+        rsp.ok = ($urandom_range(0, 7) != 0);
+        if (refuse_gc && pgw_alloc_stream == STREAM_GC && int'(pgw_alloc_die) == REFUSE_DIE) begin
+          rsp.ok = 0;
+          gc_refused++;
+        end
         rsp.pfa = 0;
+        if (rsp.ok && refuse_gc && gc_refused != 0 && pgw_alloc_stream == STREAM_HOST)
+          host_past_refusal++;
         if (rsp.ok) begin
           rsp.pfa = grant_page(int'(pgw_alloc_stream), int'(pgw_alloc_die));
           grant_stream[rsp.pfa] = int'(pgw_alloc_stream);
@@ -1907,6 +1920,32 @@ module tb_iol_page_writer;
     $display(
         "tb_iol_page_writer: random phase: %0d page pairs, %0d frames, stream busy %0d of %0d cycles",
         stream_pairs, n_evc_done + n_gc_done, int'(stream_busy), cycle);
+
+    // Refuse every GC page pair on one die; host page pairs must still be granted meanwhile
+    if ($test$plusargs("gc_refused")) begin
+      automatic int start = cycle;
+      $display("tb_iol_page_writer: GC page pairs refused on die %0d, host cleaning must go on",
+               REFUSE_DIE);
+      refuse_gc  = 1;
+      evc_enable = 1;
+      gc_enable  = 1;
+      while (cycle - start < 30000 && host_past_refusal < 8) begin
+        @(posedge clk);
+        last_progress = cycle;
+      end
+      $display(
+          "tb_iol_page_writer: %0d GC refusals on die %0d, %0d host page pairs granted after the first",
+          gc_refused, REFUSE_DIE, host_past_refusal);
+      if (gc_refused == 0) fail("no GC page pair was refused on the refusing die");
+      if (host_past_refusal == 0)
+        fail("no host page pair was granted while GC page pairs were refused");
+      refuse_gc  = 0;
+      evc_enable = 0;
+      gc_enable  = 0;
+      drain("refusal drain");
+      // End the relocation burst here, so that the next phase picks its own dies
+      gc_burst = 0;
+    end
 
     // Hold host program completions to saturate the host stream; relocations must still finish
     begin
