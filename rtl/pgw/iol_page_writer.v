@@ -468,12 +468,19 @@ module iol_page_writer (
   wire seq_room = seq_q < pwr_seq_limit;
   wire want_host = evc_job_valid && !host_open_q && free_any && seq_room &&
       (host_busy < HOST_DESC_MAX[DESC_W:0]);
-  wire want_gc = gc_job_valid && !gc_open_q && free_any && seq_room;
   // Serve the GC stream ahead of the host stream. A host page pair that must be
   // reprogrammed at the GC reserve is refused until collection frees a block, so
-  // it must not hold the allocator from the GC page pairs that free one.
-  wire realloc_any = realloc_gc_any || (!want_gc && realloc_host_any);
-  wire [DESC_W-1:0] realloc_desc = realloc_gc_any ? realloc_gc_desc : realloc_host_desc;
+  // it must not hold the allocator from the GC page pairs that free one. After a
+  // refused GC request the host stream goes first once, because a die without a
+  // free block refuses the GC stream until an erase, and retrying it at once
+  // would keep every host page pair out.
+  reg gc_refused_q;
+  wire host_asks = realloc_host_any || want_host;
+  wire gc_turn = !gc_refused_q || !host_asks;
+  wire want_gc = gc_job_valid && !gc_open_q && free_any && seq_room && gc_turn;
+  wire realloc_gc_go = realloc_gc_any && gc_turn;
+  wire realloc_any = realloc_gc_go || (!want_gc && realloc_host_any);
+  wire [DESC_W-1:0] realloc_desc = realloc_gc_go ? realloc_gc_desc : realloc_host_desc;
   wire al_start = (al_state_q == AL_IDLE) && !pwr_stop && (realloc_any || want_gc || want_host);
   wire al_ok = (al_state_q == AL_WAIT) && blk_pgw_alloc_rsp_valid && blk_pgw_alloc_rsp_ok;
   wire al_fail = (al_state_q == AL_WAIT) && blk_pgw_alloc_rsp_valid && !blk_pgw_alloc_rsp_ok;
@@ -491,6 +498,7 @@ module iol_page_writer (
       al_stream_q <= STREAM_HOST;
       al_die_q <= {DIE_W{1'b0}};
       host_die_q <= {DIE_W{1'b0}};
+      gc_refused_q <= 1'b0;
     end else begin
       case (al_state_q)
         AL_IDLE: begin
@@ -520,7 +528,8 @@ module iol_page_writer (
         end
         AL_WAIT: begin
           if (blk_pgw_alloc_rsp_valid) begin
-            al_state_q <= AL_IDLE;
+            al_state_q   <= AL_IDLE;
+            gc_refused_q <= (al_stream_q == STREAM_GC) && !blk_pgw_alloc_rsp_ok;
             // Spread host page pairs over the dies
             if (al_stream_q == STREAM_HOST) begin
               host_die_q <= (host_die_q == NUM_DIES[DIE_W-1:0] - 1'b1) ? {DIE_W{1'b0}} :
