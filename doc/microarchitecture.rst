@@ -137,6 +137,25 @@ nearly every cycle.
 Directory
 ---------
 
+The directory is a four-stage pipeline: arbitration, RAM read, compare and
+decision, and write back. The RAM read and compare stages take the updates of
+older operations still in the pipeline from the write-back registers, so a
+younger operation on the same set sees them.
+
+====================== ==================================================================
+Module                 Job
+====================== ==================================================================
+``iol_dir``            operation ports, arbitration, RAM read stage, forwarding of
+                       updates, write back, responses and events
+``iol_dir_arb``        host first, background ports round robin with an age limit
+``iol_dir_way``        one way's table RAM with its tag compare and forwarding
+``iol_dir_decide``     hit way, victim choice, the decision of each operation code,
+                       demand spacing per set
+``iol_dir_count``      miss credits, dirty frame and line counts, budget checks
+``iol_dir_plru``       pseudo-LRU victim and update
+``iol_dir_popcount``   population count of a line mask
+====================== ==================================================================
+
 Line and way state
 ~~~~~~~~~~~~~~~~~~
 

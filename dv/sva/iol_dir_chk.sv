@@ -1,8 +1,7 @@
 // Frame directory checker
 
 module iol_dir_chk #(
-    parameter int NUM_SETS = 2048,
-    parameter int MISS_ENTRIES = 32
+    parameter int NUM_SETS = 2048
 ) (
     input logic clk,
     input logic rst_n,
@@ -47,18 +46,7 @@ module iol_dir_chk #(
     input logic dir_dwr_valid,
     input logic dir_evc_demand_valid,
     input logic s2_valid_q,
-    input logic [15:0] match_s2,
-    input logic credit_take_s2,
-    input logic credit_return_q,
-    input logic credit_taken_q,
-    input logic [$clog2(MISS_ENTRIES+1)-1:0] credits_q,
-    input logic [7:0] line_delta_s3,
-    input logic [7:0] line_pending_q,
-    input logic frame_up_s2,
-    input logic frame_down_s2,
-    input logic [1:0] frame_pending_q,
-    input logic [15:0] dirty_frames_q,
-    input logic [21:0] dirty_lines_q
+    input logic [15:0] match_s2
 );
 
   localparam logic [2:0] DRSP_HIT = 3'd0;
@@ -138,31 +126,6 @@ module iol_dir_chk #(
   a_one_match :
   assert property (@(posedge clk) disable iff (!rst_n) s2_valid_q |-> $onehot0(match_s2));
 
-  // Miss credits stay within the entry count
-  a_credit_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) credits_q <= MISS_ENTRIES);
-  a_credit_taken :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      credit_take_s2 |-> int'(credits_q) > int'(credit_taken_q));
-  a_credit_returned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      credit_return_q |-> int'(credits_q) - int'(credit_taken_q) < MISS_ENTRIES);
-
-  // Dirty counts never wrap
-  a_lines_floor :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      line_delta_s3[7] |-> int'(dirty_lines_q) + int'($signed(
-      line_pending_q
-  )) >= -int'($signed(
-      line_delta_s3
-  )));
-  a_frames_floor :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      frame_down_s2 |-> !frame_up_s2 &&
-      int'(dirty_frames_q) + int'($signed(
-      frame_pending_q
-  )) > 0);
-
   // Requests hold until taken
   a_hst_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -204,7 +167,4 @@ module iol_dir_chk #(
 
 endmodule
 
-bind iol_dir iol_dir_chk #(
-    .NUM_SETS(NUM_SETS),
-    .MISS_ENTRIES(MISS_ENTRIES)
-) u_iol_dir_chk (.*);
+bind iol_dir iol_dir_chk #(.NUM_SETS(NUM_SETS)) u_iol_dir_chk (.*);

@@ -1,5 +1,6 @@
 -f dv/sva/common_sva.f
 dv/sva/iol_dir_chk.sv
+dv/sva/iol_dir_count_chk.sv
 dv/sva/iol_dram_chk.sv
 dv/sva/iol_evict_chk.sv
 dv/sva/iol_page_writer_chk.sv

@@ -131,8 +131,7 @@ module iol_dir (
   parameter MISS_ENTRIES = 32;
 
   `include "iol_defs.vh"
-
-  localparam MISS_CNT_W = $clog2(MISS_ENTRIES + 1);
+  `include "iol_dir_defs.vh"
 
   input clk;
   input rst_n;
@@ -259,28 +258,6 @@ module iol_dir (
   output [FRAME_ID_W:0] dir_dirty_frames;
   output [FRAME_ID_W+LINE_W:0] dir_dirty_lines;
 
-  // Geometry and way word layout. A dirty bit on an invalid line marks a line holding bytes of
-  // a partial write that wait for the fill, so it counts as a dirty line.
-  localparam SET_BITS = $clog2(NUM_SETS);
-  localparam TAG_BITS = LFN_W - SET_BITS;
-  localparam FLAG_BITS = 6;
-  localparam DMASK_LSB = 0;
-  localparam VMASK_LSB = LINE_MASK_W;
-  localparam FLAG_LSB = 2 * LINE_MASK_W;
-  localparam TAG_LSB = FLAG_LSB + FLAG_BITS;
-  localparam PRESENT_BIT = TAG_LSB + TAG_BITS;
-  localparam WORD_W = PRESENT_BIT + 1;
-  localparam PLRU_W = NUM_WAYS - 1;
-  localparam FRAMES_W = FRAME_ID_W + 1;
-  localparam LINES_W = FRAME_ID_W + LINE_W + 1;
-  localparam COUNT_W = LINE_W + 1;
-  localparam DELTA_W = LINE_W + 2;
-
-  // Flags that keep a way from replacement and from cleaning. POISON is left out so that a
-  // poisoned frame can still be cleaned, and replaced once clean.
-  localparam [FLAG_BITS-1:0] BUSY_FLAGS = (1 << WFLAG_FILLQ) | (1 << WFLAG_FILLING) |
-      (1 << WFLAG_CLEANING) | (1 << WFLAG_REDIRTY) | (1 << WFLAG_PINNED);
-
   // Requester ports
   localparam NUM_BG = 5;
   localparam PORT_W = 3;
@@ -291,15 +268,9 @@ module iol_dir (
   localparam [PORT_W-1:0] PORT_PWR = 3'd4;
   localparam [PORT_W-1:0] PORT_HST = 3'd5;
 
-  // Demand events for one set are spaced by this many cycles
-  localparam DEMAND_HOLD = 32;
-  localparam HOLD_W = $clog2(DEMAND_HOLD + 1);
-  localparam [HOLD_W-1:0] HOLD_START = DEMAND_HOLD;
-
   // Host codes arriving on a background port are refused
   localparam [DOP_W-1:0] DOP_NONE = {DOP_W{1'b1}};
 
-  localparam [MISS_CNT_W-1:0] CREDITS_START = MISS_ENTRIES[MISS_CNT_W-1:0];
   localparam [SET_BITS-1:0] LAST_SET = {SET_BITS{1'b1}};
 
   // Initialization sweep
@@ -375,45 +346,32 @@ module iol_dir (
   wire [          NUM_WAYS-1:0] fwd3_s2;
   wire [   NUM_WAYS*WORD_W-1:0] word_s2;
   wire [          NUM_WAYS-1:0] match_s2;
-  wire [          NUM_WAYS-1:0] present_s2;
   wire [          NUM_WAYS-1:0] dirty_s2;
   wire [          NUM_WAYS-1:0] busy_s2;
-  wire [          NUM_WAYS-1:0] free_s2;
-  wire [          NUM_WAYS-1:0] spare_s2;
-  wire [          NUM_WAYS-1:0] cleanable_s2;
-  wire [          NUM_WAYS-1:0] stuck_s2;
-  reg                           hit_s2;
-  reg  [             WAY_W-1:0] hit_way_s2;
-  reg  [            WORD_W-1:0] hit_word_s2;
-  wire [            WORD_W-1:0] op_word_s2;
-  wire [          NUM_WAYS-1:0] candidates_s2;
-  wire [             WAY_W-1:0] victim_s2;
-  reg  [             WAY_W-1:0] touch_way_s2;
-  wire [            PLRU_W-1:0] plru_touched_s2;
-  reg  [       LINE_MASK_W-1:0] count_bits_s2;
 
   // Decision
-  reg  [            DRSP_W-1:0] rsp_code_s2;
-  reg                           report_s2;
-  reg                           way_we_s2;
-  reg  [             WAY_W-1:0] way_s2;
-  reg  [            WORD_W-1:0] word_new_s2;
-  reg                           plru_we_s2;
-  reg                           drd_s2;
-  reg                           dwr_s2;
-  reg                           poison_s2;
-  reg                           event_s2;
-  reg  [             MEV_W-1:0] event_code_s2;
-  reg                           credit_take_s2;
-  reg                           demand_s2;
-  reg                           line_inc_s2;
-  reg                           line_add_s2;
-  reg                           line_sub_s2;
-  reg                           line_reload_s2;
-  reg  [           DELTA_W-1:0] line_bound_s2;
-  reg                           frame_up_s2;
-  reg                           frame_down_s2;
+  wire [            DRSP_W-1:0] rsp_code_s2;
+  wire                          report_s2;
+  wire                          way_we_s2;
+  wire [             WAY_W-1:0] way_s2;
+  wire [            WORD_W-1:0] word_new_s2;
+  wire                          plru_we_s2;
+  wire [            PLRU_W-1:0] plru_touched_s2;
+  wire                          drd_s2;
+  wire                          dwr_s2;
+  wire                          poison_s2;
+  wire                          event_s2;
+  wire [             MEV_W-1:0] event_code_s2;
+  wire                          credit_take_s2;
   wire                          demand_fire_s2;
+  wire [       LINE_MASK_W-1:0] count_bits_s2;
+  wire                          line_inc_s2;
+  wire                          line_add_s2;
+  wire                          line_sub_s2;
+  wire                          line_reload_s2;
+  wire [           DELTA_W-1:0] line_bound_s2;
+  wire                          frame_up_s2;
+  wire                          frame_down_s2;
 
   // Write back stage
   reg                           s3_valid_q;
@@ -440,14 +398,6 @@ module iol_dir (
   reg  [             MEV_W-1:0] s3_event_code_q;
   reg  [       BYTE_MASK_W-1:0] s3_event_bmask_q;
   reg                           s3_demand_q;
-  reg  [       LINE_MASK_W-1:0] s3_count_bits_q;
-  reg                           s3_line_inc_q;
-  reg                           s3_line_add_q;
-  reg                           s3_line_sub_q;
-  reg  [           COUNT_W-1:0] s3_reload_count_q;
-  reg  [           DELTA_W-1:0] s3_line_bound_q;
-  wire [           COUNT_W-1:0] count_s3;
-  wire [           DELTA_W-1:0] line_delta_s3;
 
   // Update held one more cycle for the RAM read that missed it
   reg                           s4_way_we_q;
@@ -457,24 +407,12 @@ module iol_dir (
   reg                           s4_plru_we_q;
   reg  [            PLRU_W-1:0] s4_plru_q;
 
-  // Counters
-  reg  [        MISS_CNT_W-1:0] credits_q;
-  reg                           credit_return_q;
-  reg                           credit_taken_q;
-  reg  [          FRAMES_W-1:0] dirty_frames_q;
-  reg  [                   1:0] frame_pending_q;
-  reg  [            FRAMES_W:0] frame_room_q;
-  wire [          FRAMES_W-1:0] frames_next;
-  wire [            FRAMES_W:0] frame_room_next;
-  wire [            FRAMES_W:0] frame_pending_wide;
-  reg  [           LINES_W-1:0] dirty_lines_q;
-  reg  [           DELTA_W-1:0] line_pending_q;
-  reg  [             LINES_W:0] line_room_q;
-  wire [           LINES_W-1:0] lines_next;
-  wire [             LINES_W:0] line_room_next;
-  wire [             LINES_W:0] line_pending_wide;
-  reg  [          SET_BITS-1:0] demand_set_q;
-  reg  [            HOLD_W-1:0] demand_hold_q;
+  // Budgets and credits
+  wire                          no_credit;
+  wire                          lines_full;
+  wire                          frames_full;
+  wire [          FRAMES_W-1:0] dirty_frames_q;
+  wire [           LINES_W-1:0] dirty_lines_q;
 
   // Clear every way after reset
   always @(posedge clk or negedge rst_n) begin
@@ -618,14 +556,6 @@ module iol_dir (
           .s2_dirty  (dirty_s2[way]),
           .s2_busy   (busy_s2[way])
       );
-
-      // Summarize the way
-      wire [WORD_W-1:0] word = word_s2[way*WORD_W+:WORD_W];
-      assign present_s2[way] = word[PRESENT_BIT];
-      assign free_s2[way] = !present_s2[way];
-      assign spare_s2[way] = !present_s2[way] || (!dirty_s2[way] && !busy_s2[way]);
-      assign cleanable_s2[way] = present_s2[way] && dirty_s2[way] && !busy_s2[way];
-      assign stuck_s2[way] = present_s2[way] && dirty_s2[way] && busy_s2[way];
     end
   endgenerate
 
@@ -693,402 +623,105 @@ module iol_dir (
     s2_plru_q        <= plru_s1;
   end
 
-  // Find the hit way
-  integer index;
-  always @(*) begin
-    hit_s2      = |match_s2;
-    hit_way_s2  = {WAY_W{1'b0}};
-    hit_word_s2 = {WORD_W{1'b0}};
-    for (index = 0; index < NUM_WAYS; index = index + 1) begin
-      if (match_s2[index]) begin
-        hit_way_s2 = hit_way_s2 | index[WAY_W-1:0];
-      end
-      hit_word_s2 = hit_word_s2 | ({WORD_W{match_s2[index]}} & word_s2[index*WORD_W+:WORD_W]);
-    end
-  end
-
-  assign op_word_s2 = word_s2[s2_way_q*WORD_W+:WORD_W];
-
-  // Choose a way to replace or to clean
-  assign candidates_s2 = ((s2_code_q == DOP_CLEAN_PICK) || (s2_code_q == DOP_FLUSH_SCAN)) ?
-      cleanable_s2 : ((|free_s2) ? free_s2 : spare_s2);
-
-  iol_dir_plru u_plru (
-      .plru        (plru_s2),
-      .candidates  (candidates_s2),
-      .victim      (victim_s2),
-      .touch_way   (touch_way_s2),
-      .plru_touched(plru_touched_s2)
-  );
-
-  // Count the lines whose dirty state changes
-  always @(*) begin
-    case (s2_code_q)
-      DOP_FILL_CLOSE: count_bits_s2 = s2_mask2_q & ~op_word_s2[DMASK_LSB+:LINE_MASK_W];
-      DOP_CLEAN_DONE:
-      count_bits_s2 = op_word_s2[DMASK_LSB+:LINE_MASK_W] & op_word_s2[VMASK_LSB+:LINE_MASK_W];
-      DOP_RELOAD: count_bits_s2 = op_word_s2[DMASK_LSB+:LINE_MASK_W];
-      default: count_bits_s2 = {LINE_MASK_W{1'b0}};
-    endcase
-  end
-
-  iol_dir_popcount u_change_count (
-      .bits (s3_count_bits_q),
-      .count(count_s3)
-  );
-
   // Decide the operation
-  wire [LINE_MASK_W-1:0] hit_vmask = hit_word_s2[VMASK_LSB+:LINE_MASK_W];
-  wire [LINE_MASK_W-1:0] hit_dmask = hit_word_s2[DMASK_LSB+:LINE_MASK_W];
-  wire [FLAG_BITS-1:0] hit_flags = hit_word_s2[FLAG_LSB+:FLAG_BITS];
-  wire [LINE_MASK_W-1:0] op_vmask = op_word_s2[VMASK_LSB+:LINE_MASK_W];
-  wire [LINE_MASK_W-1:0] op_dmask = op_word_s2[DMASK_LSB+:LINE_MASK_W];
-  wire [FLAG_BITS-1:0] op_flags = op_word_s2[FLAG_LSB+:FLAG_BITS];
-  wire line_valid = hit_s2 && (|(hit_vmask & s2_line_bit_q));
-  wire line_dirty = hit_s2 && (|(hit_dmask & s2_line_bit_q));
-  wire hit_dirty = hit_s2 && (|hit_dmask);
-  wire op_dirty = |op_dmask;
-  wire any_spare = |spare_s2;
-  wire full_line = &s2_mask_q;
-  wire partial_new = !full_line && !line_valid;
-  wire no_credit = (credits_q == {MISS_CNT_W{1'b0}}) ||
-      ((credits_q == {{(MISS_CNT_W - 1) {1'b0}}, 1'b1}) && credit_taken_q);
-  wire [LINES_W:0] line_ahead = line_pending_wide +
-      {{(LINES_W + 1 - DELTA_W) {1'b0}}, s3_line_bound_q};
-  wire lines_full = ($signed(line_ahead) >= $signed(line_room_q));
-  wire frames_full = ($signed(frame_pending_wide) >= $signed(frame_room_q));
-  wire [WORD_W-1:0] fresh_word = {1'b1, s2_tag_bits, {(WORD_W - 1 - TAG_BITS) {1'b0}}};
-  wire keep_dirty = op_flags[WFLAG_REDIRTY] || s2_flags_q[DFLAG_KEEP_DIRTY];
-  wire [DELTA_W-1:0] count_reload = {1'b0, s2_mask2_count_q};
+  iol_dir_decide #(
+      .NUM_SETS(NUM_SETS)
+  ) u_decide (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s2_valid_q      (s2_valid_q),
+      .s2_code_q       (s2_code_q),
+      .s2_lfn_q        (s2_lfn_q),
+      .s2_line_bit_q   (s2_line_bit_q),
+      .s2_way_q        (s2_way_q),
+      .s2_mask_q       (s2_mask_q),
+      .s2_mask2_q      (s2_mask2_q),
+      .s2_mask2_count_q(s2_mask2_count_q),
+      .s2_flags_q      (s2_flags_q),
+      .s2_drd_ok_q     (s2_drd_ok_q),
+      .s2_dwr_ok_q     (s2_dwr_ok_q),
+      .s2_space_ok_q   (s2_space_ok_q),
+      .plru_s2         (plru_s2),
+      .word_s2         (word_s2),
+      .match_s2        (match_s2),
+      .dirty_s2        (dirty_s2),
+      .busy_s2         (busy_s2),
+      .no_credit       (no_credit),
+      .lines_full      (lines_full),
+      .frames_full     (frames_full),
+      .rsp_code_s2     (rsp_code_s2),
+      .report_s2       (report_s2),
+      .way_we_s2       (way_we_s2),
+      .way_s2          (way_s2),
+      .word_new_s2     (word_new_s2),
+      .plru_we_s2      (plru_we_s2),
+      .plru_touched_s2 (plru_touched_s2),
+      .drd_s2          (drd_s2),
+      .dwr_s2          (dwr_s2),
+      .poison_s2       (poison_s2),
+      .event_s2        (event_s2),
+      .event_code_s2   (event_code_s2),
+      .credit_take_s2  (credit_take_s2),
+      .demand_fire_s2  (demand_fire_s2),
+      .count_bits_s2   (count_bits_s2),
+      .line_inc_s2     (line_inc_s2),
+      .line_add_s2     (line_add_s2),
+      .line_sub_s2     (line_sub_s2),
+      .line_reload_s2  (line_reload_s2),
+      .line_bound_s2   (line_bound_s2),
+      .frame_up_s2     (frame_up_s2),
+      .frame_down_s2   (frame_down_s2)
+  );
 
-  always @(*) begin
-    rsp_code_s2    = DRSP_REFUSED;
-    report_s2      = 1'b0;
-    way_we_s2      = 1'b0;
-    way_s2         = s2_way_q;
-    word_new_s2    = op_word_s2;
-    plru_we_s2     = 1'b0;
-    touch_way_s2   = hit_way_s2;
-    drd_s2         = 1'b0;
-    dwr_s2         = 1'b0;
-    poison_s2      = 1'b0;
-    event_s2       = 1'b0;
-    event_code_s2  = MEV_READ_WAIT;
-    credit_take_s2 = 1'b0;
-    demand_s2      = 1'b0;
-    line_inc_s2    = 1'b0;
-    line_add_s2    = 1'b0;
-    line_sub_s2    = 1'b0;
-    line_reload_s2 = 1'b0;
-    line_bound_s2  = {DELTA_W{1'b0}};
-    frame_up_s2    = 1'b0;
-    frame_down_s2  = 1'b0;
-
-    if (s2_valid_q) begin
-      case (s2_code_q)
-        DOP_HREAD: begin
-          if (line_valid) begin
-            // Hit
-            if (s2_drd_ok_q) begin
-              rsp_code_s2 = DRSP_HIT;
-              way_s2 = hit_way_s2;
-              drd_s2 = 1'b1;
-              poison_s2 = hit_flags[WFLAG_POISON];
-              plru_we_s2 = 1'b1;
-            end
-          end else if (hit_s2 && hit_flags[WFLAG_FILLQ]) begin
-            // Wait for the pending fill
-            if (s2_space_ok_q) begin
-              rsp_code_s2 = DRSP_MISS;
-              way_s2 = hit_way_s2;
-              event_s2 = 1'b1;
-              event_code_s2 = MEV_READ_WAIT;
-              plru_we_s2 = 1'b1;
-            end
-          end else if (!s2_space_ok_q) begin
-            rsp_code_s2 = DRSP_REFUSED;
-          end else if (no_credit || !(hit_s2 || any_spare)) begin
-            // Read around the cache when no entry or no way is free, and ask for room in a full
-            // set. Refusing the read would make it wait for a cleaning, longer than the miss bound.
-            rsp_code_s2 = DRSP_AROUND;
-            way_s2 = {WAY_W{1'b0}};
-            event_s2 = 1'b1;
-            event_code_s2 = MEV_READ_AROUND;
-            demand_s2 = !hit_s2 && !any_spare;
-          end else begin
-            // Start a fill, allocating a way when absent
-            rsp_code_s2 = DRSP_MISS;
-            way_s2 = hit_s2 ? hit_way_s2 : victim_s2;
-            touch_way_s2 = way_s2;
-            word_new_s2 = hit_s2 ? hit_word_s2 : fresh_word;
-            word_new_s2[FLAG_LSB+WFLAG_FILLQ] = 1'b1;
-            way_we_s2 = 1'b1;
-            event_s2 = 1'b1;
-            event_code_s2 = MEV_READ_NEW;
-            credit_take_s2 = 1'b1;
-            plru_we_s2 = 1'b1;
-          end
-        end
-
-        DOP_HWRITE: begin
-          demand_s2 = !hit_s2 && !any_spare;
-          if ((hit_s2 && hit_flags[WFLAG_FILLING] && !line_valid) || (!hit_s2 && !any_spare) ||
-              !s2_dwr_ok_q || (partial_new && !s2_space_ok_q) ||
-              (partial_new && !(hit_s2 && hit_flags[WFLAG_FILLQ]) && no_credit) ||
-              (!line_dirty && lines_full) || (!hit_dirty && frames_full)) begin
-            rsp_code_s2 = DRSP_REFUSED;
-          end else begin
-            way_s2 = hit_s2 ? hit_way_s2 : victim_s2;
-            touch_way_s2 = way_s2;
-            word_new_s2 = hit_s2 ? hit_word_s2 : fresh_word;
-            word_new_s2[DMASK_LSB+:LINE_MASK_W] = word_new_s2[DMASK_LSB+:LINE_MASK_W] |
-                s2_line_bit_q;
-            if (partial_new) begin
-              // Partial write to an invalid line: bytes wait for the fill
-              rsp_code_s2 = DRSP_MISS;
-              word_new_s2[FLAG_LSB+WFLAG_FILLQ] = 1'b1;
-              event_s2 = 1'b1;
-              if (hit_s2 && hit_flags[WFLAG_FILLQ]) begin
-                event_code_s2 = MEV_PART_MERGE;
-              end else begin
-                event_code_s2  = MEV_PART_NEW;
-                credit_take_s2 = 1'b1;
-              end
-            end else begin
-              rsp_code_s2 = DRSP_HIT;
-              word_new_s2[VMASK_LSB+:LINE_MASK_W] = word_new_s2[VMASK_LSB+:LINE_MASK_W] |
-                  s2_line_bit_q;
-              if (word_new_s2[FLAG_LSB+WFLAG_CLEANING]) begin
-                word_new_s2[FLAG_LSB+WFLAG_REDIRTY] = 1'b1;
-              end
-            end
-            way_we_s2 = 1'b1;
-            dwr_s2 = 1'b1;
-            poison_s2 = hit_s2 && hit_flags[WFLAG_POISON];
-            plru_we_s2 = 1'b1;
-            line_inc_s2 = !line_dirty;
-            line_bound_s2 = {{(DELTA_W - 1) {1'b0}}, !line_dirty};
-            frame_up_s2 = !hit_dirty;
-          end
-        end
-
-        DOP_FILL_COMMIT: begin
-          rsp_code_s2 = DRSP_DONE;
-          report_s2 = 1'b1;
-          word_new_s2[FLAG_LSB+WFLAG_FILLING] = 1'b1;
-          way_we_s2 = 1'b1;
-        end
-
-        DOP_FILL_CLOSE: begin
-          rsp_code_s2 = DRSP_DONE;
-          report_s2 = 1'b1;
-          word_new_s2[VMASK_LSB+:LINE_MASK_W] = op_vmask | s2_mask_q | s2_mask2_q;
-          word_new_s2[DMASK_LSB+:LINE_MASK_W] = op_dmask | s2_mask2_q;
-          word_new_s2[FLAG_LSB+WFLAG_FILLQ] = 1'b0;
-          word_new_s2[FLAG_LSB+WFLAG_FILLING] = 1'b0;
-          if (op_flags[WFLAG_CLEANING] && (|s2_mask2_q)) begin
-            word_new_s2[FLAG_LSB+WFLAG_REDIRTY] = 1'b1;
-          end
-          if (s2_flags_q[DFLAG_POISON]) begin
-            word_new_s2[FLAG_LSB+WFLAG_POISON] = 1'b1;
-          end
-          way_we_s2 = 1'b1;
-          line_add_s2 = 1'b1;
-          line_bound_s2 = count_reload;
-          frame_up_s2 = !op_dirty && (|s2_mask2_q);
-        end
-
-        DOP_CLEAN_PICK, DOP_FLUSH_SCAN: begin
-          if (|cleanable_s2) begin
-            rsp_code_s2 = DRSP_DONE;
-            report_s2 = 1'b1;
-            way_s2 = victim_s2;
-            word_new_s2 = word_s2[victim_s2*WORD_W+:WORD_W];
-            word_new_s2[FLAG_LSB+WFLAG_CLEANING] = 1'b1;
-            word_new_s2[FLAG_LSB+WFLAG_REDIRTY] = 1'b0;
-            way_we_s2 = 1'b1;
-          end else if ((s2_code_q == DOP_FLUSH_SCAN) && (|stuck_s2)) begin
-            rsp_code_s2 = DRSP_DECLINED;
-          end else begin
-            rsp_code_s2 = DRSP_ABSENT;
-          end
-        end
-
-        DOP_CLEAN_START: begin
-          if (!hit_s2 || !hit_dirty) begin
-            rsp_code_s2 = DRSP_ABSENT;
-          end else if (|(hit_flags & BUSY_FLAGS)) begin
-            rsp_code_s2 = DRSP_REFUSED;
-          end else begin
-            rsp_code_s2 = DRSP_DONE;
-            report_s2 = 1'b1;
-            way_s2 = hit_way_s2;
-            word_new_s2 = hit_word_s2;
-            word_new_s2[FLAG_LSB+WFLAG_CLEANING] = 1'b1;
-            word_new_s2[FLAG_LSB+WFLAG_REDIRTY] = 1'b0;
-            way_we_s2 = 1'b1;
-          end
-        end
-
-        DOP_CLEAN_DONE: begin
-          rsp_code_s2 = DRSP_DONE;
-          report_s2 = 1'b1;
-          word_new_s2[FLAG_LSB+WFLAG_CLEANING] = 1'b0;
-          word_new_s2[FLAG_LSB+WFLAG_REDIRTY] = 1'b0;
-          if (!keep_dirty) begin
-            // Lines still waiting for a fill stay dirty
-            word_new_s2[DMASK_LSB+:LINE_MASK_W] = op_dmask & ~op_vmask;
-            line_sub_s2 = 1'b1;
-            frame_down_s2 = op_dirty && !(|(op_dmask & ~op_vmask));
-          end
-          way_we_s2 = 1'b1;
-        end
-
-        DOP_PROBE: begin
-          if (!hit_s2) begin
-            rsp_code_s2 = DRSP_ABSENT;
-          end else begin
-            rsp_code_s2 = DRSP_DONE;
-            report_s2 = 1'b1;
-            way_s2 = hit_way_s2;
-            word_new_s2 = hit_word_s2;
-            if (s2_flags_q[DFLAG_PIN] && !hit_dirty && !(|(hit_flags & BUSY_FLAGS))) begin
-              word_new_s2[FLAG_LSB+WFLAG_PINNED] = 1'b1;
-              way_we_s2 = 1'b1;
-            end
-          end
-        end
-
-        DOP_UNPIN: begin
-          rsp_code_s2 = DRSP_DONE;
-          report_s2 = 1'b1;
-          word_new_s2[FLAG_LSB+WFLAG_PINNED] = 1'b0;
-          way_we_s2 = 1'b1;
-        end
-
-        DOP_RELOAD: begin
-          rsp_code_s2 = DRSP_DONE;
-          report_s2 = 1'b1;
-          word_new_s2 = fresh_word;
-          word_new_s2[VMASK_LSB+:LINE_MASK_W] = s2_mask_q | s2_mask2_q;
-          word_new_s2[DMASK_LSB+:LINE_MASK_W] = s2_mask2_q;
-          word_new_s2[FLAG_LSB+WFLAG_POISON] = s2_flags_q[DFLAG_POISON];
-          way_we_s2 = 1'b1;
-          line_sub_s2 = 1'b1;
-          line_reload_s2 = 1'b1;
-          line_bound_s2 = count_reload;
-          frame_up_s2 = !op_dirty && (|s2_mask2_q);
-          frame_down_s2 = op_dirty && !(|s2_mask2_q);
-        end
-
-        default: begin
-          rsp_code_s2 = DRSP_REFUSED;
-        end
-      endcase
-    end
-  end
-
-  // Space demand events for the same set
-  assign demand_fire_s2 = demand_s2 && !((demand_hold_q != {HOLD_W{1'b0}}) &&
-      (demand_set_q == s2_set));
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      demand_set_q  <= {SET_BITS{1'b0}};
-      demand_hold_q <= {HOLD_W{1'b0}};
-    end else if (demand_fire_s2) begin
-      demand_set_q  <= s2_set;
-      demand_hold_q <= HOLD_START;
-    end else if (demand_hold_q != {HOLD_W{1'b0}}) begin
-      demand_hold_q <= demand_hold_q - 1'b1;
-    end
-  end
-
-  // Keep the miss credits. A credit taken by a decision leaves the count a cycle later, and the
-  // next decision counts it as gone.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      credits_q       <= CREDITS_START;
-      credit_return_q <= 1'b0;
-      credit_taken_q  <= 1'b0;
-    end else begin
-      credit_return_q <= mis_dir_credit;
-      credit_taken_q <= credit_take_s2;
-      credits_q <= credits_q - {{(MISS_CNT_W - 1) {1'b0}}, credit_taken_q} +
-          {{(MISS_CNT_W - 1) {1'b0}}, credit_return_q};
-    end
-  end
-
-  // Count the changed lines a stage after the decision
-  assign line_delta_s3 = {{(DELTA_W - 1) {1'b0}}, s3_line_inc_q} +
-      (s3_line_add_q ? {1'b0, count_s3} : {DELTA_W{1'b0}}) -
-      (s3_line_sub_q ? {1'b0, count_s3} : {DELTA_W{1'b0}}) + {1'b0, s3_reload_count_q};
-
-  // The dirty counts take each change a cycle late, so the decision and the population count
-  // stay out of the adders. A frame budget check compares the pending change with the room left
-  // under the budget, which gives the same answer as the settled count. The line count runs a
-  // stage later still, so its check adds the largest change the operation just ahead can make.
-  // A write can then be refused by the lines that operation cleans, and it is retried.
-  assign frame_pending_wide = {{(FRAMES_W - 1) {frame_pending_q[1]}}, frame_pending_q};
-  assign frames_next = dirty_frames_q + frame_pending_wide[FRAMES_W-1:0];
-  assign frame_room_next = {1'b0, reg_frame_budget} - {1'b0, frames_next};
-
-  assign line_pending_wide = {
-    {(LINES_W + 1 - DELTA_W) {line_pending_q[DELTA_W-1]}}, line_pending_q
-  };
-  assign lines_next = dirty_lines_q + line_pending_wide[LINES_W-1:0];
-  assign line_room_next = {1'b0, reg_line_budget} - {1'b0, lines_next};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dirty_frames_q  <= {FRAMES_W{1'b0}};
-      frame_pending_q <= 2'b00;
-      frame_room_q    <= {(FRAMES_W + 1) {1'b0}};
-      dirty_lines_q   <= {LINES_W{1'b0}};
-      line_pending_q  <= {DELTA_W{1'b0}};
-      line_room_q     <= {(LINES_W + 1) {1'b0}};
-    end else begin
-      dirty_frames_q  <= frames_next;
-      frame_pending_q <= {frame_down_s2 && !frame_up_s2, frame_up_s2 != frame_down_s2};
-      frame_room_q    <= frame_room_next;
-      dirty_lines_q   <= lines_next;
-      line_pending_q  <= line_delta_s3;
-      line_room_q     <= line_room_next;
-    end
-  end
+  // Keep the miss credits and the dirty counts
+  iol_dir_count #(
+      .NUM_SETS    (NUM_SETS),
+      .MISS_ENTRIES(MISS_ENTRIES)
+  ) u_count (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .mis_dir_credit  (mis_dir_credit),
+      .credit_take_s2  (credit_take_s2),
+      .no_credit       (no_credit),
+      .count_bits_s2   (count_bits_s2),
+      .line_inc_s2     (line_inc_s2),
+      .line_add_s2     (line_add_s2),
+      .line_sub_s2     (line_sub_s2),
+      .line_reload_s2  (line_reload_s2),
+      .mask2_count_s2  (s2_mask2_count_q),
+      .line_bound_s2   (line_bound_s2),
+      .frame_up_s2     (frame_up_s2),
+      .frame_down_s2   (frame_down_s2),
+      .reg_frame_budget(reg_frame_budget),
+      .reg_line_budget (reg_line_budget),
+      .lines_full      (lines_full),
+      .frames_full     (frames_full),
+      .dirty_frames_q  (dirty_frames_q),
+      .dirty_lines_q   (dirty_lines_q)
+  );
 
   // Register results and updates
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s3_valid_q        <= 1'b0;
-      s3_way_we_q       <= 1'b0;
-      s3_plru_we_q      <= 1'b0;
-      s3_drd_q          <= 1'b0;
-      s3_dwr_q          <= 1'b0;
-      s3_event_q        <= 1'b0;
-      s3_demand_q       <= 1'b0;
-      s4_way_we_q       <= 1'b0;
-      s4_plru_we_q      <= 1'b0;
-      s3_line_inc_q     <= 1'b0;
-      s3_line_add_q     <= 1'b0;
-      s3_line_sub_q     <= 1'b0;
-      s3_reload_count_q <= {COUNT_W{1'b0}};
-      s3_line_bound_q   <= {DELTA_W{1'b0}};
+      s3_valid_q   <= 1'b0;
+      s3_way_we_q  <= 1'b0;
+      s3_plru_we_q <= 1'b0;
+      s3_drd_q     <= 1'b0;
+      s3_dwr_q     <= 1'b0;
+      s3_event_q   <= 1'b0;
+      s3_demand_q  <= 1'b0;
+      s4_way_we_q  <= 1'b0;
+      s4_plru_we_q <= 1'b0;
     end else begin
-      s3_valid_q        <= s2_valid_q;
-      s3_way_we_q       <= way_we_s2;
-      s3_plru_we_q      <= plru_we_s2;
-      s3_drd_q          <= drd_s2;
-      s3_dwr_q          <= dwr_s2;
-      s3_event_q        <= event_s2;
-      s3_demand_q       <= demand_fire_s2;
-      s3_line_inc_q     <= line_inc_s2;
-      s3_line_add_q     <= line_add_s2;
-      s3_line_sub_q     <= line_sub_s2;
-      s3_reload_count_q <= line_reload_s2 ? s2_mask2_count_q : {COUNT_W{1'b0}};
-      s3_line_bound_q   <= line_bound_s2;
-      s4_way_we_q       <= s3_way_we_q;
-      s4_plru_we_q      <= s3_plru_we_q;
+      s3_valid_q   <= s2_valid_q;
+      s3_way_we_q  <= way_we_s2;
+      s3_plru_we_q <= plru_we_s2;
+      s3_drd_q     <= drd_s2;
+      s3_dwr_q     <= dwr_s2;
+      s3_event_q   <= event_s2;
+      s3_demand_q  <= demand_fire_s2;
+      s4_way_we_q  <= s3_way_we_q;
+      s4_plru_we_q <= s3_plru_we_q;
     end
   end
 
@@ -1105,7 +738,6 @@ module iol_dir (
     s3_set_q <= s2_set;
     s3_word_q <= word_new_s2;
     s3_plru_q <= plru_touched_s2;
-    s3_count_bits_q <= count_bits_s2;
     s3_poison_q <= poison_s2;
     s3_lfn_q <= s2_lfn_q;
     s3_line_q <= s2_line_q;
