@@ -368,6 +368,25 @@ beat in ten, in bursts of at most 16 beats, and an aging counter bounds every
 client's wait. A read waits while a write to its line is in flight, and a write
 waits while a read of its line is in flight.
 
+Each side keeps its own table of accesses in flight and checks the other
+side's candidates against it. The read side checks the write candidate against
+the reads in flight, and the write side checks every read candidate against
+the writes in flight and the write candidate.
+
+====================== ==================================================================
+Module                 Job
+====================== ==================================================================
+``iol_dram``           client request queues, host hit queues, read-data and response
+                       routing
+``iol_dram_rd``        read candidates, AR arbitration and register, read-data credit,
+                       background read IDs, reads in flight
+``iol_dram_wr``        write candidate, AW register, writes in flight, write jobs and
+                       write responses in AW order
+``iol_dram_wdata``     W channel from the host write buffer and the client write data
+``iol_dram_poison``    poison map read, line access and map write-back of one poisoned
+                       host access at a time
+====================== ==================================================================
+
 A background client issues a request on ``*_dmq`` (write, 32-byte aligned
 address, length minus one, tag). A write's data follows on ``*_dmw`` in request
 order, ``last`` on its last beat. Read data returns on ``drm_*_dmr`` with the

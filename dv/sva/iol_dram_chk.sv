@@ -17,13 +17,7 @@ module iol_dram_chk (
     input logic dir_drd_valid,
     input logic hr_in_ready,
     input logic dir_dwr_valid,
-    input logic hw_in_ready,
-    input logic aw_issue,
-    input logic wcam_full,
-    input logic [31:0] bg_id_busy_q,
-    input logic r_bg,
-    input logic [4:0] r_bg_id,
-    input logic [2:0] pp_state_q
+    input logic hw_in_ready
 );
 
   // AXI requests hold until accepted
@@ -52,12 +46,6 @@ module iol_dram_chk (
   assert property (@(posedge clk) disable iff (!rst_n) dir_drd_valid |-> hr_in_ready);
   a_host_wr_room :
   assert property (@(posedge clk) disable iff (!rst_n) dir_dwr_valid |-> hw_in_ready);
-  a_wcam_room :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_issue |-> !wcam_full);
-
-  // Background read data only for an ID in use
-  a_bg_id_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) r_bg |-> bg_id_busy_q[r_bg_id]);
 
 endmodule
 

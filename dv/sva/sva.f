@@ -2,6 +2,8 @@
 dv/sva/iol_dir_chk.sv
 dv/sva/iol_dir_count_chk.sv
 dv/sva/iol_dram_chk.sv
+dv/sva/iol_dram_rd_chk.sv
+dv/sva/iol_dram_wr_chk.sv
 dv/sva/iol_evict_chk.sv
 dv/sva/iol_page_writer_chk.sv
 dv/sva/iol_regs_chk.sv

@@ -1,0 +1,251 @@
+// DRAM port poison path
+
+module iol_dram_poison (
+    clk,
+    rst_n,
+    reg_base_poison,
+    // host queue heads
+    hr_valid,
+    hr_poison,
+    hr_tag,
+    hr_addr,
+    hr_frame,
+    hw_valid,
+    hw_poison,
+    hw_tag,
+    hw_addr,
+    hw_frame,
+    pp_take_read,
+    pp_take_write,
+    // read issue
+    pp_ar_req,
+    pp_ar_map,
+    pp_ar_addr,
+    pp_ar_len,
+    ar_take_pp,
+    // write issue
+    pp_aw_req,
+    pp_aw_map,
+    pp_addr_q,
+    pp_map_addr_q,
+    pp_tag_q,
+    pp_bits_q,
+    pp_err_q,
+    sel_pp,
+    // read data
+    r_host,
+    r_pmap,
+    r_tag,
+    r_last,
+    r_data,
+    pp_hrd_poison,
+    // write data and responses
+    pmap_data,
+    pmap_strb,
+    wr_poison_done,
+    wr_poison_err,
+    wr_poison_bits,
+    b_take,
+    b_pp,
+    b_source
+);
+
+  `include "iol_defs.vh"
+  `include "iol_dram_defs.vh"
+
+  localparam BASE_W = DRAM_ADDR_W - 12;
+
+  // Poison path states
+  localparam [2:0] PP_IDLE = 3'd0;
+  localparam [2:0] PP_MAP_AR = 3'd1;
+  localparam [2:0] PP_MAP_R = 3'd2;
+  localparam [2:0] PP_LINE_AR = 3'd3;
+  localparam [2:0] PP_LINE_R = 3'd4;
+  localparam [2:0] PP_LINE_AW = 3'd5;
+  localparam [2:0] PP_LINE_W = 3'd6;
+  localparam [2:0] PP_MAP_AW = 3'd7;
+
+  input clk;
+  input rst_n;
+  input [BASE_W-1:0] reg_base_poison;
+
+  input hr_valid;
+  input hr_poison;
+  input [RTAG_W-1:0] hr_tag;
+  input [DRAM_ADDR_W-1:0] hr_addr;
+  input [FRAME_ID_W-1:0] hr_frame;
+  input hw_valid;
+  input hw_poison;
+  input [WTAG_W-1:0] hw_tag;
+  input [DRAM_ADDR_W-1:0] hw_addr;
+  input [FRAME_ID_W-1:0] hw_frame;
+  output pp_take_read;
+  output pp_take_write;
+
+  output pp_ar_req;
+  output pp_ar_map;
+  output [DRAM_ADDR_W-1:0] pp_ar_addr;
+  output [DLEN_W-1:0] pp_ar_len;
+  input ar_take_pp;
+
+  output pp_aw_req;
+  output pp_aw_map;
+  output reg [DRAM_ADDR_W-1:0] pp_addr_q;
+  output reg [DRAM_ADDR_W-1:0] pp_map_addr_q;
+  output reg [TAG_W-1:0] pp_tag_q;
+  output reg [1:0] pp_bits_q;
+  output reg pp_err_q;
+  input sel_pp;
+
+  input r_host;
+  input r_pmap;
+  input [RTAG_W-1:0] r_tag;
+  input r_last;
+  input [DATA_W-1:0] r_data;
+  output pp_hrd_poison;
+
+  output [DATA_W-1:0] pmap_data;
+  output [STRB_W-1:0] pmap_strb;
+  input wr_poison_done;
+  input wr_poison_err;
+  input [1:0] wr_poison_bits;
+  input b_take;
+  input b_pp;
+  input [SRC_W-1:0] b_source;
+
+  // Poison path state
+  reg [2:0] pp_state_q;
+  reg [1:0] pp_pending_q;
+  wire pp_idle = (pp_state_q == PP_IDLE) && (pp_pending_q == 2'd0);
+  reg pp_prefer_write_q;
+  wire pp_read_want = hr_valid && hr_poison;
+  wire pp_write_want = hw_valid && hw_poison;
+  assign pp_take_read  = pp_idle && pp_read_want && !(pp_prefer_write_q && pp_write_want);
+  assign pp_take_write = pp_idle && pp_write_want && !pp_take_read;
+  reg pp_write_q;
+  reg pp_half_q;
+  reg [LINE_W-1:0] pp_line_q;
+  reg [DATA_W-1:0] pp_map_q;
+  wire [7:0] pp_bit_index = {pp_half_q, pp_line_q, 1'b0};
+
+  // Raise the requests of the read and write issue
+  assign pp_ar_req  = (pp_state_q == PP_MAP_AR) || (pp_state_q == PP_LINE_AR);
+  assign pp_ar_map  = pp_state_q == PP_MAP_AR;
+  assign pp_ar_addr = (pp_state_q == PP_MAP_AR) ? pp_map_addr_q : pp_addr_q;
+  assign pp_ar_len  = (pp_state_q == PP_MAP_AR) ? BEAT_LEN : LINE_LEN;
+  assign pp_aw_req  = (pp_state_q == PP_LINE_AW) || (pp_state_q == PP_MAP_AW);
+  assign pp_aw_map  = pp_state_q == PP_MAP_AW;
+
+  // Poison bits of the line being served, two per line
+  wire [1:0] pp_map_pair[0:DATA_W/2-1];
+  genvar pair;
+  generate
+    for (pair = 0; pair < DATA_W / 2; pair = pair + 1) begin : g_pair
+      assign pp_map_pair[pair] = r_data[2*pair+:2];
+    end
+  endgenerate
+  wire [DATA_W-1:0] pp_new_mask = {{(DATA_W - 2) {1'b0}}, 2'b11} << pp_bit_index;
+  wire [DATA_W-1:0] pp_new_bits = {{(DATA_W - 2) {1'b0}}, wr_poison_bits} << pp_bit_index;
+
+  // Mark the beats of the poisoned line being read
+  wire r_pp_line = r_host && (pp_state_q == PP_LINE_R) && (r_tag == pp_tag_q[RTAG_W-1:0]);
+  assign pp_hrd_poison = r_pp_line && pp_bits_q[r_last];
+
+  // One poisoned host access at a time
+  wire [FRAME_ID_W-1:0] pp_frame = pp_take_read ? hr_frame : hw_frame;
+  wire [DRAM_ADDR_W-1:0] pp_map_addr = {reg_base_poison, 12'd0} +
+      {{(DRAM_ADDR_W - FRAME_ID_W - 4) {1'b0}}, pp_frame[FRAME_ID_W-1:1], 5'd0};
+  wire pp_b_line = b_take && b_pp && (b_source == SRC_HOST);
+  wire pp_b_map = b_take && (b_source == SRC_PMAP);
+
+  assign pmap_data = pp_map_q;
+  assign pmap_strb = pp_half_q ? {{(STRB_W / 2) {1'b1}}, {(STRB_W / 2) {1'b0}}} :
+      {{(STRB_W / 2) {1'b0}}, {(STRB_W / 2) {1'b1}}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pp_state_q <= PP_IDLE;
+      pp_prefer_write_q <= 1'b0;
+      pp_write_q <= 1'b0;
+      pp_tag_q <= {TAG_W{1'b0}};
+      pp_addr_q <= {DRAM_ADDR_W{1'b0}};
+      pp_map_addr_q <= {DRAM_ADDR_W{1'b0}};
+      pp_half_q <= 1'b0;
+      pp_line_q <= {LINE_W{1'b0}};
+      pp_bits_q <= 2'b00;
+      pp_err_q <= 1'b0;
+      pp_pending_q <= 2'd0;
+    end else begin
+      // Alternate reads and writes so that neither starves
+      if (pp_take_read || pp_take_write) begin
+        pp_prefer_write_q <= pp_take_read;
+      end
+      pp_pending_q <= pp_pending_q + ((sel_pp) ? 2'd1 : 2'd0) -
+          ((pp_b_line || pp_b_map) ? 2'd1 : 2'd0);
+      case (pp_state_q)
+        PP_IDLE: begin
+          if (pp_take_read || pp_take_write) begin
+            pp_state_q <= PP_MAP_AR;
+            pp_write_q <= pp_take_write;
+            pp_tag_q <= pp_take_read ? {{(TAG_W - RTAG_W) {1'b0}}, hr_tag} :
+                {{(TAG_W - WTAG_W) {1'b0}}, hw_tag};
+            pp_addr_q <= pp_take_read ? hr_addr : hw_addr;
+            pp_map_addr_q <= pp_map_addr;
+            pp_half_q <= pp_frame[0];
+            pp_line_q <= pp_take_read ? hr_addr[11:6] : hw_addr[11:6];
+            pp_err_q <= 1'b0;
+          end
+        end
+        PP_MAP_AR: begin
+          if (ar_take_pp) begin
+            pp_state_q <= PP_MAP_R;
+          end
+        end
+        PP_MAP_R: begin
+          if (r_pmap) begin
+            pp_state_q <= pp_write_q ? PP_LINE_AW : PP_LINE_AR;
+            pp_bits_q  <= pp_map_pair[{pp_half_q, pp_line_q}];
+          end
+        end
+        PP_LINE_AR: begin
+          if (ar_take_pp) begin
+            pp_state_q <= PP_LINE_R;
+          end
+        end
+        PP_LINE_R: begin
+          if (r_pp_line && r_last) begin
+            pp_state_q <= PP_IDLE;
+          end
+        end
+        PP_LINE_AW: begin
+          if (sel_pp) begin
+            pp_state_q <= PP_LINE_W;
+          end
+        end
+        PP_LINE_W: begin
+          if (wr_poison_done) begin
+            pp_err_q   <= wr_poison_err;
+            pp_bits_q  <= wr_poison_bits;
+            pp_state_q <= (wr_poison_bits != pp_bits_q) ? PP_MAP_AW : PP_IDLE;
+          end
+        end
+        PP_MAP_AW: begin
+          if (sel_pp) begin
+            pp_state_q <= PP_IDLE;
+          end
+        end
+        default: pp_state_q <= PP_IDLE;
+      endcase
+    end
+  end
+
+  // Keep the map beat for the write-back, with the line's new bits
+  always @(posedge clk) begin
+    if (r_pmap && pp_state_q == PP_MAP_R) begin
+      pp_map_q <= r_data;
+    end else if (pp_state_q == PP_LINE_W && wr_poison_done) begin
+      pp_map_q <= (pp_map_q & ~pp_new_mask) | pp_new_bits;
+    end
+  end
+
+endmodule

@@ -1,0 +1,439 @@
+// DRAM port read issue
+
+module iol_dram_rd (
+    clk,
+    rst_n,
+    // AXI4 read address
+    m_axi_arid,
+    m_axi_araddr,
+    m_axi_arlen,
+    m_axi_arsize,
+    m_axi_arburst,
+    m_axi_arvalid,
+    m_axi_arready,
+    // read data
+    r_valid,
+    r_id,
+    r_last,
+    r_host,
+    r_pmap,
+    r_tag,
+    r_to,
+    r_client_tag,
+    // host queue head and bypass
+    hr_valid,
+    hr_poison,
+    hr_tag,
+    hr_addr,
+    dir_drd_valid,
+    dir_drd_poison,
+    dir_drd_tag,
+    drd_addr,
+    // background heads
+    bh_valid,
+    bh_write,
+    bh_addr,
+    bh_len,
+    bh_tag,
+    // poison path
+    pp_ar_req,
+    pp_ar_map,
+    pp_ar_addr,
+    pp_ar_len,
+    pp_tag,
+    // grants
+    ar_take_pp,
+    ar_take_host,
+    ar_take_bypass,
+    ar_take_bg,
+    bg_rd_grant,
+    // hazards with the write issue
+    rcand_line_flat,
+    rcand_last_flat,
+    rcand_hazard,
+    cand_page,
+    cand_first,
+    cand_last,
+    read_hazard_q
+);
+
+  parameter DRAM_ID_W = 8;
+
+  `include "iol_defs.vh"
+  `include "iol_dram_defs.vh"
+
+  localparam HOST_TAGS = 128;
+  localparam CREDIT_W = 5;
+  localparam [CREDIT_W-1:0] CREDIT_MAX = 5'd16;
+  localparam CREDIT_PERIOD = 10;
+  localparam PERIOD_W = 4;
+
+  input clk;
+  input rst_n;
+
+  output [DRAM_ID_W-1:0] m_axi_arid;
+  output [DRAM_ADDR_W-1:0] m_axi_araddr;
+  output [7:0] m_axi_arlen;
+  output [2:0] m_axi_arsize;
+  output [1:0] m_axi_arburst;
+  output m_axi_arvalid;
+  input m_axi_arready;
+
+  input r_valid;
+  input [DRAM_ID_W-1:0] r_id;
+  input r_last;
+  output r_host;
+  output r_pmap;
+  output [RTAG_W-1:0] r_tag;
+  output [NUM_BG-1:0] r_to;
+  output [TAG_W-1:0] r_client_tag;
+
+  input hr_valid;
+  input hr_poison;
+  input [RTAG_W-1:0] hr_tag;
+  input [DRAM_ADDR_W-1:0] hr_addr;
+  input dir_drd_valid;
+  input dir_drd_poison;
+  input [RTAG_W-1:0] dir_drd_tag;
+  input [DRAM_ADDR_W-1:0] drd_addr;
+
+  input [NUM_BG-1:0] bh_valid;
+  input [NUM_BG-1:0] bh_write;
+  input [NUM_BG*DRAM_ADDR_W-1:0] bh_addr;
+  input [NUM_BG*DLEN_W-1:0] bh_len;
+  input [NUM_BG*TAG_W-1:0] bh_tag;
+
+  input pp_ar_req;
+  input pp_ar_map;
+  input [DRAM_ADDR_W-1:0] pp_ar_addr;
+  input [DLEN_W-1:0] pp_ar_len;
+  input [RTAG_W-1:0] pp_tag;
+
+  output ar_take_pp;
+  output ar_take_host;
+  output ar_take_bypass;
+  output ar_take_bg;
+  output [NUM_BG-1:0] bg_rd_grant;
+
+  output reg [NUM_RCAND*RCAND_LINE_W-1:0] rcand_line_flat;
+  output reg [NUM_RCAND*LINE_W-1:0] rcand_last_flat;
+  input [NUM_RCAND-1:0] rcand_hazard;
+  input [DPAGE_W-1:0] cand_page;
+  input [LINE_W-1:0] cand_first;
+  input [LINE_W-1:0] cand_last;
+  output reg read_hazard_q;
+
+  integer idx;
+
+  // Split the background heads and find the last line of each
+  reg [DRAM_ADDR_W-1:0] bh_addr_of[0:NUM_BG-1];
+  reg [DLEN_W-1:0] bh_len_of[0:NUM_BG-1];
+  reg [TAG_W-1:0] bh_tag_of[0:NUM_BG-1];
+  reg [LINE_W-1:0] bh_last_of[0:NUM_BG-1];
+
+  always @(*) begin
+    for (idx = 0; idx < NUM_BG; idx = idx + 1) begin
+      bh_addr_of[idx] = bh_addr[idx*DRAM_ADDR_W+:DRAM_ADDR_W];
+      bh_len_of[idx]  = bh_len[idx*DLEN_W+:DLEN_W];
+      bh_tag_of[idx]  = bh_tag[idx*TAG_W+:TAG_W];
+      bh_last_of[idx] = last_line(bh_addr_of[idx][11:5], bh_len_of[idx]);
+    end
+  end
+
+  // Reads in flight: host reads by tag, background reads by ID
+  reg [HOST_TAGS-1:0] rcam_host_valid_q;
+  reg [DRAM_ADDR_W-7:0] rcam_host_line_q[0:HOST_TAGS-1];
+  reg [BG_IDS-1:0] rcam_bg_valid_q;
+  reg [DPAGE_W-1:0] rcam_bg_page_q[0:BG_IDS-1];
+  reg [LINE_W-1:0] rcam_bg_first_q[0:BG_IDS-1];
+  reg [LINE_W-1:0] rcam_bg_last_q[0:BG_IDS-1];
+  reg [SRC_W-1:0] bg_client_q[0:BG_IDS-1];
+  reg [TAG_W-1:0] bg_tag_q[0:BG_IDS-1];
+
+  // Check the write candidate against reads in flight
+  reg read_hazard;
+
+  always @(*) begin
+    read_hazard = 1'b0;
+    for (idx = 0; idx < HOST_TAGS; idx = idx + 1) begin
+      if (rcam_host_valid_q[idx] && overlap(
+              cand_page,
+              cand_first,
+              cand_last,
+              rcam_host_line_q[idx][DRAM_ADDR_W-7:LINE_W],
+              rcam_host_line_q[idx][LINE_W-1:0],
+              rcam_host_line_q[idx][LINE_W-1:0]
+          )) begin
+        read_hazard = 1'b1;
+      end
+    end
+    for (idx = 0; idx < BG_IDS; idx = idx + 1) begin
+      if (rcam_bg_valid_q[idx] && overlap(
+              cand_page,
+              cand_first,
+              cand_last,
+              rcam_bg_page_q[idx],
+              rcam_bg_first_q[idx],
+              rcam_bg_last_q[idx]
+          )) begin
+        read_hazard = 1'b1;
+      end
+    end
+  end
+
+  // Register the read hazard for timing. A read that overlaps the candidate
+  // cannot issue meanwhile, because reads check the candidate as a write.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_hazard_q <= 1'b0;
+    end else begin
+      read_hazard_q <= read_hazard;
+    end
+  end
+
+  // AR output register
+  reg ar_valid_q;
+  reg [DRAM_ID_W-1:0] ar_id_q;
+  reg [DRAM_ADDR_W-1:0] ar_addr_q;
+  reg [DLEN_W-1:0] ar_len_q;
+  wire ar_free = !ar_valid_q || m_axi_arready;
+
+  // Allocate background read IDs
+  reg [BG_IDS-1:0] bg_id_busy_q;
+  reg [BG_ID_W-1:0] bg_free_id;
+  reg bg_id_avail;
+  reg [BG_ID_W-1:0] map_free_id;
+  reg map_id_avail;
+
+  always @(*) begin
+    bg_id_avail = 1'b0;
+    bg_free_id  = {BG_ID_W{1'b0}};
+    for (idx = FIRST_MAP_ID - 2; idx >= 0; idx = idx - 1) begin
+      if (!bg_id_busy_q[idx]) begin
+        bg_id_avail = 1'b1;
+        bg_free_id  = idx[BG_ID_W-1:0];
+      end
+    end
+    map_id_avail = 1'b0;
+    map_free_id  = {BG_ID_W{1'b0}};
+    for (idx = BG_IDS - 1; idx >= FIRST_MAP_ID; idx = idx - 1) begin
+      if (!bg_id_busy_q[idx]) begin
+        map_id_avail = 1'b1;
+        map_free_id  = idx[BG_ID_W-1:0];
+      end
+    end
+  end
+
+  // Read-data credit of the other clients while host reads wait
+  reg [CREDIT_W-1:0] credit_q;
+  reg [PERIOD_W-1:0] period_q;
+  wire host_rd_waiting = hr_valid || dir_drd_valid;
+
+  // Gather the line range of each read candidate
+  always @(*) begin
+    rcand_line_flat[RC_PP*RCAND_LINE_W+:RCAND_LINE_W] = pp_ar_addr[DRAM_ADDR_W-1:6];
+    rcand_last_flat[RC_PP*LINE_W+:LINE_W] = last_line(pp_ar_addr[11:5], pp_ar_len);
+    rcand_line_flat[RC_HOST*RCAND_LINE_W+:RCAND_LINE_W] = hr_addr[DRAM_ADDR_W-1:6];
+    rcand_last_flat[RC_HOST*LINE_W+:LINE_W] = last_line(hr_addr[11:5], LINE_LEN);
+    rcand_line_flat[RC_BYPASS*RCAND_LINE_W+:RCAND_LINE_W] = drd_addr[DRAM_ADDR_W-1:6];
+    rcand_last_flat[RC_BYPASS*LINE_W+:LINE_W] = last_line(drd_addr[11:5], LINE_LEN);
+    for (idx = 0; idx < NUM_BG; idx = idx + 1) begin
+      rcand_line_flat[(RC_BG+idx)*RCAND_LINE_W+:RCAND_LINE_W] = bh_addr_of[idx][DRAM_ADDR_W-1:6];
+      rcand_last_flat[(RC_BG+idx)*LINE_W+:LINE_W] = bh_last_of[idx];
+    end
+  end
+
+  wire pp_ar_ok = pp_ar_req && !rcand_hazard[RC_PP];
+  wire hr_plain = hr_valid && !hr_poison;
+  wire hr_ok = hr_plain && !rcand_hazard[RC_HOST];
+  wire bypass_ok = !hr_valid && dir_drd_valid && !dir_drd_poison && !rcand_hazard[RC_BYPASS];
+
+  // A mapping read with the host-class tag bit serves a host miss: it goes
+  // ahead of the other background reads and takes no read-data credit.
+  wire map_host_class = bh_valid[MAP_CLIENT] && !bh_write[MAP_CLIENT] &&
+      bh_tag_of[MAP_CLIENT][TAG_W-1] && map_id_avail && !rcand_hazard[RC_BG+MAP_CLIENT];
+  reg [NUM_BG-1:0] bg_rd_req;
+  always @(*) begin
+    for (idx = 0; idx < NUM_BG; idx = idx + 1) begin
+      bg_rd_req[idx] = bh_valid[idx] && !bh_write[idx] && bg_id_avail &&
+          !((idx == MAP_CLIENT) && bh_tag_of[idx][TAG_W-1]) &&
+          (!host_rd_waiting || credit_q > {1'b0, bh_len_of[idx]}) &&
+          !rcand_hazard[RC_BG+idx];
+    end
+    if (map_host_class) begin
+      bg_rd_req = {{(NUM_BG - 1) {1'b0}}, 1'b1} << MAP_CLIENT;
+    end
+  end
+
+  wire [BG_ID_W-1:0] rd_bg_id = map_host_class ? map_free_id : bg_free_id;
+
+  // Grant the poison path first, then the host queue, the bypass and the background
+  assign ar_take_pp = ar_free && pp_ar_ok;
+  assign ar_take_host = ar_free && !pp_ar_ok && hr_ok;
+  assign ar_take_bypass = ar_free && !pp_ar_ok && !hr_valid && bypass_ok;
+  assign ar_take_bg = ar_free && !pp_ar_ok && !hr_ok && !bypass_ok && (|bg_rd_req);
+
+  iol_rr_arb #(
+      .N(NUM_BG)
+  ) u_rd_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(bg_rd_req),
+      .advance(ar_take_bg),
+      .grant(bg_rd_grant)
+  );
+
+  // Take the granted head's fields and its last line, which was found before the grant
+  reg [DRAM_ADDR_W-1:0] bg_rd_addr;
+  reg [DLEN_W-1:0] bg_rd_len;
+  reg [LINE_W-1:0] bg_rd_last;
+  reg [TAG_W-1:0] bg_rd_tag;
+  reg [SRC_W-1:0] bg_rd_client;
+
+  always @(*) begin
+    bg_rd_addr = {DRAM_ADDR_W{1'b0}};
+    bg_rd_len = {DLEN_W{1'b0}};
+    bg_rd_last = {LINE_W{1'b0}};
+    bg_rd_tag = {TAG_W{1'b0}};
+    bg_rd_client = {SRC_W{1'b0}};
+    for (idx = 0; idx < NUM_BG; idx = idx + 1) begin
+      if (bg_rd_grant[idx]) begin
+        bg_rd_addr = bh_addr_of[idx];
+        bg_rd_len = bh_len_of[idx];
+        bg_rd_last = bh_last_of[idx];
+        bg_rd_tag = bh_tag_of[idx];
+        bg_rd_client = idx[SRC_W-1:0];
+      end
+    end
+  end
+
+  // Load the AR register
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_valid_q <= 1'b0;
+      ar_id_q <= {DRAM_ID_W{1'b0}};
+      ar_addr_q <= {DRAM_ADDR_W{1'b0}};
+      ar_len_q <= {DLEN_W{1'b0}};
+    end else if (ar_free) begin
+      ar_valid_q <= ar_take_pp || ar_take_host || ar_take_bypass || ar_take_bg;
+      if (ar_take_pp) begin
+        ar_id_q <= pp_ar_map ?
+            {{(DRAM_ID_W - BG_ID_W) {1'b0}}, PMAP_ID} | {1'b1, {(DRAM_ID_W - 1) {1'b0}}} :
+            {{(DRAM_ID_W - RTAG_W) {1'b0}}, pp_tag};
+        ar_addr_q <= pp_ar_addr;
+        ar_len_q <= pp_ar_len;
+      end else if (ar_take_host) begin
+        ar_id_q   <= {{(DRAM_ID_W - RTAG_W) {1'b0}}, hr_tag};
+        ar_addr_q <= hr_addr;
+        ar_len_q  <= LINE_LEN;
+      end else if (ar_take_bypass) begin
+        ar_id_q   <= {{(DRAM_ID_W - RTAG_W) {1'b0}}, dir_drd_tag};
+        ar_addr_q <= drd_addr;
+        ar_len_q  <= LINE_LEN;
+      end else if (ar_take_bg) begin
+        ar_id_q   <= {1'b1, {(DRAM_ID_W - 1 - BG_ID_W) {1'b0}}, rd_bg_id};
+        ar_addr_q <= bg_rd_addr;
+        ar_len_q  <= bg_rd_len;
+      end
+    end
+  end
+
+  assign m_axi_arvalid = ar_valid_q;
+  assign m_axi_arid = ar_id_q;
+  assign m_axi_araddr = ar_addr_q;
+  assign m_axi_arlen = {{(8 - DLEN_W) {1'b0}}, ar_len_q};
+  assign m_axi_arsize = AXI_SIZE_32;
+  assign m_axi_arburst = AXI_INCR;
+
+  // Credit refills at one beat per period
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_q <= CREDIT_MAX;
+      period_q <= {PERIOD_W{1'b0}};
+    end else begin
+      if (period_q == CREDIT_PERIOD[PERIOD_W-1:0] - 1'b1) begin
+        period_q <= {PERIOD_W{1'b0}};
+      end else begin
+        period_q <= period_q + 1'b1;
+      end
+      if (ar_take_bg && host_rd_waiting && !map_host_class) begin
+        credit_q <= credit_q - {1'b0, bg_rd_len} - 1'b1 +
+            ((period_q == 0 && credit_q != CREDIT_MAX) ? 5'd1 : 5'd0);
+      end else if (period_q == 0 && credit_q != CREDIT_MAX) begin
+        credit_q <= credit_q + 1'b1;
+      end
+    end
+  end
+
+  // Route read data by ID
+  wire r_bg = r_valid && r_id[DRAM_ID_W-1];
+  wire [BG_ID_W-1:0] r_bg_id = r_id[BG_ID_W-1:0];
+  wire [SRC_W-1:0] r_client = bg_client_q[r_bg_id];
+
+  assign r_host = r_valid && !r_id[DRAM_ID_W-1];
+  assign r_pmap = r_bg && (r_bg_id == PMAP_ID);
+  assign r_tag = r_id[RTAG_W-1:0];
+  assign r_client_tag = bg_tag_q[r_bg_id];
+  assign r_to = {NUM_BG{r_bg && !r_pmap}} & ({{(NUM_BG - 1) {1'b0}}, 1'b1} << r_client);
+
+  // Track reads in flight
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rcam_host_valid_q <= {HOST_TAGS{1'b0}};
+      rcam_bg_valid_q <= {BG_IDS{1'b0}};
+      bg_id_busy_q <= {BG_IDS{1'b0}};
+    end else begin
+      if (r_host && r_last) begin
+        rcam_host_valid_q[r_tag] <= 1'b0;
+      end
+      if (r_bg && r_last) begin
+        rcam_bg_valid_q[r_bg_id] <= 1'b0;
+        bg_id_busy_q[r_bg_id] <= 1'b0;
+      end
+      if (ar_take_host) begin
+        rcam_host_valid_q[hr_tag] <= 1'b1;
+      end
+      if (ar_take_bypass) begin
+        rcam_host_valid_q[dir_drd_tag] <= 1'b1;
+      end
+      if (ar_take_pp && !pp_ar_map) begin
+        rcam_host_valid_q[pp_tag] <= 1'b1;
+      end
+      if (ar_take_pp && pp_ar_map) begin
+        rcam_bg_valid_q[PMAP_ID] <= 1'b1;
+        bg_id_busy_q[PMAP_ID] <= 1'b1;
+      end
+      if (ar_take_bg) begin
+        rcam_bg_valid_q[rd_bg_id] <= 1'b1;
+        bg_id_busy_q[rd_bg_id] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ar_take_host) begin
+      rcam_host_line_q[hr_tag] <= hr_addr[DRAM_ADDR_W-1:6];
+    end
+    if (ar_take_bypass) begin
+      rcam_host_line_q[dir_drd_tag] <= drd_addr[DRAM_ADDR_W-1:6];
+    end
+    if (ar_take_pp && !pp_ar_map) begin
+      rcam_host_line_q[pp_tag] <= pp_ar_addr[DRAM_ADDR_W-1:6];
+    end
+    if (ar_take_pp && pp_ar_map) begin
+      rcam_bg_page_q[PMAP_ID] <= pp_ar_addr[DRAM_ADDR_W-1:12];
+      rcam_bg_first_q[PMAP_ID] <= pp_ar_addr[11:6];
+      rcam_bg_last_q[PMAP_ID] <= pp_ar_addr[11:6];
+      bg_client_q[PMAP_ID] <= SRC_PMAP;
+      bg_tag_q[PMAP_ID] <= {TAG_W{1'b0}};
+    end
+    if (ar_take_bg) begin
+      rcam_bg_page_q[rd_bg_id] <= bg_rd_addr[DRAM_ADDR_W-1:12];
+      rcam_bg_first_q[rd_bg_id] <= bg_rd_addr[11:6];
+      rcam_bg_last_q[rd_bg_id] <= bg_rd_last;
+      bg_client_q[rd_bg_id] <= bg_rd_client;
+      bg_tag_q[rd_bg_id] <= bg_rd_tag;
+    end
+  end
+
+endmodule
