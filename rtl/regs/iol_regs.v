@@ -502,9 +502,20 @@ module iol_regs (
     end
   end
 
-  // Latency histograms
-  wire hist_snapshot = wr_access && (addr == REG_HIST_CTRL) && pstrb[0] &&
-      pwdata[HIST_CTRL_SNAPSHOT];
+  // Latency histograms. The snapshot is decoded in the setup phase like the read data, so
+  // that the access phase only gates it onto the bins.
+  reg snapshot_armed_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snapshot_armed_q <= 1'b0;
+    end else if (setup) begin
+      snapshot_armed_q <= pwrite && (addr == REG_HIST_CTRL) && pstrb[0] &&
+          pwdata[HIST_CTRL_SNAPSHOT];
+    end
+  end
+
+  wire hist_snapshot = access && snapshot_armed_q;
   wire hist_rd_hit;
   wire [31:0] hist_rd_data;
 
