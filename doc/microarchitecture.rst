@@ -137,6 +137,25 @@ nearly every cycle.
 Directory
 ---------
 
+The directory is a four-stage pipeline: arbitration, RAM read, compare and
+decision, and write back. The RAM read and compare stages take the updates of
+older operations still in the pipeline from the write-back registers, so a
+younger operation on the same set sees them.
+
+====================== ==================================================================
+Module                 Job
+====================== ==================================================================
+``iol_dir``            operation ports, arbitration, RAM read stage, forwarding of
+                       updates, write back, responses and events
+``iol_dir_arb``        host first, background ports round robin with an age limit
+``iol_dir_way``        one way's table RAM with its tag compare and forwarding
+``iol_dir_decide``     hit way, victim choice, the decision of each operation code,
+                       demand spacing per set
+``iol_dir_count``      miss credits, dirty frame and line counts, budget checks
+``iol_dir_plru``       pseudo-LRU victim and update
+``iol_dir_popcount``   population count of a line mask
+====================== ==================================================================
+
 Line and way state
 ~~~~~~~~~~~~~~~~~~
 
@@ -348,6 +367,25 @@ While host reads wait, the other clients together get at most one read-data
 beat in ten, in bursts of at most 16 beats, and an aging counter bounds every
 client's wait. A read waits while a write to its line is in flight, and a write
 waits while a read of its line is in flight.
+
+Each side keeps its own table of accesses in flight and checks the other
+side's candidates against it. The read side checks the write candidate against
+the reads in flight, and the write side checks every read candidate against
+the writes in flight and the write candidate.
+
+====================== ==================================================================
+Module                 Job
+====================== ==================================================================
+``iol_dram``           client request queues, host hit queues, read-data and response
+                       routing
+``iol_dram_rd``        read candidates, AR arbitration and register, read-data credit,
+                       background read IDs, reads in flight
+``iol_dram_wr``        write candidate, AW register, writes in flight, write jobs and
+                       write responses in AW order
+``iol_dram_wdata``     W channel from the host write buffer and the client write data
+``iol_dram_poison``    poison map read, line access and map write-back of one poisoned
+                       host access at a time
+====================== ==================================================================
 
 A background client issues a request on ``*_dmq`` (write, 32-byte aligned
 address, length minus one, tag). A write's data follows on ``*_dmw`` in request
