@@ -315,9 +315,17 @@ read never takes a die ahead of an older one and costs it a whole tR. The hold
 is registered and clears one cycle after the older entry's answer, which still
 lets the older entry go first. It delays an entry at most until the older
 lookup answers, and that lookup started earlier than its own. Read-arounds send
-their NAND reads oldest first and hold them behind older read-arounds in the
-same way. An entry and a read-around never hold each other, so a younger
-read-around can still reach a die ahead of an older entry, and the reverse.
+their NAND reads oldest first and hold them in the same way.
+
+Entries and read-arounds share one age order. A second matrix, 32 entries by
+32 read-around slots, records which of each pair opened first (an entry and a
+read-around opened in the same cycle count the entry as older). An entry's
+NAND read is also held while an older read-around looks up its address, and a
+read-around's NAND read while an older entry does. When an entry and a
+read-around both wait for the NAND port, the one with the earlier event stamp
+goes first, and the same rule picks between them for the mapping port. NAND
+reads of both kinds therefore leave in the order in which their misses opened,
+except for a read that goes back to its lookup after a stale packet.
 
 A read-around takes no entry: it looks up L2P, reads the frame and sends only
 the requested line to the host on ``mis_hrd`` (two beats). ``mis_hrd_err`` is

@@ -1,6 +1,7 @@
 +incdir+rtl/include
 -f rtl/common/common.f
 rtl/miss/iol_miss_age.v
+rtl/miss/iol_miss_cross_age.v
 rtl/miss/iol_miss_rx.v
 rtl/miss/iol_miss_around.v
 rtl/miss/iol_miss_fill.v

@@ -65,7 +65,7 @@ module iol_miss_chk #(
     input logic                            s0_hit,
     input logic [$clog2(MISS_ENTRIES)-1:0] s0_hit_id,
     input logic [        MISS_ENTRIES-1:0] ent_free_vec,
-    input logic [                     3:0] ent_state_q   [MISS_ENTRIES],
+    input logic [                     3:0] ent_state_q    [MISS_ENTRIES],
     input logic                            s1_wait,
     input logic [                     6:0] s1_rtag_q,
     input logic                            s1_orphan,
@@ -99,7 +99,15 @@ module iol_miss_chk #(
     input logic [        MISS_ENTRIES-1:0] nrd_pick_q,
     input logic [        MISS_ENTRIES-1:0] ent_nrd_held_q,
     input logic                            lookup_take,
-    input logic                            nrd_take_ent
+    input logic                            nrd_take_ent,
+    input logic [        MISS_ENTRIES-1:0] ent_finding_vec,
+    input logic [                    11:0] ent_age_q      [MISS_ENTRIES],
+    input logic [                    31:0] aro_finding_vec,
+    input logic [                    31:0] as_nrd_held_q,
+    input logic [                    31:0] as_nrd_grant,
+    input logic [                    11:0] as_age_q       [          32],
+    input logic [                     2:0] as_state_q     [          32],
+    input logic                            aro_nrd_take
 
 );
 
@@ -155,6 +163,115 @@ module iol_miss_chk #(
   a_nrd_not_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       nrd_take_ent |-> (nrd_pick_q & ent_nrd_held_q) == '0);
+
+  // Recompute the NAND read holds from the event stamps of both kinds
+  // An entry and a read-around stamped in the same cycle count the entry as older.
+  function automatic logic stamp_before(input logic [11:0] first, input logic [11:0] second);
+    logic [11:0] gap;
+    gap = second - first;
+    return !gap[11] && gap != 12'd0;
+  endfunction
+
+  logic [MISS_ENTRIES-1:0] ent_blocked_q;
+  logic [31:0] aro_blocked_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_blocked_q <= '0;
+      aro_blocked_q <= '0;
+    end else begin
+      for (int e = 0; e < MISS_ENTRIES; e++) begin
+        ent_blocked_q[e] <= 1'b0;
+        for (int f = 0; f < MISS_ENTRIES; f++) begin
+          if (ent_finding_vec[f] && stamp_before(ent_age_q[f], ent_age_q[e])) begin
+            ent_blocked_q[e] <= 1'b1;
+          end
+        end
+        for (int s = 0; s < 32; s++) begin
+          if (aro_finding_vec[s] && stamp_before(as_age_q[s], ent_age_q[e])) begin
+            ent_blocked_q[e] <= 1'b1;
+          end
+        end
+      end
+      for (int s = 0; s < 32; s++) begin
+        aro_blocked_q[s] <= 1'b0;
+        for (int t = 0; t < 32; t++) begin
+          if (aro_finding_vec[t] && stamp_before(as_age_q[t], as_age_q[s])) begin
+            aro_blocked_q[s] <= 1'b1;
+          end
+        end
+        for (int e = 0; e < MISS_ENTRIES; e++) begin
+          if (ent_finding_vec[e] && !stamp_before(as_age_q[s], ent_age_q[e])) begin
+            aro_blocked_q[s] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // No NAND read leaves while an older entry or read-around looks up its address
+  a_nrd_entry_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      nrd_take_ent |-> (nrd_pick_q & ent_blocked_q) == '0);
+  a_aro_nrd_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aro_nrd_take |-> (as_nrd_grant & as_nrd_held_q) == '0);
+  a_aro_nrd_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aro_nrd_take |-> (as_nrd_grant & aro_blocked_q) == '0);
+
+  // Count the held reads of each kind
+  localparam logic [3:0] ES_READ = 4'd3;
+  localparam logic [2:0] AS_READ = 3'd3;
+  logic [31:0] aro_waiting;
+  logic [MISS_ENTRIES-1:0] ent_reading;
+  longint unsigned aro_sent = 0;
+  longint unsigned aro_held_cycles = 0;
+  longint unsigned aro_held_by_entry_cycles = 0;
+  longint unsigned entry_held_by_aro_cycles = 0;
+  logic [31:0] aro_held_by_entry_vec;
+  logic [MISS_ENTRIES-1:0] entry_held_by_aro_vec;
+
+  always_comb begin
+    for (int s = 0; s < 32; s++) aro_waiting[s] = as_state_q[s] == AS_READ;
+    for (int e = 0; e < MISS_ENTRIES; e++) ent_reading[e] = ent_state_q[e] == ES_READ;
+    for (int s = 0; s < 32; s++) begin
+      aro_held_by_entry_vec[s] = 1'b0;
+      for (int e = 0; e < MISS_ENTRIES; e++) begin
+        if (ent_finding_vec[e] && !stamp_before(as_age_q[s], ent_age_q[e])) begin
+          aro_held_by_entry_vec[s] = 1'b1;
+        end
+      end
+    end
+    for (int e = 0; e < MISS_ENTRIES; e++) begin
+      entry_held_by_aro_vec[e] = 1'b0;
+      for (int s = 0; s < 32; s++) begin
+        if (aro_finding_vec[s] && stamp_before(as_age_q[s], ent_age_q[e])) begin
+          entry_held_by_aro_vec[e] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      if (aro_nrd_take) aro_sent <= aro_sent + 1;
+      aro_held_cycles <= aro_held_cycles + longint'($countones(as_nrd_held_q & aro_waiting));
+      aro_held_by_entry_cycles <= aro_held_by_entry_cycles + longint'($countones(
+          aro_held_by_entry_vec & aro_waiting
+      ));
+      entry_held_by_aro_cycles <= entry_held_by_aro_cycles + longint'($countones(
+          entry_held_by_aro_vec & ent_reading
+      ));
+    end
+  end
+
+  final begin
+    $display("miss checker: %0d read-around NAND reads, held %0d slot cycles (%0d behind entries)",
+             aro_sent, aro_held_cycles, aro_held_by_entry_cycles);
+    $display("miss checker: entry NAND reads held %0d entry cycles behind read-arounds",
+             entry_held_by_aro_cycles);
+  end
 
   a_dmq_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -308,5 +425,9 @@ bind iol_miss iol_miss_chk #(
     .fill_free(u_fill.fb_free_valid),
     .fill_free_buf(u_fill.fb_free_id),
     .rx_buf_busy(u_rx.rx_buf_busy_q),
+    .as_nrd_held_q(u_around.as_nrd_held_q),
+    .as_nrd_grant(u_around.as_nrd_grant),
+    .as_age_q(u_around.as_age_q),
+    .as_state_q(u_around.as_state_q),
     .*
 );

@@ -197,6 +197,8 @@ module iol_miss (
   localparam FB_ADDR_W = 8;
   localparam INFLIGHT_W = 5;
   localparam [NCLIENT_W-1:0] MTAG_RELEASE = 3'd7;
+  localparam AROUND_SLOTS = 32;
+  localparam ASLOT_W = 5;
 
   // A read that finds a stale address on this many NAND reads in a row fails
   localparam STALE_TRIES = 4;
@@ -416,32 +418,77 @@ module iol_miss (
     end
   endfunction
 
+  // Age order between entries and read-arounds
+  // Bit AROUND_SLOTS * a + b of aro_before_entry is set when read-around b opened before entry a.
+  wire [             AROUND_SLOTS-1:0] aro_free_vec;
+  wire [                  ASLOT_W-1:0] aro_open_slot;
+  wire [             AROUND_SLOTS-1:0] aro_finding_vec;
+  reg  [             AROUND_SLOTS-1:0] aro_entry_hold;
+  reg  [             MISS_ENTRIES-1:0] ent_aro_hold;
+  wire [MISS_ENTRIES*AROUND_SLOTS-1:0] aro_before_entry;
+
+  iol_miss_cross_age #(
+      .ROWS          (MISS_ENTRIES),
+      .COLUMNS       (AROUND_SLOTS),
+      .ROW_INDEX_W   (EID_W),
+      .COLUMN_INDEX_W(ASLOT_W)
+  ) u_cross_age (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .row_open_valid   (s0_open),
+      .row_open_index   (s0_free_id),
+      .column_open_valid(aro_open),
+      .column_open_index(aro_open_slot),
+      .column_free_vec  (aro_free_vec),
+      .older            (aro_before_entry)
+  );
+
   // Mapping requests: the older of an entry and a read-around goes first
-  reg  [MISS_ENTRIES-1:0] ent_map_vec;
-  reg  [MISS_ENTRIES-1:0] ent_lookup_vec;
-  reg  [MISS_ENTRIES-1:0] ent_release_vec;
-  reg  [MISS_ENTRIES-1:0] ent_nrd_vec;
-  reg  [MISS_ENTRIES-1:0] ent_finding_vec;
-  reg  [MISS_ENTRIES-1:0] ent_job_vec;
-  reg  [MISS_ENTRIES-1:0] lookup_oldest;
-  reg  [MISS_ENTRIES-1:0] nrd_oldest;
-  reg  [MISS_ENTRIES-1:0] lookup_after;
-  reg  [MISS_ENTRIES-1:0] nrd_after;
+  reg [MISS_ENTRIES-1:0] ent_map_vec;
+  reg [MISS_ENTRIES-1:0] ent_lookup_vec;
+  reg [MISS_ENTRIES-1:0] ent_release_vec;
+  reg [MISS_ENTRIES-1:0] ent_nrd_vec;
+  reg [MISS_ENTRIES-1:0] ent_finding_vec;
+  reg [MISS_ENTRIES-1:0] ent_job_vec;
+  reg [MISS_ENTRIES-1:0] lookup_oldest;
+  reg [MISS_ENTRIES-1:0] nrd_oldest;
+  reg [MISS_ENTRIES-1:0] lookup_after;
+  reg [MISS_ENTRIES-1:0] nrd_after;
   wire [MISS_ENTRIES-1:0] release_grant;
   wire [MISS_ENTRIES-1:0] job_grant;
 
-  // Hold an entry's NAND read while an older entry still looks up its address
-  // Lookups answer out of order, and a younger entry that reached its die first would cost
+  // Find the older lookups of the other kind
+  // A live entry is older than a live read-around exactly when the read-around's bit in the
+  // entry's row is clear.
+  integer a;
+
+  always @(*) begin
+    for (e = 0; e < MISS_ENTRIES; e = e + 1) begin
+      ent_aro_hold[e] = |(aro_finding_vec & aro_before_entry[e*AROUND_SLOTS+:AROUND_SLOTS]);
+    end
+    aro_entry_hold = {AROUND_SLOTS{1'b0}};
+    for (e = 0; e < MISS_ENTRIES; e = e + 1) begin
+      for (a = 0; a < AROUND_SLOTS; a = a + 1) begin
+        if (ent_finding_vec[e] && !aro_before_entry[e*AROUND_SLOTS+a]) begin
+          aro_entry_hold[a] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Hold an entry's NAND read while an older entry or read-around still looks up its address
+  // Lookups answer out of order, and a younger read that reached its die first would cost
   // the older one a whole tR. The hold is registered, so it clears a cycle after the older
-  // entry's answer, which still lets that entry go first.
-  reg  [MISS_ENTRIES-1:0] ent_nrd_held_q;
+  // lookup's answer, which still lets that read go first.
+  reg [MISS_ENTRIES-1:0] ent_nrd_held_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ent_nrd_held_q <= {MISS_ENTRIES{1'b0}};
     end else begin
       for (e = 0; e < MISS_ENTRIES; e = e + 1) begin
-        ent_nrd_held_q[e] <= |(ent_finding_vec & ent_older[e*MISS_ENTRIES+:MISS_ENTRIES]);
+        ent_nrd_held_q[e] <= (|(ent_finding_vec & ent_older[e*MISS_ENTRIES+:MISS_ENTRIES])) ||
+            ent_aro_hold[e];
       end
     end
   end
@@ -855,6 +902,10 @@ module iol_miss (
       .aro_open_rtag  (arq_rtag),
       .aro_open_age   (age_next_q),
       .aro_free_valid (aro_free_valid),
+      .aro_free_vec   (aro_free_vec),
+      .aro_open_slot  (aro_open_slot),
+      .aro_finding_vec(aro_finding_vec),
+      .aro_entry_hold (aro_entry_hold),
       .aro_map_valid  (aro_map_valid),
       .aro_map_take   (aro_map_take),
       .aro_map_code   (aro_map_code),

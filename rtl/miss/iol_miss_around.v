@@ -10,6 +10,11 @@ module iol_miss_around (
     aro_open_rtag,
     aro_open_age,
     aro_free_valid,
+    aro_free_vec,
+    aro_open_slot,
+    // age order against entries
+    aro_finding_vec,
+    aro_entry_hold,
     // mapping requests and responses
     aro_map_valid,
     aro_map_take,
@@ -93,6 +98,11 @@ module iol_miss_around (
   input [RTAG_W-1:0] aro_open_rtag;
   input [AGE_W-1:0] aro_open_age;
   output aro_free_valid;
+  output [SLOTS-1:0] aro_free_vec;
+  output [ASLOT_W-1:0] aro_open_slot;
+
+  output [SLOTS-1:0] aro_finding_vec;
+  input [SLOTS-1:0] aro_entry_hold;
 
   output aro_map_valid;
   input aro_map_take;
@@ -207,13 +217,13 @@ module iol_miss_around (
       .older     (as_older)
   );
 
-  // Hold a slot's NAND read while an older slot still looks up its address, as for entries
+  // Hold a slot's NAND read while an older slot or entry still looks up its address
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       as_nrd_held_q <= {SLOTS{1'b0}};
     end else begin
       for (s = 0; s < SLOTS; s = s + 1) begin
-        as_nrd_held_q[s] <= |(as_finding_vec & as_older[s*SLOTS+:SLOTS]);
+        as_nrd_held_q[s] <= (|(as_finding_vec & as_older[s*SLOTS+:SLOTS])) || aro_entry_hold[s];
       end
     end
   end
@@ -359,6 +369,9 @@ module iol_miss_around (
   end
 
   assign aro_free_valid = |as_free_vec;
+  assign aro_free_vec = as_free_vec;
+  assign aro_open_slot = as_free_slot;
+  assign aro_finding_vec = as_finding_vec;
 
   assign aro_map_valid = |as_map_vec;
   assign aro_map_code = (as_state_q[as_map_slot] == AS_LOOKUP) ? MOP_LOOKUP_READ : MOP_RELEASE;
