@@ -954,7 +954,9 @@ writer's next free number when the drain starts. A page pair that opens after
 ``pwr_stop`` is released and never programmed, so every page pair that the
 page writer keeps has a smaller number and recovery prefers the image. The buffers are written
 twice, once for a CRC pass and once for the program stream, so that both run at
-one beat per cycle. A page pair is allocated on ``STREAM_DRAIN`` on
+one beat per cycle. The CRC pass registers each beat before the CRC tree,
+because the buffer read and the tree did not fit one cycle together, so a
+buffer's CRC reaches the send queue one cycle after its last beat is read. A page pair is allocated on ``STREAM_DRAIN`` on
 the next die in turn. Its program command is issued once its first frame is
 ready, while the page pair before it streams its last slot, so that the
 scheduler pulls it as soon as that stream ends. When the stream needs a frame

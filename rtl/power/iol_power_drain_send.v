@@ -334,9 +334,7 @@ module iol_power_drain_send (
   assign crc_rd_addr = {crc_buf_q, crc_step_q[BEAT_IDX_W-1:0] - 7'd1};
 
   reg [DATA_W-1:0] crc_beat;
-  reg [ CRC_W-1:0] crc_in;
   always @(*) begin
-    crc_in = (crc_step_q == 8'd0) ? CRC_INIT : crc_q;
     if (crc_step_q == 8'd0) begin
       crc_beat = job_spare0(
         crc_job_q,
@@ -365,14 +363,42 @@ module iol_power_drain_send (
     end
   end
 
+  assign crc_finish = crc_busy_q && (crc_step_q == PACKET_BEATS[7:0] - 8'd1);
+
+  // Register each beat ahead of the CRC, to keep the buffer read off the CRC tree
+  reg crcp_valid_q;
+  reg crcp_first_q;
+  reg crcp_last_q;
+  reg [JOB_W-1:0] crcp_job_q;
+  reg [BUF_W-1:0] crcp_buf_q;
+  reg [DATA_W-1:0] crcp_beat_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crcp_valid_q <= 1'b0;
+      crcp_first_q <= 1'b0;
+      crcp_last_q  <= 1'b0;
+      crcp_job_q   <= JOB_BUF;
+      crcp_buf_q   <= {BUF_W{1'b0}};
+    end else begin
+      crcp_valid_q <= crc_busy_q;
+      crcp_first_q <= crc_busy_q && (crc_step_q == 8'd0);
+      crcp_last_q  <= crc_finish;
+      crcp_job_q   <= crc_job_q;
+      crcp_buf_q   <= crc_buf_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    crcp_beat_q <= crc_beat;
+  end
+
   wire [CRC_W-1:0] crc_next;
   iol_crc32c_256 u_crc (
-      .crc_in(crc_in),
-      .data(crc_beat),
+      .crc_in(crcp_first_q ? CRC_INIT : crc_q),
+      .data(crcp_beat_q),
       .crc_out(crc_next)
   );
-
-  assign crc_finish = crc_busy_q && (crc_step_q == PACKET_BEATS[7:0] - 8'd1);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -386,15 +412,21 @@ module iol_power_drain_send (
       commit_crc_q <= {CRC_W{1'b0}};
     end else begin
       if (crc_busy_q) begin
-        crc_q <= crc_next;
         crc_step_q <= crc_step_q + 8'd1;
       end
       if (crc_finish) begin
         crc_busy_q <= 1'b0;
-        if (crc_job_q == JOB_EMPTY) begin
+      end
+
+      // Finish a job one cycle after its last beat was read
+      if (crcp_valid_q) begin
+        crc_q <= crc_next;
+      end
+      if (crcp_last_q) begin
+        if (crcp_job_q == JOB_EMPTY) begin
           empty_crc_q <= ~crc_next;
           empty_crc_valid_q <= 1'b1;
-        end else if (crc_job_q == JOB_COMMIT) begin
+        end else if (crcp_job_q == JOB_COMMIT) begin
           commit_crc_q <= ~crc_next;
         end
       end
@@ -409,7 +441,7 @@ module iol_power_drain_send (
     end
   end
 
-  wire crc_buf_done = crc_finish && (crc_job_q == JOB_BUF);
+  wire crc_buf_done = crcp_last_q && (crcp_job_q == JOB_BUF);
 
   // CRC of each buffer for its spare beat
   reg [CRC_W-1:0] buf_crc_q[0:NUM_BUFS-1];
@@ -420,7 +452,7 @@ module iol_power_drain_send (
         buf_crc_q[b] <= {CRC_W{1'b0}};
       end
     end else if (crc_buf_done) begin
-      buf_crc_q[crc_buf_q] <= ~crc_next;
+      buf_crc_q[crcp_buf_q] <= ~crc_next;
     end
   end
 
@@ -437,7 +469,7 @@ module iol_power_drain_send (
       .rst_n(rst_n),
       .in_valid(crc_buf_done),
       .in_ready(sendq_in_ready),
-      .in_data(crc_buf_q),
+      .in_data(crcp_buf_q),
       .out_valid(sendq_valid),
       .out_ready(sendq_pop),
       .out_data(sendq_buf),
@@ -473,7 +505,7 @@ module iol_power_drain_send (
   wire [NTAG_W-1:0] my_ptag = {NCLIENT_POWER, 1'b1, ptag_q};
   wire [NTAG_W-1:0] stream_ptag = {NCLIENT_POWER, 1'b1, str_tag_q};
   wire pipeline_empty = fill_idle && !filling_any &&
-      !crc_busy_q && !crcq_valid;
+      !crc_busy_q && !crcp_valid_q && !crcq_valid;
   wire image_idle = sweep_done && pipeline_empty;
 
   assign alloc_valid = (iss_q == IST_ALLOC);
@@ -515,7 +547,7 @@ module iol_power_drain_send (
   wire slot_commit = slot_start && str_commit_q && (gen_next_q == 4'd0);
   assign sendq_pop = slot_from_buf;
   assign stream_starved = slot_start && !str_commit_q && !sendq_valid && !filling_any &&
-      !crc_busy_q && !crcq_valid;
+      !crc_busy_q && !crcp_valid_q && !crcq_valid;
 
   // Generate one beat per cycle while the skid has room
   wire gen_step = gen_have_q && (out_count + {2'b0, gen_rd_q} < 3'd3);
@@ -732,7 +764,7 @@ module iol_power_drain_send (
       if (commit_taken) begin
         commit_queued_q <= 1'b1;
       end
-      if (crc_finish && (crc_job_q == JOB_COMMIT)) begin
+      if (crcp_last_q && (crcp_job_q == JOB_COMMIT)) begin
         commit_ready_q <= 1'b1;
       end
     end
@@ -783,7 +815,8 @@ module iol_power_drain_send (
 
 
   assign drain_done = done_q;
-  assign crc_done = crc_buf_done;
+  // The buffer is marked once its last beat is read, and the send queue waits for the CRC itself
+  assign crc_done = crc_finish && (crc_job_q == JOB_BUF);
   assign crc_buf = crc_buf_q;
   assign gen_release = gen_slot_end && (gen_job_q == JOB_BUF);
   assign gen_buf = gen_buf_q;
