@@ -698,7 +698,15 @@ module iol_top (
   wire pwr_mark_valid;
   wire blk_pwr_mark_ready;
   wire [BLOCK_ID_W-1:0] pwr_mark_block;
-  wire [1:0] pwr_mark_kind;
+  wire [MARK_W-1:0] pwr_mark_kind;
+  wire [TAB_ENTRY_W-1:0] pwr_mark_entry;
+  wire [NUM_DIES-1:0] blk_tab_change;
+  wire [NUM_DIES-1:0] blk_erase_busy;
+  wire pwr_tab_rd_valid;
+  wire blk_tab_rd_ready;
+  wire [BLOCK_ID_W-1:0] pwr_tab_rd_block;
+  wire blk_tab_rsp_valid;
+  wire [TAB_ENTRY_W-1:0] blk_tab_rsp_entry;
 
   // synchronize reset release
   iol_rst_sync u_rst_sync (
@@ -794,6 +802,14 @@ module iol_top (
       .blk_pwr_mark_ready(blk_pwr_mark_ready),
       .pwr_mark_block(pwr_mark_block),
       .pwr_mark_kind(pwr_mark_kind),
+      .pwr_mark_entry(pwr_mark_entry),
+      .blk_tab_change(blk_tab_change),
+      .blk_erase_busy(blk_erase_busy),
+      .pwr_tab_rd_valid(pwr_tab_rd_valid),
+      .blk_tab_rd_ready(blk_tab_rd_ready),
+      .pwr_tab_rd_block(pwr_tab_rd_block),
+      .blk_tab_rsp_valid(blk_tab_rsp_valid),
+      .blk_tab_rsp_entry(blk_tab_rsp_entry),
       .pwr_dop_valid(pwr_dop_valid),
       .dir_pwr_dop_ready(dir_pwr_dop_ready),
       .pwr_dop_code(pwr_dop_code),
@@ -1740,6 +1756,14 @@ module iol_top (
       .blk_pwr_mark_ready(blk_pwr_mark_ready),
       .pwr_mark_block(pwr_mark_block),
       .pwr_mark_kind(pwr_mark_kind),
+      .pwr_mark_entry(pwr_mark_entry),
+      .pwr_tab_rd_valid(pwr_tab_rd_valid),
+      .blk_tab_rd_ready(blk_tab_rd_ready),
+      .pwr_tab_rd_block(pwr_tab_rd_block),
+      .blk_tab_rsp_valid(blk_tab_rsp_valid),
+      .blk_tab_rsp_entry(blk_tab_rsp_entry),
+      .blk_tab_change(blk_tab_change),
+      .blk_erase_busy(blk_erase_busy),
       .blk_free_blocks(blk_free_blocks),
       .blk_reserve_low(blk_reserve_low),
       .blk_ready(blk_ready),

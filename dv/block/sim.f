@@ -7,6 +7,7 @@ rtl/block/iol_block_wear.v
 rtl/block/iol_block_inputs.v
 rtl/block/iol_block_issue.v
 rtl/block/iol_block_pace.v
+rtl/block/iol_block_table.v
 rtl/block/iol_block.v
 -f dv/macro_models/macro_models.f
 -f dv/sva/common_sva.f

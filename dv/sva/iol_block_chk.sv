@@ -69,7 +69,13 @@ module iol_block_chk #(
     input logic [NUM_DIES-1:0] blk_gc_need,
     // host pacing
     input logic [1:0] p1_stream,
-    input logic [NUM_DIES-1:0] host_hold
+    input logic [NUM_DIES-1:0] host_hold,
+    // block table copies
+    input logic [3:0] p1_list_q,
+    input logic ecount_restore,
+    input logic pwr_tab_rd_valid,
+    input logic blk_tab_rd_ready,
+    input logic blk_tab_rsp_valid
 );
 
   localparam logic [2:0] ST_OPEN = 3'd1;
@@ -231,6 +237,19 @@ module iol_block_chk #(
   c_erase_failed :
   cover property (@(posedge clk) disable iff (!rst_n)
       p1_valid_q && p1_code_q == OPC_ERASE_DONE && !p1_flag_q);
+
+  // Table restores come only before the erase walk, and every table read is answered two cycles later
+  a_restore_before_go :
+  assert property (@(posedge clk) disable iff (!rst_n) ecount_restore |-> !pwr_blk_go && !blk_ready);
+  a_restore_is_mark :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ecount_restore |-> p1_valid_q && p1_code_q == 4'd10 && p1_list_q == 4'd4);
+  a_table_read_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pwr_tab_rd_valid && blk_tab_rd_ready |-> ##2 blk_tab_rsp_valid);
+  a_table_answer_asked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blk_tab_rsp_valid |-> $past(pwr_tab_rd_valid && blk_tab_rd_ready, 2));
 
 endmodule
 

@@ -42,7 +42,32 @@ module iol_power_chk (
     input logic pwr_mark_valid,
     input logic blk_pwr_mark_ready,
     input logic [14:0] pwr_mark_block,
-    input logic [1:0] pwr_mark_kind
+    input logic [2:0] pwr_mark_kind,
+    input logic [15:0] pwr_mark_entry,
+    // block table copies
+    input logic evc_flush_ack,
+    input logic flush_ack,
+    input logic restore_busy,
+    input logic tab_mark_valid,
+    input logic pwr_tab_rd_valid,
+    input logic blk_tab_rd_ready,
+    input logic [14:0] pwr_tab_rd_block,
+    input logic pwr_alloc_valid,
+    input logic blk_pwr_alloc_ready,
+    input logic [1:0] pwr_alloc_stream,
+    input logic [3:0] pwr_alloc_die,
+    input logic tab_alloc_valid,
+    input logic tab_alloc_wait_q,
+    input logic img_alloc_valid,
+    input logic pwr_prg_valid,
+    input logic sch_pwr_prg_ready,
+    input logic [28:0] pwr_prg_pfa,
+    input logic [7:0] pwr_prg_tag,
+    input logic tab_prg_valid,
+    input logic tab_wd_valid,
+    input logic img_wd_valid,
+    input logic tab_pres_valid,
+    input logic img_pres_valid
 );
 
   // Requests hold while stalled
@@ -69,8 +94,46 @@ module iol_power_chk (
   a_mark_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       pwr_mark_valid && !blk_pwr_mark_ready |=> pwr_mark_valid && $stable(
-      {pwr_mark_block, pwr_mark_kind}
+      {pwr_mark_block, pwr_mark_kind, pwr_mark_entry}
   ));
+  a_tab_rd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pwr_tab_rd_valid && !blk_tab_rd_ready |=> pwr_tab_rd_valid && $stable(
+      pwr_tab_rd_block
+  ));
+  a_alloc_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pwr_alloc_valid && !blk_pwr_alloc_ready |=> pwr_alloc_valid && $stable(
+      {pwr_alloc_stream, pwr_alloc_die}
+  ));
+  a_prg_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pwr_prg_valid && !sch_pwr_prg_ready |=> pwr_prg_valid && $stable(
+      {pwr_prg_pfa, pwr_prg_tag}
+  ));
+
+  // The table writer and the image half never share a page request, a data beat or a result
+  a_one_alloc_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tab_alloc_wait_q |-> !tab_alloc_valid && !(pwr_alloc_valid && pwr_alloc_stream == 2'd3));
+  a_table_on_system_stream :
+  assert property (@(posedge clk) disable iff (!rst_n) tab_alloc_valid |-> pwr_alloc_stream == 2'd2);
+  a_one_data_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(tab_wd_valid && img_wd_valid));
+  a_one_result :
+  assert property (@(posedge clk) disable iff (!rst_n) !(tab_pres_valid && img_pres_valid));
+  a_table_programs_before_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(tab_prg_valid) |-> !pwr_stop && pwr_open);
+  a_table_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) tab_prg_valid |-> pwr_prg_tag[7:4] == 4'b1000);
+
+  // Restores reach the block manager only before its erases start, and a flush waits for its copies
+  a_restore_before_go :
+  assert property (@(posedge clk) disable iff (!rst_n) tab_mark_valid |-> restore_busy && !blk_go_q);
+  a_flush_ack_after_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_ack |-> evc_flush_ack);
+  a_table_reads_open :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_tab_rd_valid |-> pwr_open);
 
   // Power-loss NAND reads carry the power client
   a_nrd_client :
@@ -127,6 +190,10 @@ module iol_power_chk (
   cover property (@(posedge clk) disable iff (!rst_n) pwr_stop && !pwr_open);
   c_opened :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(pwr_open));
+  c_table_restored :
+  cover property (@(posedge clk) disable iff (!rst_n) tab_mark_valid && pwr_mark_kind == 3'd3);
+  c_table_program :
+  cover property (@(posedge clk) disable iff (!rst_n) tab_prg_valid && sch_pwr_prg_ready);
 
 endmodule
 

@@ -63,6 +63,15 @@ module iol_block (
     blk_pwr_mark_ready,
     pwr_mark_block,
     pwr_mark_kind,
+    pwr_mark_entry,
+    // block table copies
+    pwr_tab_rd_valid,
+    blk_tab_rd_ready,
+    pwr_tab_rd_block,
+    blk_tab_rsp_valid,
+    blk_tab_rsp_entry,
+    blk_tab_change,
+    blk_erase_busy,
     // status
     blk_gc_need,
     blk_free_blocks,
@@ -146,7 +155,16 @@ module iol_block (
   input pwr_mark_valid;
   output blk_pwr_mark_ready;
   input [BLOCK_ID_W-1:0] pwr_mark_block;
-  input [1:0] pwr_mark_kind;
+  input [MARK_W-1:0] pwr_mark_kind;
+  input [TAB_ENTRY_W-1:0] pwr_mark_entry;
+
+  input pwr_tab_rd_valid;
+  output blk_tab_rd_ready;
+  input [BLOCK_ID_W-1:0] pwr_tab_rd_block;
+  output blk_tab_rsp_valid;
+  output [TAB_ENTRY_W-1:0] blk_tab_rsp_entry;
+  output [NUM_DIES-1:0] blk_tab_change;
+  output [NUM_DIES-1:0] blk_erase_busy;
 
   output [NUM_DIES-1:0] blk_gc_need;
   output [BLOCK_ID_W:0] blk_free_blocks;
@@ -186,11 +204,6 @@ module iol_block (
   localparam [ST_W-1:0] ST_UNKNOWN = 3'd6;
   localparam [ST_W-1:0] ST_DRAIN = 3'd7;
 
-  // Block states found by recovery
-  localparam [1:0] MARK_DATA = 2'd0;
-  localparam [1:0] MARK_DRAIN = 2'd1;
-  localparam [1:0] MARK_RELEASE = 2'd2;
-
   // Block lists per die: valid-count bins, erase candidates, retiring blocks
   localparam NBINS = 8;
   localparam NLISTS = NBINS + 2;
@@ -224,6 +237,7 @@ module iol_block (
   localparam [OPC_W-1:0] OPC_RESERVE = 4'd8;
   localparam [OPC_W-1:0] OPC_QUERY = 4'd9;
   localparam [OPC_W-1:0] OPC_MARK = 4'd10;
+  localparam [OPC_W-1:0] OPC_DUMP = 4'd11;
 
   // Queue entry widths
   localparam VC_W = BLOCK_ID_W + VCOUNT_W + 1;
@@ -538,6 +552,9 @@ module iol_block (
       .pwr_mark_block(pwr_mark_block),
       .pwr_mark_kind(pwr_mark_kind),
       .reg_query_block(reg_query_block),
+      .tab_dump_valid(pwr_tab_rd_valid),
+      .tab_dump_block(pwr_tab_rd_block),
+      .tab_dump_take(blk_tab_rd_ready),
       .p1_valid(p1_valid_q),
       .p1_code(p1_code_q),
       .p1_die(p1_die_q),
@@ -616,6 +633,9 @@ module iol_block (
   reg [TW_W-1:0] tbl_wd;
   reg free_we;
   reg ecount_we;
+  reg ecount_restore;
+  wire [ECOUNT_W-1:0] restore_count;
+  wire [TAB_STATE_W-1:0] restore_state;
 
   wire [TBL_ADDR_W-1:0] p1_addr = {p1_die_q[DIE_IDX_W-1:0], p1_blk_q};
 
@@ -642,7 +662,7 @@ module iol_block (
       .rd_data(ecount_rd),
       .wr_en(ecount_we || init_busy_q),
       .wr_addr(init_busy_q ? init_addr_q : p1_addr),
-      .wr_data(init_busy_q ? {ECOUNT_W{1'b0}} : ecount_next)
+      .wr_data(init_busy_q ? {ECOUNT_W{1'b0}} : (ecount_restore ? restore_count : ecount_next))
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -736,6 +756,7 @@ module iol_block (
     tbl_wa = p1_addr;
     tbl_wd = tbl_rd;
     ecount_we = 1'b0;
+    ecount_restore = 1'b0;
     free_we = 1'b0;
     list_remove = 1'b0;
     list_insert = 1'b0;
@@ -851,22 +872,45 @@ module iol_block (
               tbl_wd = {ST_CLOSED, target, 1'b0, t_idle, t_vcount};
               list_insert = (target != LIST_NONE);
               list_sel = target;
+            end else if ((t_state == ST_RETIRING) && t_held) begin
+              // A block restored as retiring becomes bad once its data has gone
+              target = list_for(ST_RETIRING, t_idle, t_vcount);
+              new_state = t_idle ? ST_BAD : ST_RETIRING;
+              tbl_we = 1'b1;
+              tbl_wd = {new_state, target, 1'b0, t_idle, t_vcount};
+              list_insert = (target != LIST_NONE);
+              list_sel = target;
             end
           end
         end
         OPC_MARK: begin
-          if ((p1_list_q[1:0] == MARK_RELEASE) && (t_state == ST_DRAIN)) begin
+          if ((p1_list_q[MARK_W-1:0] == MARK_RELEASE) && (t_state == ST_DRAIN)) begin
             target = list_for(ST_CLOSED, t_idle, t_vcount);
             tbl_we = 1'b1;
             tbl_wd = {ST_CLOSED, target, 1'b0, t_idle, t_vcount};
             list_insert = (target != LIST_NONE);
             list_sel = target;
-          end else if ((p1_list_q[1:0] == MARK_DATA) && (t_state == ST_UNKNOWN)) begin
+          end else if ((p1_list_q[MARK_W-1:0] == MARK_DATA) && (t_state == ST_UNKNOWN)) begin
             tbl_we = 1'b1;
             tbl_wd = {ST_CLOSED, LIST_NONE, 1'b1, t_idle, t_vcount};
-          end else if ((p1_list_q[1:0] == MARK_DRAIN) && (t_state == ST_UNKNOWN)) begin
+          end else if ((p1_list_q[MARK_W-1:0] == MARK_DRAIN) && (t_state == ST_UNKNOWN)) begin
             tbl_we = 1'b1;
             tbl_wd = {ST_DRAIN, LIST_NONE, 1'b0, t_idle, t_vcount};
+          end else if ((p1_list_q[MARK_W-1:0] == MARK_KEEP) && (t_state == ST_CLOSED) && t_held) begin
+            // The newest block table copy of the die is never erased before a newer one exists
+            tbl_we = 1'b1;
+            tbl_wd = {ST_DRAIN, LIST_NONE, 1'b0, t_idle, t_vcount};
+          end else if (p1_list_q[MARK_W-1:0] == MARK_RESTORE) begin
+            ecount_we = 1'b1;
+            ecount_restore = 1'b1;
+            // A bad or retiring block that holds data retires again, so its data moves first
+            if ((restore_state != TAB_GOOD) && (t_state == ST_UNKNOWN)) begin
+              tbl_we = 1'b1;
+              tbl_wd = {ST_BAD, LIST_NONE, 2'b01, {VCOUNT_W{1'b0}}};
+            end else if ((restore_state != TAB_GOOD) && (t_state == ST_CLOSED) && t_held) begin
+              tbl_we = 1'b1;
+              tbl_wd = {ST_RETIRING, LIST_NONE, 1'b1, t_idle, t_vcount};
+            end
           end
         end
         OPC_ERASE_DONE: begin
@@ -1285,6 +1329,42 @@ module iol_block (
   );
 
   assign blk_gc_need = water_need | (wear_need & {NUM_DIES{ready_q}});
+
+  // Read and restore the block table for its copies in NAND
+  wire [NUM_DIES-1:0] erase_listed;
+  genvar listed_die;
+
+  generate
+    for (listed_die = 0; listed_die < NUM_DIES; listed_die = listed_die + 1) begin : g_listed
+      assign erase_listed[listed_die] = list_nonempty[listed_die*NLISTS+NBINS];
+    end
+  endgenerate
+
+  wire [TAB_STATE_W-1:0] t_table_state = (t_state == ST_RETIRING) ? TAB_RETIRING :
+      (t_state == ST_BAD) ? TAB_BAD : TAB_GOOD;
+
+  iol_block_table #(
+      .NUM_DIES(NUM_DIES),
+      .ECOUNT_W(ECOUNT_W)
+  ) u_table (
+      .clk(clk),
+      .rst_n(rst_n),
+      .mark_accept(pwr_mark_valid && blk_pwr_mark_ready),
+      .mark_entry(pwr_mark_entry),
+      .restore_count(restore_count),
+      .restore_state(restore_state),
+      .read_valid(p1_valid_q && (p1_code_q == OPC_DUMP)),
+      .read_state(t_table_state),
+      .read_count(ecount_rd),
+      .blk_tab_rsp_valid(blk_tab_rsp_valid),
+      .blk_tab_rsp_entry(blk_tab_rsp_entry),
+      .change_valid(retire_streams || erase_fail),
+      .change_die(d1),
+      .blk_tab_change(blk_tab_change),
+      .erasing(erasing_q),
+      .erase_listed(erase_listed),
+      .blk_erase_busy(blk_erase_busy)
+  );
 
   // Erase-count changes: pool entries and departures, and closed blocks entering or leaving a bin
   wire old_in_bin = (t_state == ST_CLOSED) && in_bin(t_list);

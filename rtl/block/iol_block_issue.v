@@ -10,6 +10,10 @@ module iol_block_issue (
     pwr_mark_block,
     pwr_mark_kind,
     reg_query_block,
+    // block table copies
+    tab_dump_valid,
+    tab_dump_block,
+    tab_dump_take,
     // stage 1 occupancy
     p1_valid,
     p1_code,
@@ -107,6 +111,7 @@ module iol_block_issue (
   localparam [OPC_W-1:0] OPC_RESERVE = 4'd8;
   localparam [OPC_W-1:0] OPC_QUERY = 4'd9;
   localparam [OPC_W-1:0] OPC_MARK = 4'd10;
+  localparam [OPC_W-1:0] OPC_DUMP = 4'd11;
 
   // Queue entry widths
   localparam VC_W = BLOCK_ID_W + VCOUNT_W + 1;
@@ -123,8 +128,12 @@ module iol_block_issue (
   input pwr_mark_valid;
   output blk_pwr_mark_ready;
   input [BLOCK_ID_W-1:0] pwr_mark_block;
-  input [1:0] pwr_mark_kind;
+  input [MARK_W-1:0] pwr_mark_kind;
   input [BLOCK_ID_W-1:0] reg_query_block;
+
+  input tab_dump_valid;
+  input [BLOCK_ID_W-1:0] tab_dump_block;
+  output tab_dump_take;
 
   input p1_valid;
   input [OPC_W-1:0] p1_code;
@@ -199,7 +208,7 @@ module iol_block_issue (
   // Block state from recovery, one at a time
   reg mark_q;
   reg [BLOCK_ID_W-1:0] mark_block_q;
-  reg [1:0] mark_kind_q;
+  reg [MARK_W-1:0] mark_kind_q;
   wire take_mark;
   wire [DIE_W-1:0] mark_die = mark_block_q[BLOCK_ID_W-1:BLK_W];
   wire [BLK_IDX_W-1:0] mark_blk = mark_block_q[BLK_IDX_W-1:0];
@@ -236,8 +245,8 @@ module iol_block_issue (
     end
   endfunction
 
-  // Queries only read, so they hold no die
-  wire p1_busy = p1_valid && (p1_code != OPC_QUERY);
+  // Queries and table reads only read, so they hold no die
+  wire p1_busy = p1_valid && (p1_code != OPC_QUERY) && (p1_code != OPC_DUMP);
 
   wire [DIE_W-1:0] vc_die = vc_data[VC_W-1:VC_W-DIE_W];
   wire [DIE_W-1:0] pres_pgw_die = pres_pgw_data[PRES_W-1:PRES_W-DIE_W];
@@ -301,8 +310,10 @@ module iol_block_issue (
       !conflict(
       reserve_die, p1_blk, 1'b1, p1_busy, p1_die, p1_blk
   );
-  wire take_query = (force_query && !take_reinsert) ||
-      (slot_after_alloc && !take_vpick && !take_erase && !take_reserve);
+  // Table copies read in slots that no other operation wants, apart from the forced query slot
+  wire slot_spare = slot_after_alloc && !take_vpick && !take_erase && !take_reserve;
+  assign tab_dump_take = slot_spare && tab_dump_valid;
+  wire take_query = (force_query && !take_reinsert) || (slot_spare && !tab_dump_valid);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -367,7 +378,7 @@ module iol_block_issue (
       p0_code = OPC_MARK;
       p0_die  = mark_die;
       p0_blk  = mark_blk;
-      p0_list = {2'b00, mark_kind_q};
+      p0_list = {{(LIST_W - MARK_W) {1'b0}}, mark_kind_q};
     end else if (take_retry) begin
       p0_code   = OPC_ALLOC;
       p0_die    = retry_die;
@@ -403,6 +414,10 @@ module iol_block_issue (
     end else if (take_reserve) begin
       p0_code = OPC_RESERVE;
       p0_die  = reserve_die;
+    end else if (tab_dump_take) begin
+      p0_code = OPC_DUMP;
+      p0_die  = tab_dump_block[BLOCK_ID_W-1:BLK_W];
+      p0_blk  = tab_dump_block[BLK_IDX_W-1:0];
     end else if (!take_query) begin
       p0_valid = 1'b0;
     end

@@ -122,6 +122,23 @@ localparam [STREAM_W-1:0] STREAM_GC = 2'd1;
 localparam [STREAM_W-1:0] STREAM_SYS = 2'd2;
 localparam [STREAM_W-1:0] STREAM_DRAIN = 2'd3;
 
+// Block states found by recovery, and block table restores
+localparam MARK_W = 3;
+localparam [MARK_W-1:0] MARK_DATA = 3'd0;
+localparam [MARK_W-1:0] MARK_DRAIN = 3'd1;
+localparam [MARK_W-1:0] MARK_RELEASE = 3'd2;
+localparam [MARK_W-1:0] MARK_KEEP = 3'd3;
+localparam [MARK_W-1:0] MARK_RESTORE = 3'd4;
+
+// Block table frame entry: state 15:14, erase count 13:0
+localparam TAB_ENTRY_W = 16;
+localparam TAB_ECOUNT_W = 14;
+localparam TAB_STATE_W = 2;
+localparam TAB_ENTRIES_PER_BEAT = 16;
+localparam [TAB_STATE_W-1:0] TAB_GOOD = 2'd0;
+localparam [TAB_STATE_W-1:0] TAB_RETIRING = 2'd1;
+localparam [TAB_STATE_W-1:0] TAB_BAD = 2'd2;
+
 // DRAM burst length field, beats minus one
 localparam DLEN_W = 4;
 

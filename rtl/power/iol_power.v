@@ -31,6 +31,15 @@ module iol_power (
     blk_pwr_mark_ready,
     pwr_mark_block,
     pwr_mark_kind,
+    pwr_mark_entry,
+    // block table copies
+    blk_tab_change,
+    blk_erase_busy,
+    pwr_tab_rd_valid,
+    blk_tab_rd_ready,
+    pwr_tab_rd_block,
+    blk_tab_rsp_valid,
+    blk_tab_rsp_entry,
     // directory
     pwr_dop_valid,
     dir_pwr_dop_ready,
@@ -165,7 +174,16 @@ module iol_power (
   output pwr_mark_valid;
   input blk_pwr_mark_ready;
   output [BLOCK_ID_W-1:0] pwr_mark_block;
-  output [1:0] pwr_mark_kind;
+  output [MARK_W-1:0] pwr_mark_kind;
+  output [TAB_ENTRY_W-1:0] pwr_mark_entry;
+
+  input [NUM_DIES-1:0] blk_tab_change;
+  input [NUM_DIES-1:0] blk_erase_busy;
+  output pwr_tab_rd_valid;
+  input blk_tab_rd_ready;
+  output [BLOCK_ID_W-1:0] pwr_tab_rd_block;
+  input blk_tab_rsp_valid;
+  input [TAB_ENTRY_W-1:0] blk_tab_rsp_entry;
 
   output pwr_dop_valid;
   input dir_pwr_dop_ready;
@@ -259,11 +277,6 @@ module iol_power (
   input [NTAG_W-1:0] sch_pwr_cpl_tag;
   input sch_pwr_cpl_pass;
 
-  // Block state kinds
-  localparam [1:0] MARK_DATA = 2'd0;
-  localparam [1:0] MARK_DRAIN = 2'd1;
-  localparam [1:0] MARK_RELEASE = 2'd2;
-
   // Recovery steps
   localparam RS_W = 3;
   localparam [RS_W-1:0] RS_TABLES = 3'd0;
@@ -271,6 +284,7 @@ module iol_power (
   localparam [RS_W-1:0] RS_SETTLE = 3'd2;
   localparam [RS_W-1:0] RS_IMAGE = 3'd3;
   localparam [RS_W-1:0] RS_OPEN = 3'd4;
+  localparam [RS_W-1:0] RS_RESTORE = 3'd5;
   localparam SETTLE_W = 5;
   localparam [SETTLE_W-1:0] SETTLE_CYCLES = 5'd31;
 
@@ -294,6 +308,9 @@ module iol_power (
   wire scn_mark_ready;
   wire [BLOCK_ID_W-1:0] scn_mark_block;
   wire scn_mark_drain;
+  wire scn_tab_valid;
+  wire [SEQ_W-1:0] scn_tab_seq;
+  wire [PFA_W-1:0] scn_tab_pfa;
 
   wire img_dmq_valid;
   wire pwr_img_dmq_ready;
@@ -315,6 +332,24 @@ module iol_power (
   wire img_nrd_host;
   wire [NTAG_W-1:0] img_nrd_tag;
   wire img_rd_ready;
+
+  // Page and program channels of the image half, shared with the table writer
+  wire img_alloc_valid;
+  wire pwr_img_alloc_ready;
+  wire [STREAM_W-1:0] img_alloc_stream;
+  wire [DIE_W-1:0] img_alloc_die;
+  wire img_pres_valid;
+  wire [PFA_W-1:0] img_pres_pfa;
+  wire img_pres_pass;
+  wire img_prg_valid;
+  wire [PFA_W-1:0] img_prg_pfa;
+  wire [NTAG_W-1:0] img_prg_tag;
+  wire img_pull_ready;
+  wire img_wd_valid;
+  wire [DATA_W-1:0] img_wd_data;
+  wire img_wd_last;
+  reg tab_alloc_wait_q;
+  wire tab_prg_valid;
 
   iol_power_image #(
       .NUM_DIES(NUM_DIES),
@@ -386,16 +421,16 @@ module iol_power (
       .pwr_img_map_rsp_mapped(map_pwr_rsp_mapped),
       .pwr_img_map_rsp_pfa(map_pwr_rsp_pfa),
       .pwr_img_map_rsp_ok(map_pwr_rsp_ok),
-      .img_alloc_valid(pwr_alloc_valid),
-      .pwr_img_alloc_ready(blk_pwr_alloc_ready),
-      .img_alloc_stream(pwr_alloc_stream),
-      .img_alloc_die(pwr_alloc_die),
-      .pwr_img_alloc_rsp_valid(blk_pwr_alloc_rsp_valid),
+      .img_alloc_valid(img_alloc_valid),
+      .pwr_img_alloc_ready(pwr_img_alloc_ready),
+      .img_alloc_stream(img_alloc_stream),
+      .img_alloc_die(img_alloc_die),
+      .pwr_img_alloc_rsp_valid(blk_pwr_alloc_rsp_valid && !tab_alloc_wait_q),
       .pwr_img_alloc_rsp_ok(blk_pwr_alloc_rsp_ok),
       .pwr_img_alloc_rsp_pfa(blk_pwr_alloc_rsp_pfa),
-      .img_pres_valid(pwr_pres_valid),
-      .img_pres_pfa(pwr_pres_pfa),
-      .img_pres_pass(pwr_pres_pass),
+      .img_pres_valid(img_pres_valid),
+      .img_pres_pfa(img_pres_pfa),
+      .img_pres_pass(img_pres_pass),
       .img_nrd_valid(img_nrd_valid),
       .pwr_img_nrd_ready(pwr_img_nrd_ready),
       .img_nrd_pfa(img_nrd_pfa),
@@ -407,24 +442,25 @@ module iol_power (
       .pwr_img_rd_data(sch_pwr_rd_data),
       .pwr_img_rd_last(sch_pwr_rd_last),
       .pwr_img_rd_user(sch_pwr_rd_user),
-      .img_prg_valid(pwr_prg_valid),
-      .pwr_img_prg_ready(sch_pwr_prg_ready),
-      .img_prg_pfa(pwr_prg_pfa),
-      .img_prg_tag(pwr_prg_tag),
+      .img_prg_valid(img_prg_valid),
+      .pwr_img_prg_ready(sch_pwr_prg_ready && !tab_prg_valid),
+      .img_prg_pfa(img_prg_pfa),
+      .img_prg_tag(img_prg_tag),
       .pwr_img_pull_valid(sch_pwr_pull_valid),
       .pwr_img_pull_tag(sch_pwr_pull_tag),
-      .img_pull_ready(pwr_pull_ready),
-      .img_wd_valid(pwr_wd_valid),
+      .img_pull_ready(img_pull_ready),
+      .img_wd_valid(img_wd_valid),
       .pwr_img_wd_ready(sch_pwr_wd_ready),
-      .img_wd_data(pwr_wd_data),
-      .img_wd_last(pwr_wd_last),
-      .pwr_img_cpl_valid(sch_pwr_cpl_valid),
+      .img_wd_data(img_wd_data),
+      .img_wd_last(img_wd_last),
+      .pwr_img_cpl_valid(sch_pwr_cpl_valid && sch_pwr_cpl_tag[NTAG_IMAGE_BIT]),
       .pwr_img_cpl_tag(sch_pwr_cpl_tag),
       .pwr_img_cpl_pass(sch_pwr_cpl_pass)
   );
 
   // Recovery sequence
   reg [RS_W-1:0] rec_step_q;
+  wire restore_busy = (rec_step_q == RS_RESTORE);
   reg [SETTLE_W-1:0] settle_q;
   reg blk_go_q;
   reg open_q;
@@ -434,6 +470,9 @@ module iol_power (
   reg [REC_STATE_W-1:0] rec_state_q;
   reg [REC_STATE_W-1:0] rec_final_q;
   reg scan_start_q;
+  reg restore_start_q;
+  wire restore_done;
+  wire restore_error;
 
   wire scan_done;
   wire scan_used;
@@ -459,9 +498,11 @@ module iol_power (
       rec_state_q <= REC_NONE;
       rec_final_q <= REC_NONE;
       scan_start_q <= 1'b0;
+      restore_start_q <= 1'b0;
       img_rcv_start_q <= 1'b0;
     end else begin
       scan_start_q <= 1'b0;
+      restore_start_q <= 1'b0;
       seq_valid_q <= 1'b0;
       img_rcv_start_q <= 1'b0;
       case (rec_step_q)
@@ -485,10 +526,18 @@ module iol_power (
           end else if (settle_q != SETTLE_CYCLES) begin
             settle_q <= settle_q + 1'b1;
           end else if (!pwr_stop) begin
-            rec_step_q <= RS_IMAGE;
-            img_rcv_start_q <= 1'b1;
+            rec_step_q <= RS_RESTORE;
+            restore_start_q <= 1'b1;
             seq_valid_q <= scan_used;
             seq_value_q <= scan_seq_max + 1'b1;
+          end
+        end
+
+        // Restore erase counts and block states from the newest table copies
+        RS_RESTORE: begin
+          if (restore_done && !pwr_stop) begin
+            rec_step_q <= RS_IMAGE;
+            img_rcv_start_q <= 1'b1;
           end
         end
 
@@ -501,7 +550,7 @@ module iol_power (
               seq_valid_q <= 1'b1;
               seq_value_q <= img_seq_max + 1'b1;
             end
-            if (scan_error || img_rcv_error) begin
+            if (scan_error || img_rcv_error || restore_error) begin
               rec_final_q <= REC_ERROR;
             end else begin
               rec_final_q <= scan_used ? REC_RECOVERED : REC_FORMATTED;
@@ -551,8 +600,19 @@ module iol_power (
   assign pwr_seq_valid = seq_valid_q;
   assign pwr_seq_value = seq_value_q;
 
-  // The scan reads no journal, so a flush ends with the evictor's sweep
-  assign flush_ack = evc_flush_ack;
+  // A flush ends with the evictor's sweep and a block table copy of every die
+  reg  flush_seen_q;
+  wire tab_flush_done;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_seen_q <= 1'b0;
+    end else begin
+      flush_seen_q <= evc_flush_ack;
+    end
+  end
+
+  assign flush_ack = evc_flush_ack && flush_seen_q && tab_flush_done;
 
   // Scan and mapping rebuild
   wire scn_nrd_valid;
@@ -580,7 +640,7 @@ module iol_power (
       .scn_nrd_pfa(scn_nrd_pfa),
       .scn_nrd_fmask(scn_nrd_fmask),
       .scn_nrd_tag(scn_nrd_tag),
-      .scn_rd_valid(sch_pwr_rd_valid && !sch_pwr_rd_user[NRD_TAG_LSB+NTAG_IMAGE_BIT]),
+      .scn_rd_valid(sch_pwr_rd_valid && !sch_pwr_rd_user[NRD_TAG_LSB+NTAG_IMAGE_BIT] && !restore_busy),
       .scn_rd_ready(scn_rd_ready),
       .scn_rd_data(sch_pwr_rd_data),
       .scn_rd_last(sch_pwr_rd_last),
@@ -593,8 +653,145 @@ module iol_power (
       .scn_mark_valid(scn_mark_valid),
       .scn_mark_ready(scn_mark_ready),
       .scn_mark_block(scn_mark_block),
-      .scn_mark_drain(scn_mark_drain)
+      .scn_mark_drain(scn_mark_drain),
+      .scn_tab_valid(scn_tab_valid),
+      .scn_tab_seq(scn_tab_seq),
+      .scn_tab_pfa(scn_tab_pfa)
   );
+
+  // Block table restore from the newest copy of each die
+  wire tab_nrd_valid;
+  wire tab_nrd_ready;
+  wire [PFA_W-1:0] tab_nrd_pfa;
+  wire [FRAMES_PER_PAIR-1:0] tab_nrd_fmask;
+  wire [NTAG_W-1:0] tab_nrd_tag;
+  wire tab_rd_ready;
+  wire tab_mark_valid;
+  wire tab_mark_ready;
+  wire [BLOCK_ID_W-1:0] tab_mark_block;
+  wire [MARK_W-1:0] tab_mark_kind;
+
+  iol_power_table_restore #(
+      .NUM_DIES(NUM_DIES),
+      .BLOCKS  (BLOCKS)
+  ) u_table_restore (
+      .clk(clk),
+      .rst_n(rst_n),
+      .scn_tab_valid(scn_tab_valid),
+      .scn_tab_seq(scn_tab_seq),
+      .scn_tab_pfa(scn_tab_pfa),
+      .restore_start(restore_start_q),
+      .restore_stop(pwr_stop),
+      .restore_done(restore_done),
+      .restore_error(restore_error),
+      .tab_nrd_valid(tab_nrd_valid),
+      .tab_nrd_ready(tab_nrd_ready),
+      .tab_nrd_pfa(tab_nrd_pfa),
+      .tab_nrd_fmask(tab_nrd_fmask),
+      .tab_nrd_tag(tab_nrd_tag),
+      .tab_rd_valid(sch_pwr_rd_valid && !sch_pwr_rd_user[NRD_TAG_LSB+NTAG_IMAGE_BIT] && restore_busy),
+      .tab_rd_ready(tab_rd_ready),
+      .tab_rd_data(sch_pwr_rd_data),
+      .tab_rd_last(sch_pwr_rd_last),
+      .tab_rd_user(sch_pwr_rd_user),
+      .tab_mark_valid(tab_mark_valid),
+      .tab_mark_ready(tab_mark_ready),
+      .tab_mark_block(tab_mark_block),
+      .tab_mark_kind(tab_mark_kind),
+      .tab_mark_entry(pwr_mark_entry)
+  );
+
+  // Block table copies while the port is open
+  wire tab_alloc_valid;
+  wire [DIE_W-1:0] tab_alloc_die;
+  wire tab_pres_valid;
+  wire [PFA_W-1:0] tab_pres_pfa;
+  wire tab_pres_pass;
+  wire [PFA_W-1:0] tab_prg_pfa;
+  wire [NTAG_W-1:0] tab_prg_tag;
+  wire tab_pull_ready;
+  wire tab_wd_valid;
+  wire [DATA_W-1:0] tab_wd_data;
+  wire tab_wd_last;
+
+  iol_power_table_write #(
+      .NUM_DIES(NUM_DIES),
+      .BLOCKS  (BLOCKS),
+      .PAGES   (PAGES)
+  ) u_table_write (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tab_active(open_q),
+      .pwr_stop(pwr_stop),
+      .flush_start(evc_flush_ack && !flush_seen_q),
+      .flush_done(tab_flush_done),
+      .blk_tab_change(blk_tab_change),
+      .blk_erase_busy(blk_erase_busy),
+      .map_count_idle(map_count_idle),
+      .seq_base(pgw_seq_next),
+      .tab_rd_valid(pwr_tab_rd_valid),
+      .tab_rd_ready(blk_tab_rd_ready),
+      .tab_rd_block(pwr_tab_rd_block),
+      .tab_rsp_valid(blk_tab_rsp_valid),
+      .tab_rsp_entry(blk_tab_rsp_entry),
+      .tab_alloc_valid(tab_alloc_valid),
+      .tab_alloc_ready(blk_pwr_alloc_ready),
+      .tab_alloc_die(tab_alloc_die),
+      .tab_alloc_rsp_valid(blk_pwr_alloc_rsp_valid && tab_alloc_wait_q),
+      .tab_alloc_rsp_ok(blk_pwr_alloc_rsp_ok),
+      .tab_alloc_rsp_pfa(blk_pwr_alloc_rsp_pfa),
+      .tab_pres_valid(tab_pres_valid),
+      .tab_pres_pfa(tab_pres_pfa),
+      .tab_pres_pass(tab_pres_pass),
+      .tab_prg_valid(tab_prg_valid),
+      .tab_prg_ready(sch_pwr_prg_ready),
+      .tab_prg_pfa(tab_prg_pfa),
+      .tab_prg_tag(tab_prg_tag),
+      .tab_pull_valid(sch_pwr_pull_valid),
+      .tab_pull_tag(sch_pwr_pull_tag),
+      .tab_pull_ready(tab_pull_ready),
+      .tab_wd_valid(tab_wd_valid),
+      .tab_wd_ready(sch_pwr_wd_ready),
+      .tab_wd_data(tab_wd_data),
+      .tab_wd_last(tab_wd_last),
+      .tab_cpl_valid(sch_pwr_cpl_valid && !sch_pwr_cpl_tag[NTAG_IMAGE_BIT]),
+      .tab_cpl_tag(sch_pwr_cpl_tag),
+      .tab_cpl_pass(sch_pwr_cpl_pass)
+  );
+
+  // Page requests: the table writer stops at a power failure, and the image half starts there
+  wire tab_alloc_take = tab_alloc_valid && blk_pwr_alloc_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tab_alloc_wait_q <= 1'b0;
+    end else if (tab_alloc_take) begin
+      tab_alloc_wait_q <= 1'b1;
+    end else if (blk_pwr_alloc_rsp_valid) begin
+      tab_alloc_wait_q <= 1'b0;
+    end
+  end
+
+  wire img_alloc_open = img_alloc_valid && !tab_alloc_valid && !tab_alloc_wait_q;
+
+  assign pwr_alloc_valid = tab_alloc_valid || img_alloc_open;
+  assign pwr_alloc_stream = tab_alloc_valid ? STREAM_SYS : img_alloc_stream;
+  assign pwr_alloc_die = tab_alloc_valid ? tab_alloc_die : img_alloc_die;
+  assign pwr_img_alloc_ready = blk_pwr_alloc_ready && img_alloc_open;
+
+  // Program results arrive one per cycle, as their completions do
+  assign pwr_pres_valid = tab_pres_valid || img_pres_valid;
+  assign pwr_pres_pfa = tab_pres_valid ? tab_pres_pfa : img_pres_pfa;
+  assign pwr_pres_pass = tab_pres_valid ? tab_pres_pass : img_pres_pass;
+
+  // Program commands and data: the scheduler pulls one program at a time
+  assign pwr_prg_valid = tab_prg_valid || img_prg_valid;
+  assign pwr_prg_pfa = tab_prg_valid ? tab_prg_pfa : img_prg_pfa;
+  assign pwr_prg_tag = tab_prg_valid ? tab_prg_tag : img_prg_tag;
+  assign pwr_pull_ready = tab_pull_ready || img_pull_ready;
+  assign pwr_wd_valid = tab_wd_valid || img_wd_valid;
+  assign pwr_wd_data = tab_wd_valid ? tab_wd_data : img_wd_data;
+  assign pwr_wd_last = tab_wd_valid ? tab_wd_last : img_wd_last;
 
   wire apl_dmq_valid;
   wire drm_apl_dmq_ready;
@@ -647,8 +844,47 @@ module iol_power (
   wire release_valid;
   wire release_ready;
   wire [BLOCK_ID_W-1:0] release_block;
-  wire unused_release_in_ready;
   wire [3:0] unused_release_count;
+
+  // Release a die's restored table copy once a newer copy of the die has passed
+  localparam [31:0] LAST_DIE_WIDE = NUM_DIES - 1;
+  localparam [DIE_W-1:0] LAST_DIE = LAST_DIE_WIDE[DIE_W-1:0];
+  reg [NUM_DIES-1:0] held_q;
+  reg [NUM_DIES-1:0] held_due_q;
+  reg [BLK_W-1:0] held_blk_q[0:NUM_DIES-1];
+  reg [DIE_W-1:0] held_ptr_q;
+  wire release_in_ready;
+  wire [DIE_W-1:0] keep_die = tab_mark_block[BLOCK_ID_W-1:BLK_W];
+  wire keep_take = tab_mark_ready && (tab_mark_kind == MARK_KEEP);
+  wire [DIE_W-1:0] tab_pres_die = tab_pres_pfa[PFA_W-1:PFA_DIE_LSB];
+  wire held_push = held_due_q[held_ptr_q] && !img_release_valid && release_in_ready;
+  integer held_index;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= {NUM_DIES{1'b0}};
+      held_due_q <= {NUM_DIES{1'b0}};
+      held_ptr_q <= {DIE_W{1'b0}};
+      for (held_index = 0; held_index < NUM_DIES; held_index = held_index + 1) begin
+        held_blk_q[held_index] <= {BLK_W{1'b0}};
+      end
+    end else begin
+      if (keep_take) begin
+        held_q[keep_die] <= 1'b1;
+        held_blk_q[keep_die] <= tab_mark_block[BLK_W-1:0];
+      end
+      if (tab_pres_valid && tab_pres_pass && held_q[tab_pres_die]) begin
+        held_q[tab_pres_die] <= 1'b0;
+        held_due_q[tab_pres_die] <= 1'b1;
+      end
+      if (held_push) begin
+        held_due_q[held_ptr_q] <= 1'b0;
+      end
+      if (!held_due_q[held_ptr_q] || held_push) begin
+        held_ptr_q <= (held_ptr_q == LAST_DIE) ? {DIE_W{1'b0}} : held_ptr_q + 1'b1;
+      end
+    end
+  end
 
   iol_fifo #(
       .WIDTH(BLOCK_ID_W),
@@ -656,20 +892,22 @@ module iol_power (
   ) u_release_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(img_release_valid),
-      .in_ready(unused_release_in_ready),
-      .in_data(img_release_block),
+      .in_valid(img_release_valid || held_push),
+      .in_ready(release_in_ready),
+      .in_data(img_release_valid ? img_release_block : {held_ptr_q, held_blk_q[held_ptr_q]}),
       .out_valid(release_valid),
       .out_ready(release_ready),
       .out_data(release_block),
       .count(unused_release_count)
   );
 
-  assign pwr_mark_valid = scn_mark_valid || release_valid;
-  assign pwr_mark_block = scn_mark_valid ? scn_mark_block : release_block;
-  assign pwr_mark_kind  = scn_mark_valid ? (scn_mark_drain ? MARK_DRAIN : MARK_DATA) : MARK_RELEASE;
+  assign pwr_mark_valid = scn_mark_valid || tab_mark_valid || release_valid;
+  assign pwr_mark_block = scn_mark_valid ? scn_mark_block : tab_mark_valid ? tab_mark_block : release_block;
+  assign pwr_mark_kind = scn_mark_valid ? (scn_mark_drain ? MARK_DRAIN : MARK_DATA) :
+      tab_mark_valid ? tab_mark_kind : MARK_RELEASE;
   assign scn_mark_ready = scn_mark_valid && blk_pwr_mark_ready;
-  assign release_ready  = !scn_mark_valid && release_valid && blk_pwr_mark_ready;
+  assign tab_mark_ready = !scn_mark_valid && tab_mark_valid && blk_pwr_mark_ready;
+  assign release_ready = !scn_mark_valid && !tab_mark_valid && release_valid && blk_pwr_mark_ready;
 
   // DRAM requests: a grant holds until taken, and write data follow their request's owner
   localparam PEND_W = 4;
@@ -722,18 +960,25 @@ module iol_power (
   assign drm_apl_dmw_ready = !wr_free && !wr_owner_img_q && drm_pwr_dmw_ready;
 
   // NAND reads, with read data routed by the image bit of the tag
-  reg  nrd_hold_q;
-  reg  nrd_hold_img_q;
+  reg nrd_hold_q;
+  reg nrd_hold_img_q;
   wire nrd_img = nrd_hold_q ? nrd_hold_img_q : img_nrd_valid;
 
-  assign pwr_nrd_valid = nrd_hold_q || img_nrd_valid || scn_nrd_valid;
-  assign pwr_nrd_pfa = nrd_img ? img_nrd_pfa : scn_nrd_pfa;
-  assign pwr_nrd_fmask = nrd_img ? img_nrd_fmask : scn_nrd_fmask;
+  // The table restore reads only after the scan has ended
+  wire rec_nrd_valid = restore_busy ? tab_nrd_valid : scn_nrd_valid;
+  wire [PFA_W-1:0] rec_nrd_pfa = restore_busy ? tab_nrd_pfa : scn_nrd_pfa;
+  wire [FRAMES_PER_PAIR-1:0] rec_nrd_fmask = restore_busy ? tab_nrd_fmask : scn_nrd_fmask;
+  wire [NTAG_W-1:0] rec_nrd_tag = restore_busy ? tab_nrd_tag : scn_nrd_tag;
+
+  assign pwr_nrd_valid = nrd_hold_q || img_nrd_valid || rec_nrd_valid;
+  assign pwr_nrd_pfa = nrd_img ? img_nrd_pfa : rec_nrd_pfa;
+  assign pwr_nrd_fmask = nrd_img ? img_nrd_fmask : rec_nrd_fmask;
   assign pwr_nrd_host = nrd_img && img_nrd_host;
   assign pwr_nrd_tag = nrd_img ? {NCLIENT_POWER, 1'b1, img_nrd_tag[NTAG_IMAGE_BIT-1:0]} :
-      {NCLIENT_POWER, 1'b0, scn_nrd_tag[NTAG_IMAGE_BIT-1:0]};
+      {NCLIENT_POWER, 1'b0, rec_nrd_tag[NTAG_IMAGE_BIT-1:0]};
   assign pwr_img_nrd_ready = nrd_img && sch_pwr_nrd_ready;
-  assign scn_nrd_ready = !nrd_img && sch_pwr_nrd_ready;
+  assign scn_nrd_ready = !nrd_img && !restore_busy && sch_pwr_nrd_ready;
+  assign tab_nrd_ready = !nrd_img && restore_busy && sch_pwr_nrd_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -745,15 +990,15 @@ module iol_power (
     end
   end
 
-  assign pwr_rd_ready = sch_pwr_rd_user[NRD_TAG_LSB+NTAG_IMAGE_BIT] ? img_rd_ready : scn_rd_ready;
+  assign pwr_rd_ready = sch_pwr_rd_user[NRD_TAG_LSB+NTAG_IMAGE_BIT] ? img_rd_ready :
+      restore_busy ? tab_rd_ready : scn_rd_ready;
 
   // Fields the wrapper does not use
   wire unused_inputs = ^{
     img_dmq_tag[TAG_W-1],
     apl_dmq_tag[TAG_W-1],
     img_nrd_tag[NTAG_W-1:NTAG_IMAGE_BIT],
-    scn_nrd_tag[NTAG_W-1:NTAG_IMAGE_BIT],
-    unused_release_in_ready,
+    rec_nrd_tag[NTAG_W-1:NTAG_IMAGE_BIT],
     unused_release_count
   };
 

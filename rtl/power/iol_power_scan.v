@@ -31,7 +31,11 @@ module iol_power_scan (
     scn_mark_valid,
     scn_mark_ready,
     scn_mark_block,
-    scn_mark_drain
+    scn_mark_drain,
+    // block table copies found
+    scn_tab_valid,
+    scn_tab_seq,
+    scn_tab_pfa
 );
 
   parameter NUM_DIES = 16;
@@ -72,6 +76,10 @@ module iol_power_scan (
   input scn_mark_ready;
   output [BLOCK_ID_W-1:0] scn_mark_block;
   output scn_mark_drain;
+
+  output scn_tab_valid;
+  output [SEQ_W-1:0] scn_tab_seq;
+  output [PFA_W-1:0] scn_tab_pfa;
 
   // Geometry
   localparam BLK_IDX_W = $clog2(BLOCKS);
@@ -230,6 +238,29 @@ module iol_power_scan (
       .out_data(frame_rec),
       .count(unused_frame_count)
   );
+
+  // Report every good block table frame of a page read
+  reg tab_valid_q;
+  reg [SEQ_W-1:0] tab_seq_q;
+  reg [PFA_W-1:0] tab_pfa_q;
+  wire pkt_is_table = pkt_good && (pkt_type_q == PTYPE_BLOCKTAB) && !die_probe_q[pkt_die];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tab_valid_q <= 1'b0;
+    end else begin
+      tab_valid_q <= pkt_end && pkt_is_table;
+    end
+  end
+
+  always @(posedge clk) begin
+    tab_seq_q <= pkt_seq_q;
+    tab_pfa_q <= pkt_pfa;
+  end
+
+  assign scn_tab_valid = tab_valid_q;
+  assign scn_tab_seq   = tab_seq_q;
+  assign scn_tab_pfa   = tab_pfa_q;
 
   assign scn_frame_lfn = frame_rec[FRAME_REC_W-1:SEQ_W+PFA_W];
   assign scn_frame_seq = frame_rec[SEQ_W+PFA_W-1:PFA_W];
