@@ -309,7 +309,8 @@ Persistence flush
 ``flush_req`` and ``flush_ack`` form a four-phase handshake. You raise
 ``flush_req`` and hold it. The bridge writes every line dirtied by writes that
 were acknowledged before ``flush_req`` rose to NAND, writes the mapping journal
-tail, and then raises ``flush_ack``. You then lower ``flush_req`` and the bridge
+tail, writes a copy of the block table of every die (see Block table below),
+and then raises ``flush_ack``. You then lower ``flush_req`` and the bridge
 lowers ``flush_ack``. Host traffic continues during a flush. A write
 acknowledged after ``flush_req`` rose may or may not be part of the flush.
 
@@ -367,11 +368,14 @@ persistence flush or drain and the reset. The first AR or AW accepted after
 recovery sees this state.
 
 Recovery runs after every reset. It reads the spare beats of every block that
-holds data, rebuilds the mapping, the valid counts and the block states, and
-then reloads the newest committed drain image. RECOVERY_STATUS and
+holds data, rebuilds the mapping, the valid counts and the block states,
+restores the erase counts and the retiring and bad blocks from the newest
+block table copy of each die, and then reloads the newest committed drain
+image. RECOVERY_STATUS and
 RECOVERY_CYCLES show its outcome and time. The scan reads whole frame
 packets, one beat per cycle over all channels together, so it takes about 130
-cycles per block plus 1,040 cycles per programmed page pair. The table below
+cycles per block plus 1,040 cycles per programmed page pair. Restoring the
+block table adds one frame read per die and two cycles per block. The table below
 gives measured times from reset release to the port opening, with the fast
 NAND timings of the test geometry.
 
@@ -388,6 +392,48 @@ takes about 7 x 10^10 cycles (three minutes at 400 MHz).
 Recovery uses the sequence table of the DRAM layout, so the DRAM behind
 the master port must decode its addresses. A blank NAND leaves every byte
 reading zero.
+
+Block table
+~~~~~~~~~~~
+
+The bridge keeps a copy of each die's block table in NAND, so that erase
+counts and grown bad blocks survive a reset. A copy is one frame with page
+type 05h, written on its own die. Each of the eight slots of its page pair
+holds the same frame. A copy of a die is written in these cases:
+
+- at every persistence flush, before ``flush_ack`` rises, for every die,
+- after a program fails on the die (its block becomes retiring),
+- after an erase fails on the die (its block becomes bad).
+
+A flush copy of a die is taken only once the die has no erase running or
+waiting, so it counts every erase that the flush itself caused. The frame
+holds one 16-bit entry per block, block ``b`` in bits ``16 x (b mod 16) + 15``
+to ``16 x (b mod 16)`` of data beat ``b / 16``, and zeros after the last
+block. At the product size the 2,048 entries fill the frame exactly.
+
+===== ============ ===================================================
+Bits  Field        Meaning
+===== ============ ===================================================
+13:0  erase count  erases of the block, saturating at 3FFFh
+15:14 state        0 good, 1 retiring, 2 bad
+===== ============ ===================================================
+
+Spare beat 0 of a copy carries the die number in the LFN field and a sequence
+number above that of every earlier copy. At the next reset recovery takes the
+copy with the largest sequence number of each die and restores the erase
+count of every block from it. A block that the copy shows as retiring or bad
+is bad after recovery if it holds no valid frame, and retiring if it does,
+so its frames move and it then becomes bad. BLOCK_INFO shows the restored
+values once the host port opens. A die without any copy starts with erase
+counts of zero.
+
+Erases that complete after the newest copy are not in it, so after a reset
+without a completed flush the erase counts of those blocks are lower than
+the number of erases by at most the erases since that copy. This is the same
+bound as for data, which returns to its state at the last flush or drain.
+A drain at power failure writes no copy. A copy that fails its program is
+written again on another block, and a die with no free block for its copy
+keeps the copy it has.
 
 NAND channel contract
 ---------------------
@@ -506,7 +552,8 @@ Each frame carries two spare beats ahead of its 128 data beats.
 ====== ========= ===============================================================
 Beat   Bits      Field
 ====== ========= ===============================================================
-0      31:0      LFN, or the segment number of a system page; all ones if empty
+0      31:0      LFN, the segment number of a system page, or the die of a block
+                 table copy; all ones if empty
 0      95:32     sequence number, 64 bits
 0      103:96    page type: 00h empty slot, 01h data, 02h drain image, 03h journal,
                  04h checkpoint segment, 05h block table, 06h commit record,
@@ -746,8 +793,8 @@ frames move like those of any victim, and the block is erased and joins the
 free pool. The free pool hands out a block whose erase count exceeds the die's
 lowest free-block count by more than WEAR_DELTA only when no other free block
 is left. With CTRL bit 2 clear, or CTRL bit 0 clear, no block is forced.
-Erase counts start at zero at every reset, because the block table is not yet
-kept in NAND.
+Erase counts, and the blocks that are retiring or bad, are kept across a
+reset as described under Block table.
 
 Error log and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -564,7 +564,7 @@ pool above the reserves, and answers GC victim requests from its valid-count
 bins.
 
 After reset every block is not yet erased. Recovery marks used blocks on the
-``pwr_mark`` port, one at a time, with one of three kinds.
+``pwr_mark`` port, one at a time, with one of five kinds.
 
 ============ ===============================================================
 Kind         Action
@@ -574,12 +574,19 @@ data (0)     a block not yet erased becomes closed and held, so count changes
 drain (1)    a block not yet erased becomes a drain block, never erased or
              allocated, shown as closed in BLOCK_INFO
 release (2)  a drain block becomes closed and joins the list its counts give
+keep (3)     a closed held block becomes a drain block, which keeps the
+             newest block table copy of its die until it is released
+restore (4)  writes the erase count of ``pwr_mark_entry``, and for a retiring
+             or bad entry turns a block not yet erased into a bad block and a
+             closed held block into a retiring held block
 ============ ===============================================================
 
 No block is erased while ``pwr_blk_go`` is low. Once it rises, a walker
 visits every block of every die in order.
 It releases a held closed block into its valid-count bin (or the erase list
-when both counts are zero) and skips every block that holds data. A block that
+when both counts are zero) and skips every block that holds data. A held
+retiring block joins the retiring list, or becomes bad when both its counts
+are zero. A block that
 is still not yet erased is erased only while its die has fewer than GC_HIGH
 free blocks, or before the block manager is ready. Otherwise the walker passes
 it and leaves it not yet erased, because erasing every blank block of the NAND
@@ -655,8 +662,9 @@ Static wear leveling
 ~~~~~~~~~~~~~~~~~~~~
 
 Each block has a 16-bit erase count in ``u_ecount_ram``. It is cleared with
-the block table after reset and raised by one, saturating, when an erase
-completes, whether the erase passed or failed. Stage 0 reads it for every
+the block table after reset, restored by recovery from the newest block
+table copy before the walker starts, and raised by one, saturating, when an
+erase completes, whether the erase passed or failed. Stage 0 reads it for every
 operation, so a query returns it with the block state and BLOCK_INFO shows it
 within the same 16 cycles.
 
@@ -728,7 +736,21 @@ Note these limits of the design:
 - Each block passed over costs the allocation one pipeline slot.
 - A die whose blocks keep removing the walker's running extreme is refreshed
   late. Each such departure needs an allocation or a state change.
-- Erase counts start again at every reset.
+- Erases that complete after the newest block table copy of a die are lost
+  at a reset, and so is a retiring block whose copy was cut by the reset.
+
+Block table copies
+~~~~~~~~~~~~~~~~~~
+
+``iol_block_table`` holds the block manager's side of the copies in NAND.
+The power-loss unit reads a die's table on ``pwr_tab_rd``, one block per
+request, and the requests use the stage 0 slots that no other operation
+takes, apart from the forced query slot, so BLOCK_INFO keeps its timing. Each
+read answers two cycles later on ``blk_tab_rsp`` with the block's 16-bit
+entry (state and erase count, saturated to 14 bits), in request order.
+``blk_tab_change`` pulses for a die when one of its blocks becomes retiring or
+an erase fails, and ``blk_erase_busy`` shows the dies with an erase running or
+listed. Both are registered.
 
 The unit test ``block_wear`` runs traffic that leaves pinned data in cold
 blocks, then checks that nothing is forced with CTRL bit 2 clear, that exactly
@@ -881,7 +903,9 @@ Power-loss unit
 dirty cache to the drain blocks when power fails and reloads that image at the
 next power-up. The recovery half (``iol_power_scan`` and ``iol_power_apply``)
 rebuilds the mapping and the block states from the spare beats after every
-reset. The wrapper sequences recovery and shares the unit's channels between
+reset. ``iol_power_table_write`` keeps a copy of each die's block table in
+NAND while the port is open, and ``iol_power_table_restore`` loads the newest
+copies back during recovery. The wrapper sequences recovery and shares the unit's channels between
 the halves. Both halves follow these rules.
 
 1. Every drain writes a commit record, even when no frame is dirty.
@@ -1068,8 +1092,8 @@ When a used block's scan ends, the wrapper marks it in the block manager:
 closed and held (data), or held as a drain block when its first frame has
 page type 02h, 06h or 07h. After the last frame, the wrapper waits until the
 mapping's count queue has been empty for 32 cycles, loads the page writer's
-sequence counter with the largest number found plus one, and pulses
-``pwr_img_rcv_start``. At ``img_rcv_done`` it raises ``pwr_blk_go``, so the
+sequence counter with the largest number found plus one, runs the block table
+restore, and then pulses ``pwr_img_rcv_start``. At ``img_rcv_done`` it raises ``pwr_blk_go``, so the
 block manager starts its erases only once the reload has read what it needs,
 and it loads the counter again with the image's largest number plus one if
 that is larger. The host port opens when the block manager holds its reserves
@@ -1082,9 +1106,72 @@ programmed, and only blocks without data have been erased, so the next
 recovery starts from the same state.
 
 The recovery half reads no journal and no checkpoint. A flush therefore ends
-with the evictor's sweep (``flush_ack`` is ``evc_flush_ack``), and the tail
-request of the drain half is answered at once. Recovery time grows with the
+with the evictor's sweep and the block table copies, and the tail request of
+the drain half is answered at once. Recovery time grows with the
 number of programmed pages.
+
+Block table copies
+~~~~~~~~~~~~~~~~~~
+
+A copy of die ``d`` is one 4 KiB frame of page type 05h that holds a 16-bit
+entry per block, so the 2,048 blocks of a die at the product size fill it
+exactly. The frame is written to all eight slots of a page pair on
+``STREAM_SYS`` of die ``d``. The system stream takes its blocks from the free
+pool like the collector, so the drain reserve is never used for copies.
+
+The writer keeps three bits per die. A die wants a copy after
+``blk_tab_change`` and at the rising edge of ``evc_flush_ack``, which also
+marks it as owed to the flush. A flush copy starts only when
+``blk_erase_busy`` is clear for the die and the mapping has no count event
+queued, so it includes the erases that the flush caused. ``flush_ack`` rises
+when no die owes a copy and every copy started for the flush has passed.
+
+One copy at a time goes through these steps:
+
+#. The sequence number is the larger of the page writer's next number and
+   one above the previous copy.
+#. The CRC pass takes spare beat 0, spare beat 1 with a zero CRC field, the
+   table beats as the entries arrive, and then the zero beats. Table beats are
+   written to a frame buffer of ``BLOCKS / 16`` words.
+#. A page pair is allocated on ``STREAM_SYS``. The program command carries
+   tag ``{NCLIENT_POWER, 0, d}``, and the stream sends the frame eight times
+   when the scheduler pulls it.
+#. The buffer is free once the last beat has left, and the program result
+   goes to the block manager when it completes. A failed copy makes its die
+   want a new one, and it stays owed to a flush.
+
+A copy is never left only on the last page of its block. When the allocation
+returns the last page, the writer allocates again, which opens a new block,
+and programs the copy there first. The last page of the old block gets the
+same frame only after that program has passed, so the old block closes,
+becomes a victim in bin 0 and can be erased only while a newer copy is in
+NAND. A die programs one page at a time, so the scheduler keeps that order.
+
+At ``pwr_stop`` the writer takes no new copy and drops a copy whose
+allocation or program command has not been offered. A program already
+commanded is streamed and completes inside the drain bound, as the program in
+the array when power fails. The image half starts its page requests only
+after a table request in flight has been answered.
+
+Table restore
+~~~~~~~~~~~~~
+
+The scan reports every good frame of page type 05h that it reads in a page
+pair (``scn_tab``). ``iol_power_table_restore`` keeps the largest sequence
+number and its PFA for each die, comparing one cycle after the report. Table
+blocks themselves are marked as data blocks, so every copy but the newest is
+erased by the walker after recovery.
+
+After the count events have settled, the wrapper runs the restore before the
+image reload. For each die with a copy, the frame is read again with a frame
+mask of one bit. Each table beat is held while its 16 entries go to the block
+manager as restore marks, and the read data waits meanwhile. After the
+packet, a keep mark turns the copy's block into a held drain block, so the
+walker never erases it. The wrapper remembers that block for each die and
+releases it with a release mark once the first copy written after recovery
+has passed on that die, so it is then erased like any other empty block. An uncorrectable read leaves the die at the reset
+values and sets RECOVERY_STATUS to 4. The CRC of the frame is not checked
+again, because the scan checked it on the first read.
 
 Wrapper channels
 ~~~~~~~~~~~~~~~~
@@ -1095,7 +1182,13 @@ halves are arbitrated with a grant that holds while valid is high and ready is
 low. DRAM write data follow the owner of the pending write requests, and a
 half may issue a write request only while no write data of the other half are
 pending. Responses are routed by tag: bit 7 of DRAM and mapping tags and bit 4
-of NAND tags is 1 for the drain half.
+of NAND tags is 1 for the drain half. The table writer shares the page,
+program, data and result channels with the drain half. Its program tags have
+bit 4 clear, a program command from the writer goes first, and the data
+channel follows the source that answered the scheduler's pull. Program results
+of both arrive one per cycle, as the completions do, so they share the
+``pwr_pres`` port without a queue. The restore shares the scan's NAND read
+channel, which it uses only after the scan has ended.
 
 Die scheduler
 -------------

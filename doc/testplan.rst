@@ -392,8 +392,8 @@ accept_power           acceptance of memory semantics: a sequential fill to     
 the NAND model counted since it was blank, before and after the reset, and no
 count to fall across the reset. The block whose program failed must be in
 state 4 or 5 each time, and no program command may name it after its failed
-program. Erase counts that survive a reset need the block table in the
-checkpoint (see the known issues).
+program. The block table copies that the flush writes to NAND carry the
+counts and the retired block across the reset.
 
 Collection takes one victim per die on at most four dies at once, so
 ``dr22_drain_gc_busy`` cannot have it on every die. Host cleaning keeps the
