@@ -1331,12 +1331,18 @@ module iol_block (
   assign blk_gc_need = water_need | (wear_need & {NUM_DIES{ready_q}});
 
   // Read and restore the block table for its copies in NAND
+  // A die below GC_HIGH with blocks not yet erased will erase one of them without listing it
   wire [NUM_DIES-1:0] erase_listed;
+  wire [NUM_DIES-1:0] blank_due;
   genvar listed_die;
 
   generate
     for (listed_die = 0; listed_die < NUM_DIES; listed_die = listed_die + 1) begin : g_listed
+      wire [FREE_CNT_W-1:0] listed_free = free_counts[listed_die*FREE_CNT_W+:FREE_CNT_W];
+      wire [BLK_W:0] listed_free_wide = {{(BLK_W + 1 - FREE_CNT_W) {1'b0}}, listed_free};
       assign erase_listed[listed_die] = list_nonempty[listed_die*NLISTS+NBINS];
+      assign blank_due[listed_die] = pwr_blk_go && (listed_free_wide < reg_gc_high) &&
+          ((init_ptr_q[listed_die] != ALL_BLOCKS) || blank_left_q[listed_die]);
     end
   endgenerate
 
@@ -1362,7 +1368,7 @@ module iol_block (
       .change_die(d1),
       .blk_tab_change(blk_tab_change),
       .erasing(erasing_q),
-      .erase_listed(erase_listed),
+      .erase_listed(erase_listed | blank_due),
       .blk_erase_busy(blk_erase_busy)
   );
 

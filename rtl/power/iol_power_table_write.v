@@ -87,6 +87,8 @@ module iol_power_table_write (
   localparam [WST_W-1:0] WST_PULL = 4'd10;
   localparam [WST_W-1:0] WST_STREAM = 4'd11;
   localparam [WST_W-1:0] WST_LAST_WAIT = 4'd12;
+  localparam [WST_W-1:0] WST_QUIET = 4'd13;
+  localparam SETTLE_W = 3;
 
   input clk;
   input rst_n;
@@ -152,10 +154,11 @@ module iol_power_table_write (
   reg [NUM_DIES-1:0] busy_q;
   reg [PFA_W-1:0] prg_pfa_q[0:NUM_DIES-1];
 
-  // A flush copy waits for the erases listed on its die, so that it counts them
-  wire pick_ready = want_q[pick_q] && !busy_q[pick_q] &&
-      (!flush_q[pick_q] || (!blk_erase_busy[pick_q] && map_count_idle));
-  wire start_copy = (step_q == WST_IDLE) && tab_active && !pwr_stop && pick_ready;
+  wire start_copy = (step_q == WST_IDLE) && tab_active && !pwr_stop && want_q[pick_q] && !busy_q[pick_q];
+
+  // A flush copy reads the table only once the erases due on its die, its own page's included, are done
+  reg [SETTLE_W-1:0] settle_q;
+  wire erases_quiet = !serve_q[die_q] || (!blk_erase_busy[die_q] && map_count_idle);
 
   // Build spare beat 0 of the table frame
   function [DATA_W-1:0] table_spare0;
@@ -363,6 +366,7 @@ module iol_power_table_write (
       has_last_q <= 1'b0;
       last_pfa_q <= {PFA_W{1'b0}};
       pair_pfa_q <= {PFA_W{1'b0}};
+      settle_q <= {SETTLE_W{1'b0}};
       last_pass_q <= 1'b0;
       rd_blk_q <= {BLK_IDX_W{1'b0}};
       rd_done_q <= 1'b0;
@@ -384,7 +388,7 @@ module iol_power_table_write (
         WST_IDLE: begin
           if (start_copy) begin
             die_q  <= pick_q;
-            step_q <= WST_SEQ;
+            step_q <= WST_ALLOC;
           end
           pick_q <= (pick_q == LAST_DIE) ? {DIE_W{1'b0}} : pick_q + 1'b1;
         end
@@ -434,7 +438,7 @@ module iol_power_table_write (
         end
         WST_CRC: begin
           if (!feed_valid_q) begin
-            step_q <= WST_ALLOC;
+            step_q <= WST_CMD;
           end
         end
 
@@ -458,7 +462,8 @@ module iol_power_table_write (
               step_q <= WST_ALLOC;
             end else begin
               pair_pfa_q <= tab_alloc_rsp_pfa;
-              step_q <= WST_CMD;
+              settle_q <= {SETTLE_W{1'b0}};
+              step_q <= WST_QUIET;
             end
           end
         end
@@ -495,6 +500,18 @@ module iol_power_table_write (
               has_last_q <= 1'b0;
               step_q <= WST_IDLE;
             end
+          end
+        end
+
+        // Let the erase state of the die follow the allocation before it is judged
+        WST_QUIET: begin
+          if (pwr_stop) begin
+            has_last_q <= 1'b0;
+            step_q <= WST_IDLE;
+          end else if (settle_q != {SETTLE_W{1'b1}}) begin
+            settle_q <= settle_q + 1'b1;
+          end else if (erases_quiet) begin
+            step_q <= WST_SEQ;
           end
         end
 
