@@ -406,7 +406,8 @@ holds the same frame. A copy of a die is written in these cases:
 - after an erase fails on the die (its block becomes bad).
 
 A flush copy of a die is taken only once the die has no erase running or
-waiting, so it counts every erase that the flush itself caused. The frame
+waiting, so it counts every erase that the flush itself caused, including one
+that its own page pair caused by taking the die below GC_HIGH free blocks. The frame
 holds one 16-bit entry per block, block ``b`` in bits ``16 x (b mod 16) + 15``
 to ``16 x (b mod 16)`` of data beat ``b / 16``, and zeros after the last
 block. At the product size the 2,048 entries fill the frame exactly.
@@ -433,7 +434,9 @@ the number of erases by at most the erases since that copy. This is the same
 bound as for data, which returns to its state at the last flush or drain.
 A drain at power failure writes no copy. A copy that fails its program is
 written again on another block, and a die with no free block for its copy
-keeps the copy it has.
+keeps the copy it has. If the newest copy of a die cannot be read at
+recovery, the erase counts of that die start at zero and RECOVERY_STATUS
+reads 4.
 
 NAND channel contract
 ---------------------

@@ -739,6 +739,11 @@ Note these limits of the design:
 - Erases that complete after the newest block table copy of a die are lost
   at a reset, and so is a retiring block whose copy was cut by the reset.
 
+The unit test ``block_wear`` runs traffic that leaves pinned data in cold
+blocks, then checks that nothing is forced with CTRL bit 2 clear, that exactly
+the dies over WEAR_DELTA are due, that every forced victim is a coldest block,
+and the pool rule on every block a host stream opens.
+
 Block table copies
 ~~~~~~~~~~~~~~~~~~
 
@@ -750,12 +755,9 @@ read answers two cycles later on ``blk_tab_rsp`` with the block's 16-bit
 entry (state and erase count, saturated to 14 bits), in request order.
 ``blk_tab_change`` pulses for a die when one of its blocks becomes retiring or
 an erase fails, and ``blk_erase_busy`` shows the dies with an erase running or
-listed. Both are registered.
-
-The unit test ``block_wear`` runs traffic that leaves pinned data in cold
-blocks, then checks that nothing is forced with CTRL bit 2 clear, that exactly
-the dies over WEAR_DELTA are due, that every forced victim is a coldest block,
-and the pool rule on every block a host stream opens.
+listed, or with blocks not yet erased while the die has fewer than GC_HIGH
+free blocks, which the walker erases without listing them. Both are
+registered.
 
 Garbage collector
 -----------------
@@ -1119,23 +1121,36 @@ exactly. The frame is written to all eight slots of a page pair on
 ``STREAM_SYS`` of die ``d``. The system stream takes its blocks from the free
 pool like the collector, so the drain reserve is never used for copies.
 
-The writer keeps three bits per die. A die wants a copy after
-``blk_tab_change`` and at the rising edge of ``evc_flush_ack``, which also
-marks it as owed to the flush. A flush copy starts only when
-``blk_erase_busy`` is clear for the die and the mapping has no count event
-queued, so it includes the erases that the flush caused. ``flush_ack`` rises
-when no die owes a copy and every copy started for the flush has passed.
+The writer keeps four bits per die.
+
+======== ==============================================================
+Bit      Set while
+======== ==============================================================
+want     a copy is due, after ``blk_tab_change``, a failed copy or a flush
+owed     a flush waits for a copy that has not started
+serving  a copy started for a flush has not passed
+busy     a program of the die has not completed
+======== ==============================================================
+
+The rising edge of ``evc_flush_ack`` sets want and owed on every die. A copy
+that is owed reads the table only when ``blk_erase_busy`` is clear for its die
+and the mapping has no count event queued, so it includes the erases that the
+flush caused. ``flush_ack`` rises when no die has owed or serving set. A die with
+busy set starts no copy, so the program tag and PFA of each die are unique.
 
 One copy at a time goes through these steps:
 
+#. A page pair is allocated on ``STREAM_SYS``.
+#. A copy owed to a flush waits eight cycles and then until its die shows no
+   erase, so that an erase of a blank block started because the allocation
+   took the die below GC_HIGH is counted too.
 #. The sequence number is the larger of the page writer's next number and
    one above the previous copy.
 #. The CRC pass takes spare beat 0, spare beat 1 with a zero CRC field, the
    table beats as the entries arrive, and then the zero beats. Table beats are
    written to a frame buffer of ``BLOCKS / 16`` words.
-#. A page pair is allocated on ``STREAM_SYS``. The program command carries
-   tag ``{NCLIENT_POWER, 0, d}``, and the stream sends the frame eight times
-   when the scheduler pulls it.
+#. The program command carries tag ``{NCLIENT_POWER, 0, d}``, and the stream
+   sends the frame eight times when the scheduler pulls it.
 #. The buffer is free once the last beat has left, and the program result
    goes to the block manager when it completes. A failed copy makes its die
    want a new one, and it stays owed to a flush.
