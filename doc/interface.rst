@@ -382,8 +382,8 @@ NAND timings of the test geometry.
 ============================== ================ ===========================================
 Case                           Cycles           Make target
 ============================== ================ ===========================================
-blank NAND                     96,035           ``make test TESTS=top_flush`` (first reset)
-1,140 frames after a flush     282,298          ``make test TESTS=top_flush`` (second reset)
+blank NAND                     96,046           ``make test TESTS=top_flush`` (first reset)
+1,140 frames after a flush     322,701          ``make test TESTS=top_flush`` (second reset)
 ============================== ================ ===========================================
 
 At the product size a full NAND holds 67,108,864 page pairs, so a recovery
