@@ -505,11 +505,16 @@ module iol_host_wr (
 
   // Write latency, AW handshake to B valid
   // B turns valid the cycle after its pick, so one cycle is added to the time at the pick. The
-  // burst's start, its wraps and the time at the pick are registered first, and the interval is
-  // computed a cycle later, to keep the subtract off the B arbiter.
+  // time and the picked burst are registered at the pick, its start and wraps are read a cycle
+  // later and the interval a cycle after that, to keep the start mux and the subtract off the B
+  // arbiter. The picked burst's wrap count is held for that cycle, and its slot is not reused
+  // before the read.
   reg [LAT_W-1:0] b_start_q[0:BURSTS-1];
   reg [EPOCH_W-1:0] b_epoch_q[0:BURSTS-1];
   reg lat_pick_q;
+  reg [BURST_IDX_W-1:0] lat_idx_q;
+  reg [LAT_W-1:0] lat_pick_time_q;
+  reg lat_load_q;
   reg [LAT_W-1:0] lat_start_q;
   reg [EPOCH_W-1:0] lat_epoch_q;
   reg [LAT_W-1:0] lat_time_q;
@@ -523,12 +528,15 @@ module iol_host_wr (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lat_pick_q    <= 1'b0;
-      lat_start_q   <= {LAT_W{1'b0}};
-      lat_epoch_q   <= {EPOCH_W{1'b0}};
-      lat_time_q    <= {LAT_W{1'b0}};
-      wlat_valid_q  <= 1'b0;
-      wlat_cycles_q <= {LAT_W{1'b0}};
+      lat_pick_q      <= 1'b0;
+      lat_idx_q       <= {BURST_IDX_W{1'b0}};
+      lat_pick_time_q <= {LAT_W{1'b0}};
+      lat_load_q      <= 1'b0;
+      lat_start_q     <= {LAT_W{1'b0}};
+      lat_epoch_q     <= {EPOCH_W{1'b0}};
+      lat_time_q      <= {LAT_W{1'b0}};
+      wlat_valid_q    <= 1'b0;
+      wlat_cycles_q   <= {LAT_W{1'b0}};
       for (i = 0; i < BURSTS; i = i + 1) begin
         b_start_q[i] <= {LAT_W{1'b0}};
         b_epoch_q[i] <= {EPOCH_W{1'b0}};
@@ -536,19 +544,24 @@ module iol_host_wr (
     end else begin
       lat_pick_q <= b_pick;
       if (b_pick) begin
-        lat_start_q <= b_start_q[b_idx];
-        lat_epoch_q <= b_epoch_q[b_idx];
-        lat_time_q  <= hst_time;
+        lat_idx_q       <= b_idx;
+        lat_pick_time_q <= hst_time;
       end
-      wlat_valid_q <= lat_pick_q;
+      lat_load_q <= lat_pick_q;
       if (lat_pick_q) begin
+        lat_start_q <= b_start_q[lat_idx_q];
+        lat_epoch_q <= b_epoch_q[lat_idx_q];
+        lat_time_q  <= lat_pick_time_q;
+      end
+      wlat_valid_q <= lat_load_q;
+      if (lat_load_q) begin
         wlat_cycles_q <= lat_saturated ? {LAT_W{1'b1}} : lat_elapsed;
       end
       for (i = 0; i < BURSTS; i = i + 1) begin
         if (hst_aw_acc && (free_idx_q == i[BURST_IDX_W-1:0])) begin
           b_start_q[i] <= hst_time;
           b_epoch_q[i] <= {{(EPOCH_W - 1) {1'b0}}, hst_time_wrap};
-        end else if (hst_time_wrap && (b_epoch_q[i] < EPOCH_OLD)) begin
+        end else if (hst_time_wrap && (b_epoch_q[i] < EPOCH_OLD) && !(b_pick && b_grant[i])) begin
           b_epoch_q[i] <= b_epoch_q[i] + 1'b1;
         end
       end
