@@ -4,6 +4,7 @@ SHELL := bash
 
 SIM ?= verilator
 JOBS ?= $(shell nproc)
+export JOBS
 SEED ?= 1
 TESTS ?=
 BUILD_ROOT ?= build
@@ -135,7 +136,8 @@ ci-step:
 	if [ -z "$$counts" ]; then echo "ci: $(STEP) printed no counts"; counts="0 passed, 1 failed"; fi; \
 	step_passed=$${counts%% passed*}; step_failed=$${counts#*, }; step_failed=$${step_failed%% failed}; \
 	if [ $$code -ne 0 ] && [ $$step_failed -eq 0 ]; then step_failed=1; fi; \
-	echo "ci: $(STEP): $$step_passed passed, $$step_failed failed in $$seconds s, $$cpu CPU s"; \
+	echo "ci: $(STEP): $$step_passed passed, $$step_failed failed in $$seconds s, $$cpu CPU s" \
+	  | tee build/ci_$(STEP).cpu; \
 	echo "$$step_passed $$step_failed" > build/ci_$(STEP).counts
 
 # Run the CI steps, the proofs and planted faults alongside the tests, and sum their counts
@@ -146,7 +148,7 @@ ci-step:
 CI_STEPS := lint test coverage-report formal elab mutants
 
 ci:
-	@mkdir -p build; rm -f $(foreach step,$(CI_STEPS),build/ci_$(step).counts); \
+	@mkdir -p build; rm -f $(foreach step,$(CI_STEPS),build/ci_$(step).counts build/ci_$(step).cpu); \
 	$(MAKE) --no-print-directory ci-step STEP=lint; \
 	$(MAKE) --no-print-directory ci-step STEP=mutants MUTANTS_NICE="nice -n 10" & \
 	$(MAKE) --no-print-directory ci-step STEP=formal & \
@@ -154,10 +156,13 @@ ci:
 	$(MAKE) --no-print-directory ci-step STEP=coverage-report STEP_VARIABLES="COVERAGE_ROOT=build PRUNE=1"; \
 	$(MAKE) --no-print-directory ci-step STEP=elab; \
 	wait; \
-	passed=0; failed=0; \
+	passed=0; failed=0; cpu=0; \
 	for step in $(CI_STEPS); do \
 	  if [ -f build/ci_$$step.counts ]; then read step_passed step_failed < build/ci_$$step.counts; \
 	  else echo "ci: $$step left no counts"; step_passed=0; step_failed=1; fi; \
 	  passed=$$((passed + step_passed)); failed=$$((failed + step_failed)); \
+	  step_cpu=$$(sed -n 's/.* s, \([0-9]*\) CPU s$$/\1/p' build/ci_$$step.cpu 2>/dev/null); \
+	  cpu=$$((cpu + $${step_cpu:-0})); \
 	done; \
+	echo "ci: $$cpu CPU s in all steps with $(JOBS) jobs, at least $$((cpu / 120)) minutes on 2 cores"; \
 	echo "$$passed passed, $$failed failed"; test $$failed -eq 0

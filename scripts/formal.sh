@@ -81,8 +81,8 @@ run_proof() {
   fi
 }
 
-# Run the proofs side by side, one engine each and at most one per core
-cores=$(nproc 2>/dev/null || echo 1)
+# Run the proofs side by side, one engine each and at most one per core or per job of JOBS
+cores=${JOBS:-$(nproc 2>/dev/null || echo 1)}
 for proof in "${PROOFS[@]}"; do
   read -r name script task <<<"$proof"
   while [ "$(jobs -rp | wc -l)" -ge "$cores" ]; do

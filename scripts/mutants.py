@@ -8,8 +8,10 @@ import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
@@ -201,7 +203,7 @@ def draw(args):
     return 0
 
 
-def run_one(row):
+def run_one(row, jobs):
     """Apply one row to a copy of the tree and run its test; return the outcome."""
     copy = WORK / row["id"]
     if copy.exists():
@@ -230,15 +232,20 @@ def run_one(row):
         # planted faults run at a low priority and a loaded machine can stretch their wall time
         # many times over
         with open(WORK / f"{row['id']}.log", "w") as handle:
-            try:
-                code = subprocess.run(["prlimit", f"--cpu={EQY_CPU_SECONDS}", "eqy", "-f", "-j",
-                                       str(os.cpu_count() or 2), "-d", str(WORK / f"{row['id']}_eqy"),
-                                       str(config)],
-                                      cwd=WORK, stdout=handle, stderr=subprocess.STDOUT,
-                                      timeout=EQY_WALL_SECONDS).returncode
-            except subprocess.TimeoutExpired:
-                return "undecided"
-        return "equivalent" if code == 0 else "not proved"
+            process = subprocess.Popen(["prlimit", f"--cpu={EQY_CPU_SECONDS}", "eqy", "-f", "-j", str(jobs),
+                                        "-d", str(WORK / f"{row['id']}_eqy"), str(config)],
+                                       cwd=WORK, stdout=handle, stderr=subprocess.STDOUT, start_new_session=True)
+            timer = threading.Timer(EQY_WALL_SECONDS, os.killpg, [process.pid, signal.SIGKILL])
+            timer.start()
+
+            # Wait here rather than in Popen, so that the CPU time of the job and its solvers is known
+            _, status, usage = os.wait4(process.pid, 0)
+            timed_out = not timer.is_alive()
+            timer.cancel()
+        CPU_SECONDS[row["id"]] = ("equivalence", usage.ru_utime + usage.ru_stime)
+        if timed_out:
+            return "undecided"
+        return "equivalent" if os.waitstatus_to_exitcode(status) == 0 else "not proved"
 
     # Keep the shared compiler cache of the main tree
     environment = dict(os.environ, CCACHE_DIR=str(ROOT / "build/ccache"))
@@ -250,7 +257,7 @@ def run_one(row):
     fields = results.read_text().split("\t") if results.exists() else []
     status = fields[1] if len(fields) > 1 else "no result"
     if len(fields) >= 7:
-        CPU_SECONDS[row["id"]] = float(fields[4]) + float(fields[6])
+        CPU_SECONDS[row["id"]] = ("test", float(fields[6]), float(fields[4]))
     return {"fail": "killed", "pass": "survived", "build": "not built", "timeout": "timed out"}.get(status, status)
 
 
@@ -276,7 +283,7 @@ def run(args):
     # Start the rows that rebuild the top level first, because they take longest
     ordered = sorted(rows, key=lambda row: not row["test"].startswith("top_"))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_one, row): row["id"] for row in ordered}
+        futures = {pool.submit(run_one, row, args.jobs): row["id"] for row in ordered}
         for future in concurrent.futures.as_completed(futures):
             outcomes[futures[future]] = future.result()
             print(f"mutants: {futures[future]} {outcomes[futures[future]]}", flush=True)
@@ -294,8 +301,11 @@ def run(args):
               f"{row['file']}:{row['line']}")
         if outcome == "waived":
             print(f"     waiver: {row['waiver']}")
-    print(f"mutants: CPU time {sum(CPU_SECONDS.values()):.0f} s in the builds and runs of the tests, "
-          f"over {time.time() - started:.0f} s of wall time")
+    builds = sum(entry[1] for entry in CPU_SECONDS.values() if entry[0] == "test")
+    runs = sum(entry[2] for entry in CPU_SECONDS.values() if entry[0] == "test")
+    proofs = sum(entry[1] for entry in CPU_SECONDS.values() if entry[0] == "equivalence")
+    print(f"mutants: CPU time {builds:.0f} s in test builds, {runs:.0f} s in test runs and {proofs:.0f} s in "
+          f"equivalence jobs, over {time.time() - started:.0f} s of wall time")
     if waivers > MAX_WAIVERS:
         print(f"mutants: {waivers} waivers, more than the {MAX_WAIVERS} allowed")
         failed += 1
