@@ -879,6 +879,14 @@ last long test runs leave idle. The coverage report and elaboration follow the
 tests. The planted faults start after lint and run at nice level 10 until the
 end, so they take the cores that the other steps leave idle.
 
+``make ci`` uses one job per core. ``make ci JOBS=2`` (or ``.ci/run --jobs
+2``) runs every step with two jobs: two tests at a time, two proofs at a time
+and two planted faults at a time, each equivalence job on two processes. At
+the end ``make ci`` prints the CPU seconds of all steps and the time that two
+cores would need at least, which is that sum divided by two. The estimate
+holds when both cores stay busy. The longest top-level tests stand first in
+the list and start first, so that only a short tail runs on one core.
+
 The runner prints the wall and CPU seconds of every build and run, and their
 sums. It fails the list when a single build or run takes more than 75 % of the
 step limit of 3,600 seconds, and it warns above 50 %. Its workers take one test
@@ -903,6 +911,11 @@ Several CI rows are shortened versions of longer tests, with the same checks:
   geometry in ``make test-long`` keep the larger field.
 * ``top_reset_traffic`` runs two rounds (``+rounds=2``), the plain reset and
   the reset after a flush, and ``top_reset_traffic_full`` runs three.
+* ``top_power_cut_random`` runs two power cuts (``+rounds=2``), the second
+  after the flush in mid-traffic, and ``top_power_cut_random_full`` runs four.
+* ``top_dr21_redirty_cleaning`` runs two rounds (``+rounds=2``), one plain and
+  one that fails the kept page pairs started during the drain, so both rounds
+  must reach the case. ``top_dr21_redirty_cleaning_full`` runs four.
 
 Each planted fault is applied to a copy of the tree, whose testbench is built
 and run against the row's test. The builds share the compiler cache of the
@@ -986,6 +999,48 @@ image drain flattens its 336 line headers (11,760 bits) in a combinational
 loop that the simulator evaluates every cycle, which took 3.4 % of a plain
 ``top_smoke``. The harness cannot drop the simulator's timing mode, because
 the reset synchronizer's checker waits ``#1`` after the reset edge.
+
+Coverage costs
+~~~~~~~~~~~~~~
+
+The figures below were measured on the committed RTL of this version with
+``make test`` and ``make test COVERAGE=1`` (``TESTS`` set), and the binaries
+of those builds run with the runner's arguments, while the machine carried a
+load of 20 to 30 on 8 cores.
+
+========================================== ============================================ ========================================
+Part                                       Measured                                     Make target
+========================================== ============================================ ========================================
+Top-level build, test geometry             328 CPU s, 419 with coverage                 ``make test``, ``make test COVERAGE=1``
+Top-level build, small geometry            328 CPU s with coverage                      ``make test COVERAGE=1``
+``top_smoke``                              96,143 cycles, 15.4 CPU s (24.8 with         ``make test``, ``make test COVERAGE=1``
+                                           coverage)
+``top_hits`` with coverage                 131,137 cycles, 39.5 CPU s, and 39.9 with    ``make test COVERAGE=1``
+                                           the model generated at the simulator's
+                                           ``-O3``
+Unit testbench build with coverage         30 to 33 CPU s once the runtime library is   ``make test COVERAGE=1``
+                                           cached (``tb_iol_dir``, three parameter
+                                           sets), 60 before; runs of 1 to 3 s
+``top_power_cut_random``, two cuts         1,109,242 cycles, 368 CPU s with coverage    ``make test COVERAGE=1``
+                                           (four cuts: 2,133,336 cycles, measured
+                                           without coverage)
+``top_dr21_redirty_cleaning``, two rounds  546,557 cycles, 202 CPU s with coverage      ``make test COVERAGE=1``
+                                           (four rounds: 1,613,731 cycles, measured
+                                           without coverage)
+========================================== ============================================ ========================================
+
+Coverage makes a top-level run about 60 % slower. A perf profile of the
+coverage build (``top_smoke`` whole, and 90 seconds of
+``top_power_cut_random``) put 14 % of the time in the assertion control query
+of the runtime library, against 5 % in the build without coverage. The
+generated code of the coverage build calls the query from about 1,000 places
+against about 250 without coverage, because the cover properties call it
+too and fewer calls of neighbouring assertions are merged. Each call leaves
+the model for the runtime library and loops over the assertion types. Releases of the simulator after
+the installed 5.052 inline the query; whether that removes the cost here was
+not measured. Every top-level test on the test geometry also begins with
+96,035 cycles of recovery of a blank NAND, about 25 CPU seconds with coverage,
+or about 650 CPU seconds over the 26 rows of the CI list on that geometry.
 
 The rows added for the collector on the small geometry, the steady state and
 the mapping cases were run with ``make test`` (``TESTS`` set) on the committed
