@@ -43,10 +43,10 @@ VERILATOR_MAIN = $(if $(HARNESS),--cc --exe --build --build-jobs 3,--binary)
 
 # Compile the generated code at -O1 instead of Verilator's default of -Os. It built the top level
 # in 40 % less CPU time and ran it as fast or faster, and -O2 only made the build slower.
-# The simulator's runtime library is compiled at -O2, so that the assertion control query that
-# every assertion and cover makes each cycle is inlined. At -Os it took 6 % of a top-level run and
-# 15 % of one with coverage.
-VERILATOR_OPTIONS += -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O2
+# Compile the simulator's runtime library at -O3, because the assertion control query that every
+# assertion and cover makes each cycle is a call into it. The query took 14 % of a top-level run
+# with coverage at -O2 and 7.5 % at -O3, and three runs took 2 to 9 % less CPU time.
+VERILATOR_OPTIONS += -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O3
 VERILATOR_SIM = $(VERILATOR) $(VERILATOR_MAIN) $(VERILATOR_OPTIONS)
 
 # Share compiled simulator runtime objects between tests when ccache is present

@@ -967,25 +967,20 @@ Lint, 26 builds                            56 CPU s                             
 Elaboration                                5 CPU s                                      ``make elab``
 ========================================== ============================================ ========================================
 
-The whole list and the whole set of planted faults were not run with these
-changes. Against the last ``.ci/run`` (18,402 CPU
-seconds), the shorter rows save about 4.0 million cycles of top-level runs
-(``gc_write_race_small`` not counted, and three collector rows counted against
-their cycles on the previous version in the table below), or about 1,100 CPU
-seconds at the 3,700 cycles per CPU second of a coverage build,
-which leaves about 11,700 CPU seconds for the test step. The planted faults
-took 2,953 CPU seconds for 28 of the 29 rows, all killed, proved equivalent
-or waived as listed. The equivalence job of M05 did not end within its former
-limit of 2,400 seconds of wall time at nice level 10 on the loaded machine, so
-with 100 to 900 CPU seconds for it the step needs about 3,050 to 3,850 CPU
-seconds, against 4,604 in that run. With lint, elaboration, the coverage
-report and the proofs, that is an estimate of about 16,000 to 16,800 CPU
-seconds, or 134 to 140 minutes on 2 cores, above CI's 120-minute limit, and
-at least 34 minutes on 8 cores.
-
-The proofs took 2,253 to 2,584 seconds of wall time for 318 to 459 CPU
-seconds, so the former limit of 900 seconds of wall time would
-have failed all three.
+The last ``.ci/run`` on 8 cores, on the RTL before the changes listed here,
+took 17,808 CPU seconds: lint 62, the test step 13,167 (100 tests), the
+planted faults 3,584, the proofs 981, the coverage report 17 and elaboration
+4. The whole list, the planted faults and the coverage report were not run
+again after the changes. The parts that were run give these figures: lint 62
+CPU seconds, elaboration 5, the proofs 746 with two jobs (1,587 seconds of
+wall time), and the 62 unit tests about 1,570 CPU seconds with coverage, of
+which 1,457 were builds (1,419 in one run of ``make test``, and 155 for the
+three builds of ``tb_iol_dir`` that an earlier run had made). The two shortened rows save about 735 CPU seconds, and the
+runtime library at ``-O3`` about 4 % of the top-level runs, about 400 CPU
+seconds. With the planted faults at their last figure, the estimate for the
+CI list is about 16,400 CPU seconds, or at least 137 minutes on 2 cores (the
+sum divided by two), above CI's 120-minute limit, and at least 34 minutes on
+8 cores.
 
 The largest remaining costs are the top-level runs with coverage (each bring-up
 alone recovers for 96,035 cycles on the test geometry), the equivalence jobs of
@@ -1018,6 +1013,12 @@ Top-level build, small geometry            328 CPU s with coverage              
 ``top_hits`` with coverage                 131,137 cycles, 39.5 CPU s, and 39.9 with    ``make test COVERAGE=1``
                                            the model generated at the simulator's
                                            ``-O3``
+Runtime library at ``-O3`` instead of       ``top_hits`` 38.4 and 37.7 CPU s against     ``make test COVERAGE=1``
+``-O2``, with coverage                     42.3 and 38.6, ``top_eviction`` (1,076,001
+                                           cycles) 305.7 against 317.8; the assertion
+                                           control query 7.5 % of the time instead of
+                                           14.3 %, wide-word inserts 5.9 % instead of
+                                           2.5 %
 Unit testbench build with coverage         30 to 33 CPU s once the runtime library is   ``make test COVERAGE=1``
                                            cached (``tb_iol_dir``, three parameter
                                            sets), 60 before; runs of 1 to 3 s
