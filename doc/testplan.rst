@@ -970,17 +970,23 @@ Elaboration                                5 CPU s                              
 The last ``.ci/run`` on 8 cores, on the RTL before the changes listed here,
 took 17,808 CPU seconds: lint 62, the test step 13,167 (100 tests), the
 planted faults 3,584, the proofs 981, the coverage report 17 and elaboration
-4. The whole list, the planted faults and the coverage report were not run
-again after the changes. The parts that were run give these figures: lint 62
-CPU seconds, elaboration 5, the proofs 746 with two jobs (1,587 seconds of
-wall time), and the 62 unit tests about 1,570 CPU seconds with coverage, of
-which 1,457 were builds (1,419 in one run of ``make test``, and 155 for the
-three builds of ``tb_iol_dir`` that an earlier run had made). The two shortened rows save about 735 CPU seconds, and the
-runtime library at ``-O3`` about 4 % of the top-level runs, about 400 CPU
-seconds. With the planted faults at their last figure, the estimate for the
-CI list is about 16,400 CPU seconds, or at least 137 minutes on 2 cores (the
-sum divided by two), above CI's 120-minute limit, and at least 34 minutes on
-8 cores.
+4. The whole list and the coverage report were not run again after the
+changes. The steps and parts that were run, each with two jobs, give these
+figures: lint 62 CPU seconds, elaboration 5, the proofs 746 (1,587 seconds
+of wall time), the planted faults 2,919 (2,117 seconds of wall time, 28
+killed or proved equivalent and M07 waived), and the 62 unit tests about
+1,570 CPU seconds with coverage, of which 1,457 were builds (1,419 in one run
+of ``make test``, and 155 for the three builds of ``tb_iol_dir`` that an
+earlier run had made). Of the planted faults, the equivalence jobs took 1,602
+CPU seconds (M05 692, M17 410, M09 221, M25 212, M12 48), the test builds
+1,284 and the test runs 27, so a cheaper test would save little. The top-level
+build of M24 took 191 CPU seconds, less than on a fresh clone, because the
+compiler cache held objects of an earlier build without coverage. The two
+shortened rows save about 735 CPU seconds, and the runtime library at
+``-O3`` about 4 % of the top-level runs, about 400 CPU seconds. That gives an
+estimate of about 15,800 CPU seconds for the CI list, or at least 131 minutes
+on 2 cores (the sum divided by two), above CI's 120-minute limit, and at least
+33 minutes on 8 cores.
 
 The largest remaining costs are the top-level runs with coverage (each bring-up
 alone recovers for 96,035 cycles on the test geometry), the equivalence jobs of
