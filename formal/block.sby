@@ -19,9 +19,9 @@ trace: smtbmc yices
 reach: abc bmc3
 
 [script]
-bmc: read_slang -DFORMAL -I . --top iol_block_formal iol_block_formal.sv iol_block.v iol_block_issue.v iol_block_pace.v iol_block_inputs.v iol_block_lists.v iol_block_pool.v iol_block_victim.v iol_block_wear.v iol_fifo.v iol_skid.v iol_ram_1r1w.v
-trace: read_slang -DFORMAL -I . --top iol_block_formal iol_block_formal.sv iol_block.v iol_block_issue.v iol_block_pace.v iol_block_inputs.v iol_block_lists.v iol_block_pool.v iol_block_victim.v iol_block_wear.v iol_fifo.v iol_skid.v iol_ram_1r1w.v
-reach: read_slang -DFORMAL -DREACH_CHECK -I . --top iol_block_formal iol_block_formal.sv iol_block.v iol_block_issue.v iol_block_pace.v iol_block_inputs.v iol_block_lists.v iol_block_pool.v iol_block_victim.v iol_block_wear.v iol_fifo.v iol_skid.v iol_ram_1r1w.v
+bmc: read_slang -DFORMAL -I . --top iol_block_formal iol_block_formal.sv iol_block.v iol_block_issue.v iol_block_pace.v iol_block_inputs.v iol_block_lists.v iol_block_pool.v iol_block_victim.v iol_block_wear.v iol_block_table.v iol_fifo.v iol_skid.v iol_ram_1r1w.v
+trace: read_slang -DFORMAL -I . --top iol_block_formal iol_block_formal.sv iol_block.v iol_block_issue.v iol_block_pace.v iol_block_inputs.v iol_block_lists.v iol_block_pool.v iol_block_victim.v iol_block_wear.v iol_block_table.v iol_fifo.v iol_skid.v iol_ram_1r1w.v
+reach: read_slang -DFORMAL -DREACH_CHECK -I . --top iol_block_formal iol_block_formal.sv iol_block.v iol_block_issue.v iol_block_pace.v iol_block_inputs.v iol_block_lists.v iol_block_pool.v iol_block_victim.v iol_block_wear.v iol_block_table.v iol_fifo.v iol_skid.v iol_ram_1r1w.v
 prep -top iol_block_formal
 bmc: flatten
 bmc: memory_nordff
@@ -50,6 +50,7 @@ iol_block_formal.sv
 ../rtl/block/iol_block_pool.v
 ../rtl/block/iol_block_victim.v
 ../rtl/block/iol_block_wear.v
+../rtl/block/iol_block_table.v
 ../rtl/common/iol_fifo.v
 ../rtl/common/iol_skid.v
 ../rtl/common/iol_ram_1r1w.v

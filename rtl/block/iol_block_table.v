@@ -29,10 +29,6 @@ module iol_block_table (
 
   `include "iol_defs.vh"
 
-  localparam [ECOUNT_W-1:0] ECOUNT_LIMIT = {
-    {(ECOUNT_W - TAB_ECOUNT_W) {1'b0}}, {TAB_ECOUNT_W{1'b1}}
-  };
-
   input clk;
   input rst_n;
 
@@ -64,14 +60,29 @@ module iol_block_table (
     end
   end
 
-  assign restore_count = {{(ECOUNT_W - TAB_ECOUNT_W) {1'b0}}, entry_q[TAB_ECOUNT_W-1:0]};
   assign restore_state = entry_q[TAB_ENTRY_W-1:TAB_ECOUNT_W];
 
-  // Answer table reads in order, erase counts saturated to the entry
+  // Convert erase counts between the table and the entry, saturating the narrower
+  wire [TAB_ECOUNT_W-1:0] read_count_sat;
+
+  generate
+    if (ECOUNT_W > TAB_ECOUNT_W) begin : g_wide
+      assign restore_count = {{(ECOUNT_W - TAB_ECOUNT_W) {1'b0}}, entry_q[TAB_ECOUNT_W-1:0]};
+      assign read_count_sat = (|read_count[ECOUNT_W-1:TAB_ECOUNT_W]) ? {TAB_ECOUNT_W{1'b1}} :
+          read_count[TAB_ECOUNT_W-1:0];
+    end else if (ECOUNT_W == TAB_ECOUNT_W) begin : g_same
+      assign restore_count  = entry_q[TAB_ECOUNT_W-1:0];
+      assign read_count_sat = read_count;
+    end else begin : g_narrow
+      assign restore_count = (|entry_q[TAB_ECOUNT_W-1:ECOUNT_W]) ? {ECOUNT_W{1'b1}} :
+          entry_q[ECOUNT_W-1:0];
+      assign read_count_sat = {{(TAB_ECOUNT_W - ECOUNT_W) {1'b0}}, read_count};
+    end
+  endgenerate
+
+  // Answer table reads in order
   reg rsp_valid_q;
   reg [TAB_ENTRY_W-1:0] rsp_entry_q;
-  wire [TAB_ECOUNT_W-1:0] read_count_sat = (read_count > ECOUNT_LIMIT) ? {TAB_ECOUNT_W{1'b1}} :
-      read_count[TAB_ECOUNT_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -118,7 +118,7 @@ module iol_block_victim (
     end
   end
 
-  // Stage 3: retiring blocks first, then the lowest bin or the best score
+  // Retiring blocks first, then the lowest bin or the best score
   reg [(SCORE_W+1)*NBINS-1:0] level1_score;
   reg [3:0] level2_pick;
   reg [(SCORE_W+1)*4-1:0] level2_score;
@@ -155,14 +155,44 @@ module iol_block_victim (
           level1_score[(2*pair_index+1)*(SCORE_W+1)+:SCORE_W+1] :
           level1_score[2*pair_index*(SCORE_W+1)+:SCORE_W+1];
     end
+  end
+
+  // Stage 3: first level of the tree and the greedy choice
+  reg v3_valid_q;
+  reg [DIE_W-1:0] v3_die_q;
+  reg v3_policy_q;
+  reg v3_retire_q;
+  reg [LIST_W-1:0] v3_greedy_q;
+  reg [3:0] v3_pick_q;
+  reg [(SCORE_W+1)*4-1:0] v3_score_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v3_valid_q <= 1'b0;
+    end else begin
+      v3_valid_q <= v2_valid_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    v3_die_q    <= v2_die_q;
+    v3_policy_q <= v2_policy_q;
+    v3_retire_q <= v2_nonempty_q[LIST_RETIRE];
+    v3_greedy_q <= greedy_list;
+    v3_pick_q   <= level2_pick;
+    v3_score_q  <= level2_score;
+  end
+
+  // Stage 4: rest of the tree
+  always @(*) begin
     for (pair_index = 0; pair_index < 2; pair_index = pair_index + 1) begin
-      level3_pick[pair_index] = level2_score[(2*pair_index+1)*(SCORE_W+1)+:SCORE_W+1] >
-          level2_score[2*pair_index*(SCORE_W+1)+:SCORE_W+1];
+      level3_pick[pair_index] = v3_score_q[(2*pair_index+1)*(SCORE_W+1)+:SCORE_W+1] >
+          v3_score_q[2*pair_index*(SCORE_W+1)+:SCORE_W+1];
       level3_score[pair_index*(SCORE_W+1)+:SCORE_W+1] = level3_pick[pair_index] ?
-          level2_score[(2*pair_index+1)*(SCORE_W+1)+:SCORE_W+1] :
-          level2_score[2*pair_index*(SCORE_W+1)+:SCORE_W+1];
+          v3_score_q[(2*pair_index+1)*(SCORE_W+1)+:SCORE_W+1] :
+          v3_score_q[2*pair_index*(SCORE_W+1)+:SCORE_W+1];
       level3_bin[pair_index*2+:2] = level3_pick[pair_index] ?
-          {1'b1, level2_pick[2*pair_index+1]} : {1'b0, level2_pick[2*pair_index]};
+          {1'b1, v3_pick_q[2*pair_index+1]} : {1'b0, v3_pick_q[2*pair_index]};
     end
     if (level3_score[(SCORE_W+1)+:SCORE_W+1] > level3_score[0+:SCORE_W+1]) begin
       best_bin   = {1'b1, level3_bin[3:2]};
@@ -182,18 +212,18 @@ module iol_block_victim (
     if (!rst_n) begin
       done_q <= 1'b0;
     end else begin
-      done_q <= v2_valid_q;
+      done_q <= v3_valid_q;
     end
   end
 
   always @(posedge clk) begin
-    done_die_q <= v2_die_q;
-    if (v2_nonempty_q[LIST_RETIRE]) begin
+    done_die_q <= v3_die_q;
+    if (v3_retire_q) begin
       done_list_q <= LIST_RETIRE[LIST_W-1:0];
-    end else if (v2_policy_q) begin
+    end else if (v3_policy_q) begin
       done_list_q <= best_list;
     end else begin
-      done_list_q <= greedy_list;
+      done_list_q <= v3_greedy_q;
     end
   end
 
