@@ -556,7 +556,13 @@ because the list insert that follows the removal takes a slot of its own.
 The unit test ``block_vc_burst`` connects ``iol_map_count`` to the block
 manager and sends two changes a cycle for one closed block that sits on a bin
 boundary. It checks every event against its own counts, that a stalled event
-holds, and the block's count and list at the end.
+holds, and the block's count and list at the end. ``block_vc_direct`` then
+drives the count port from the testbench at one event a cycle, the most the
+mapping can send, in runs of 1 to 64 events for the same block. After each run
+it checks that the block table holds the last count and the block sits in the
+list of that count. In every cycle it checks that the count queue holds at most
+16 events and that ``blk_map_vc_ready`` is low while it holds 16, and at the
+end that the queue was filled.
 
 The block manager hands out pages of the open block of each stream and die,
 erases blocks whose counts are both zero once they are closed, keeps the free

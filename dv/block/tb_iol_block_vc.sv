@@ -18,6 +18,7 @@ module tb_iol_block_vc;
   localparam int ERASE_TIME = 20;
   localparam int WATCHDOG = 20000;
   localparam int TABLE_LIST_LSB = VCOUNT_W + 2;
+  localparam int VC_DEPTH = 16;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -30,12 +31,30 @@ module tb_iol_block_vc;
   logic [3:0] job_count;
   logic clear_start;
   logic clear_done;
+  logic count_vc_valid;
+  logic [BLOCK_ID_W-1:0] count_vc_block;
+  logic [VCOUNT_W-1:0] count_vc_count;
+  logic count_vc_idle;
+  logic count_vc_ready;
+  logic [VCOUNT_W-1:0] unused_query_vcount;
+
+  // Count events at the block manager, from the mapping's count unit or straight from the testbench
+  logic direct = 1'b0;
+  logic drive_valid;
+  logic [BLOCK_ID_W-1:0] drive_block;
+  logic [VCOUNT_W-1:0] drive_count;
+  logic drive_idle;
   logic vc_valid;
   logic [BLOCK_ID_W-1:0] vc_block;
   logic [VCOUNT_W-1:0] vc_count;
   logic vc_idle;
   logic vc_ready;
-  logic [VCOUNT_W-1:0] unused_query_vcount;
+
+  assign vc_valid = direct ? drive_valid : count_vc_valid;
+  assign vc_block = direct ? drive_block : count_vc_block;
+  assign vc_count = direct ? drive_count : count_vc_count;
+  assign vc_idle = direct ? drive_idle : count_vc_idle;
+  assign count_vc_ready = !direct && vc_ready;
 
   iol_map_count #(
       .NUM_DIES(NUM_DIES),
@@ -49,11 +68,11 @@ module tb_iol_block_vc;
       .job_count(job_count),
       .clear_start(clear_start),
       .clear_done(clear_done),
-      .map_blk_vc_valid(vc_valid),
-      .map_blk_vc_block(vc_block),
-      .map_blk_vc_count(vc_count),
-      .map_blk_vc_idle(vc_idle),
-      .blk_map_vc_ready(vc_ready),
+      .map_blk_vc_valid(count_vc_valid),
+      .map_blk_vc_block(count_vc_block),
+      .map_blk_vc_count(count_vc_count),
+      .map_blk_vc_idle(count_vc_idle),
+      .blk_map_vc_ready(count_vc_ready),
       .reg_query_block('0),
       .map_query_vcount(unused_query_vcount)
   );
@@ -231,6 +250,13 @@ module tb_iol_block_vc;
       held_event_q <= {vc_block, vc_count, vc_idle};
       if (vc_valid && !vc_ready) stalls++;
       if (int'(u_block.unused_vc_level) > peak_level) peak_level = int'(u_block.unused_vc_level);
+      if (int'(u_block.unused_vc_level) > VC_DEPTH)
+        fail(
+            $sformatf(
+            "count queue holds %0d events, above its %0d entries", u_block.unused_vc_level, VC_DEPTH
+            ));
+      if (int'(u_block.unused_vc_level) == VC_DEPTH && vc_ready)
+        fail("count queue full but the block manager is ready for another event");
       if (vc_valid && vc_ready) begin
         progress = cycle;
         delivered++;
@@ -245,7 +271,9 @@ module tb_iol_block_vc;
                  vc_block,
                  vc_count,
                  vc_idle,
-                 block_id(block),
+                 block_id(
+                     block
+                 ),
                  value,
                  idle
                  ));
@@ -280,13 +308,51 @@ module tb_iol_block_vc;
       if (burst && burst_jobs > 0) begin
         automatic logic [SUB_W-1:0] first;
         automatic logic [SUB_W-1:0] second;
-        first = change(burst_block, valid_step(burst_block), reader_step(burst_block));
+        first  = change(burst_block, valid_step(burst_block), reader_step(burst_block));
         second = change(burst_block, valid_step(burst_block), reader_step(burst_block));
         job_data <= {first, second};
         burst_jobs--;
       end
     end
   end
+
+  // Offer an event every cycle in direct mode, and hold one the block manager stalls
+  int direct_events = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drive_valid <= 1'b0;
+    end else if (!drive_valid || vc_ready) begin
+      drive_valid <= direct && direct_events > 0;
+      if (direct && direct_events > 0) begin
+        void'(change(burst_block, valid_step(burst_block), reader_step(burst_block)));
+        drive_block <= block_id(burst_block);
+        drive_count <= VCOUNT_W'(vcount[burst_block]);
+        drive_idle  <= vcount[burst_block] == 0 && rcount[burst_block] == 0;
+        direct_events--;
+      end
+    end
+  end
+
+  // Wait until every offered event is in the block table, then compare its count and list
+  task automatic check_table(input int index, input string what);
+    int entry;
+    while (direct_events > 0 || drive_valid || job_count != 0 || expect_block.size() != 0)
+      @(posedge clk);
+    while (u_block.vc_valid || u_block.unused_vc_level != 0) @(posedge clk);
+    repeat (20) @(posedge clk);
+    entry = u_block.u_table_ram.g_flop.storage[index][TABLE_LIST_LSB+:4];
+    if (int'(u_block.u_table_ram.g_flop.storage[index][VCOUNT_W-1:0]) != vcount[index])
+      fail($sformatf(
+           "%s: block table holds count %0d, expected %0d",
+           what,
+           u_block.u_table_ram.g_flop.storage[index][VCOUNT_W-1:0],
+           vcount[index]
+           ));
+    if (entry != bin_of(vcount[index]))
+      fail($sformatf("%s: block in list %0d, expected bin %0d", what, entry, bin_of(vcount[index])
+           ));
+  endtask
 
   // Fill one block with pages and counts, then close it
   task automatic open_and_close(output int index);
@@ -311,7 +377,7 @@ module tb_iol_block_vc;
     burst = 0;
     repeat (20) @(posedge clk);
     for (int page = 0; page < PAGES; page++) begin
-      pres_pfa <= {DIE_W'(die), BLK_W'(blk), PAGE_W'(page), 3'd0};
+      pres_pfa   <= {DIE_W'(die), BLK_W'(blk), PAGE_W'(page), 3'd0};
       pres_valid <= 1'b1;
       @(posedge clk);
       pres_valid <= 1'b0;
@@ -328,12 +394,14 @@ module tb_iol_block_vc;
     int index;
     int jobs;
     int entry;
+    int direct_total;
     if (!$value$plusargs("jobs=%d", jobs)) jobs = 4000;
+    if (!$value$plusargs("direct=%d", direct_total)) direct_total = 0;
     #1 rst_n = 1'b0;
     alloc_valid = 1'b0;
-    pres_valid = 1'b0;
+    pres_valid  = 1'b0;
     clear_start = 1'b0;
-    job_valid = 1'b0;
+    job_valid   = 1'b0;
     for (int i = 0; i < NUM_DIES * BLOCKS; i++) begin
       vcount[i] = 0;
       rcount[i] = 0;
@@ -362,14 +430,54 @@ module tb_iol_block_vc;
 
     entry = u_block.u_table_ram.g_flop.storage[index][TABLE_LIST_LSB+:4];
     if (int'(u_block.u_table_ram.g_flop.storage[index][VCOUNT_W-1:0]) != vcount[index])
-      fail($sformatf("block table holds count %0d, expected %0d",
-                     u_block.u_table_ram.g_flop.storage[index][VCOUNT_W-1:0], vcount[index]));
+      fail($sformatf(
+           "block table holds count %0d, expected %0d",
+           u_block.u_table_ram.g_flop.storage[index][VCOUNT_W-1:0],
+           vcount[index]
+           ));
     if (entry != bin_of(vcount[index]))
       fail($sformatf("block in list %0d, expected bin %0d", entry, bin_of(vcount[index])));
     if (stalls == 0) fail("the block manager never held off a count event");
     if (expect_block.size() != 0) fail($sformatf("%0d count events missing", expect_block.size()));
-    $display("tb_iol_block_vc: %0d events taken over %0d stalled cycles, count queue peak %0d of 16",
-             delivered, stalls, peak_level);
+    $display(
+        "tb_iol_block_vc: %0d events taken over %0d stalled cycles, count queue peak %0d of %0d",
+        delivered, stalls, peak_level, VC_DEPTH);
+
+    // One event a cycle straight into the block manager, in runs of random length
+    if (direct_total > 0) begin
+      automatic int segments = 0;
+      automatic int start_delivered = delivered;
+      automatic int start_stalls = stalls;
+      automatic int start_cycle = cycle;
+      peak_level = 0;
+      direct = 1'b1;
+      $display(
+          "tb_iol_block_vc: %0d events at one a cycle for block %0d, straight from the testbench",
+          direct_total, index);
+      for (int sent = 0; sent < direct_total; segments++) begin
+        automatic int run = $urandom_range(1, 64);
+        if (run > direct_total - sent) run = direct_total - sent;
+        direct_events = run;
+        sent += run;
+        check_table(index, $sformatf("after run %0d of %0d events", segments, run));
+        if (segments % 20 == 0)
+          $display(
+              "tb_iol_block_vc: cycle %0d, %0d of %0d events sent, count %0d",
+              cycle,
+              sent,
+              direct_total,
+              vcount[index]
+          );
+      end
+      direct = 1'b0;
+      if (peak_level != VC_DEPTH)
+        fail($sformatf(
+             "the count queue peaked at %0d, so one event a cycle never filled it", peak_level));
+      $display(
+          "tb_iol_block_vc: %0d events in %0d runs taken over %0d cycles, %0d stalled, count queue peak %0d of %0d",
+          delivered - start_delivered, segments, cycle - start_cycle, stalls - start_stalls,
+          peak_level, VC_DEPTH);
+    end
     if (errors == 0) $display("PASS tb_iol_block_vc");
     else $fatal(1, "FAIL tb_iol_block_vc: %0d errors", errors);
     $finish;
