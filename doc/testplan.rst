@@ -226,8 +226,19 @@ TESTS=top_miss_gc_full``, which adds ``+full``.
 
 ``write_amp`` keeps FRAME_HIGH at 64 and takes its readings once the dirty
 frames are down to it, so up to 64 frames of either phase can be counted in
-the other. In CI it fills 4,000 frames and rewrites 4,000, so GC does not run
-and the figure is near one. The acceptance run (``make test-long
+the other. It fails when GC_FRAMES did not move during the rewrites, because
+the counters must be compared while collection runs. Its shorter rows raise
+GC_LOW and GC_HIGH (``+gc_low``, ``+gc_high``) to start collection after a few
+blocks per die, and their figure is not the write amplification at the fill
+of the requirements. Because blocks that never held data keep the
+free pool at GC_HIGH until they are used up, collection starts only once
+about ``blocks - GC_LOW`` blocks of a die have been written. GC_HIGH must stay
+below what collection can reach, which is the blocks of a die less the drain
+reserve, the open host and GC blocks and the blocks of the filled span, or
+collection never ends and the bridge never goes quiet. ``top_write_amp``
+fills 4,000 frames and rewrites 16,000 with GC_LOW and GC_HIGH at 27 of 32
+blocks, and ``top_write_amp_small`` fills 800 frames and rewrites 2,000 with
+both at 11 of 16 blocks. The acceptance run (``make test-long
 TESTS=top_write_amp_full``) fills 90 % of ``LOGICAL_FRAMES`` (103,808 frames),
 which with the 12 % spare area of the test geometry is the fill of the
 requirements, and rewrites as many frames at random with GC at its reset
@@ -610,21 +621,34 @@ the bridge can answer them without taking a cache way.
 The collector tests of the long list have shorter versions on the small
 geometry of the wear tests (8 dies of 16 blocks of 8 pages, ``LOGICAL_FRAMES`` 4,352), where
 collection starts within thousands of cycles. Their rows carry the suffix
-``_small``. The victim blocks hold four rows of blocks (2,048 frames), or two
-rows (1,024 frames, ``+field_frames=1024``) in the CI rows of
-``dr16_dirty_victim``, ``dr17_resident_uncorr``, ``dr14_gc_reprogram``,
-``gc_retire`` and ``gc_write_race``, which still leaves two victim blocks on
-every die. The
-rows cut the traffic with plusargs: ``+ops`` for ``gc``, ``r2_2_merge_cas``
-and ``r2_6_gc_durable``, ``+writes`` for ``dr8_reserve``, and ``+span`` and
-``+rewrites`` for ``write_amp``. The checks are those of the long rows. CI
-runs ``gc_small``, ``dr16_dirty_victim_small``, ``dr17_resident_uncorr_small``,
-``dr17_partial_valid_short``, ``dr14_gc_reprogram_small``, ``gc_retire_small``
-and ``gc_write_race_small``, which take about one million cycles or less.
-``dr17_partial_valid_short`` writes a field of 384 frames instead of 768
-(``+field_frames``). The other shorter
-versions, ``gc_steady`` and the tests of DR-17 to DR-19 run in ``make
-test-long``, for the two-hour limit of CI on two cores.
+``_small``, and all of them run in CI. The tests that build a field of victim
+blocks write two block rows (1,024 frames, ``+field_frames=1024``) instead of
+four, which still leaves two victim blocks on every die, and
+``dr15_merge_seq_small`` dirties 256 of the kept frames instead of 512
+(``+merged``). The other rows cut the traffic with plusargs: ``+ops`` for
+``gc``, ``r2_2_merge_cas`` and ``r2_6_gc_durable``, ``+writes`` for
+``dr8_reserve``, and ``+span`` and ``+rewrites`` for ``write_amp``, whose row
+also sets GC_LOW and GC_HIGH (``+gc_low``, ``+gc_high``) so that GC runs
+during its rewrites. The checks are those of the long rows, and
+each log shows that its case was reached: the erases of blocks that held data,
+a die at the reserve, the failed programs, the uncorrectable sources or the
+merges programmed before the flush.
+
+``gc``, ``r2_2_merge_cas`` and ``r2_6_gc_durable`` need about 3,000
+operations on this geometry before any die falls below GC_LOW, so
+``r2_6_gc_durable_small`` takes 2,000 before its flush and 1,000 after it.
+Host writes run ahead of cleaning by up to FRAME_BUDGET frames (512 in these
+tests), and with GC_HIGH at 14 the blocks that never held data keep the free
+pool of a die at 13 or 14 until the die has filled two blocks. With 2,000
+operations, ``gc`` had programmed only about 110 page pairs by the end of its
+load (fewer than 14 per die), so no die fell below GC_LOW 13 and collection
+never started. ``gc`` fails when no block that held data was erased,
+``r2_2_merge_cas`` when none was by the end of its load and
+``r2_6_gc_durable`` when none was by the end of its overwrites.
+``write_amp`` fails when GC_FRAMES did not move. ``dr17_partial_valid_short``
+writes a field of 384 frames instead of 768 (``+field_frames``).
+``gc_steady`` and the tests of DR-17 to DR-19 run in ``make test-long``, for
+the two-hour limit of CI on two cores.
 
 ``gc_steady`` runs on a geometry of its own, 8 dies of 32 blocks of 4 pages
 (8,192 physical frames) with ``LOGICAL_FRAMES`` 7,208, which leaves the
@@ -898,8 +922,8 @@ Several CI rows are shortened versions of longer tests, with the same checks:
 * ``top_dr3_gc_pin`` waits for four erases of blocks that held data
   (``+erases=4``) instead of one on every die, and ``top_dr3_gc_pin_full``
   waits for all sixteen.
-* The collector rows on the small geometry write a field of two block rows
-  (``+field_frames=1024``), except ``top_gc_small``. The rows on the test
+* The collector rows on the small geometry that build a field of victim
+  blocks write two block rows (``+field_frames=1024``). The rows on the test
   geometry in ``make test-long`` keep the larger field.
 * ``top_reset_traffic`` runs two rounds (``+rounds=2``), the plain reset and
   the reset after a flush, and ``top_reset_traffic_full`` runs three.
@@ -1017,6 +1041,32 @@ Test                               Cycles      Run (s)    Result
 ``top_dr20_lookup_burst``          5,429,740   1,443      pass
 ``top_dr15_merge_seq_small``       3,849,303   1,065      pass, drain 13,749 cycles
 ================================== =========== ========== ==================================
+
+The collector rows that joined CI with this version, and the long rows run
+for it, were run with ``make test`` and ``make test-long`` (``TESTS`` set) on
+the committed RTL of this version, two at a time while the machine carried a
+load of about 15 to 20 on 8 cores. The CPU seconds are those of the run.
+
+====================================== =========== ======= =============================================
+Test                                   Cycles      CPU (s) Result, and how the log shows the case
+====================================== =========== ======= =============================================
+``top_gc_small`` (3,000 operations)    954,219     198     pass, 7 blocks that held data erased during
+                                                           the load
+``top_dr8_reserve_small``              934,277     171     pass, a die at the reserve, 23 blocks erased
+``top_gc_uncorr_small``                930,676     155     pass, 440 uncorrectable NAND reads, 4,032
+                                                           poisoned beats
+``top_gc_program_fail_small``          664,372     108     pass, 14 of 286 GC programs failed
+``top_r2_2_merge_cas_small``           1,828,216   327     pass, 9 blocks reclaimed during the load
+``top_r2_6_gc_durable_small``          1,868,820   293     pass, 24 blocks reclaimed by the end of the
+                                                           overwrites
+``top_dr15_merge_seq_small``           955,786     137     fails (known issue), 148 of 256 frames merged
+``top_write_amp_small``                749,200     125     pass, GC_FRAMES 703
+``top_gc_uncorr``                      3,557,016   656     pass, 16 blocks erased, 622 uncorrectable
+                                                           NAND reads
+``top_write_amp``                      4,520,165   827     pass, GC_FRAMES 2,270, HOST_FRAMES 14,842
+``top_dr15_merge_seq``                 7,077,581   1,155   pass, 240 of 512 frames merged, drain 13,561
+                                                           cycles
+====================================== =========== ======= =============================================
 
 Status
 ------

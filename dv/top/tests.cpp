@@ -996,11 +996,20 @@ void test_r2_1_partial_clean(Env& env) {
   t.verify("partial lines across a clean");
 }
 
+// Report what the collector did under the host load, and fail if it reclaimed nothing
+void gc_report(Env& env, const char* what) {
+  std::printf("cycle %llu: %s: GC_BLOCKS %u, GC_FRAMES %u, FREE_BLOCKS %u, erases of blocks that held data %llu\n",
+              (unsigned long long)env.now(), what, env.apb_read(kRegGcBlocks), env.apb_read(kRegGcFrames),
+              env.apb_read(kRegFreeBlocks), (unsigned long long)env.nand.reclaim_erases);
+  env.check(env.nand.reclaim_erases > 0, strf("GC never erased a reclaimed block (%s)", what));
+}
+
 void test_r2_2_merge_cas(Env& env) {
   Ctx t(env);
   gc_setup(env);
   gc_load(t, 2000, int(plusarg_number(env, "ops", 30000)), 0.1);
   t.idle();
+  gc_report(env, "after the host load");
   gc_rest(env);
   env.flush(50 * env.config.watchdog);
   env.reset();
@@ -1076,6 +1085,7 @@ void test_r2_6_gc_durable(Env& env) {
   t.idle();
   env.flush(50 * env.config.watchdog);
   gc_load(t, 2000, ops / 2, 0.0);
+  gc_report(env, "after the overwrites");
   env.run(t.rng().range(1000, 20000));
   env.reset();
   env.wait_port_open();

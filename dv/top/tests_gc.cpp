@@ -350,17 +350,28 @@ class SequenceCheck {
       }
       ++new_copies;
       uint64_t& top = epoch_highest_[info.lfn];
-      if (top && info.seq <= top)
-        failures().fail(strf("cycle %llu: LFN %u programmed anew under sequence %llu, its previous copy had %llu",
-                             (unsigned long long)now, info.lfn, (unsigned long long)info.seq,
-                             (unsigned long long)top));
+      if (top && info.seq <= top) {
+        uint32_t home = 0;
+        bool mapped = env_.shadow.lookup(info.lfn, &home);
+        failures().fail(strf("cycle %llu: LFN %u programmed anew under sequence %llu in d%d/b%d/p%d (issued at cycle "
+                             "%llu), its previous copy had %llu (%s, %s data), home now %s",
+                             (unsigned long long)now, info.lfn, (unsigned long long)info.seq, p.die, p.block, p.page,
+                             (unsigned long long)p.issued, (unsigned long long)top, where_[info.lfn].c_str(),
+                             newest_hash_[info.lfn] == p.hashes[f] ? "same" : "other",
+                             mapped ? strf("d%d/b%d/p%d", Pfa::die(home), Pfa::block(home), Pfa::page(home)).c_str()
+                                    : "unmapped"));
+      }
       if (floor_) {
         ++after_reset;
         if (info.seq <= floor_)
-          failures().fail(strf("cycle %llu: LFN %u programmed anew under sequence %llu, not above %llu from before "
-                               "the reset",
-                               (unsigned long long)now, info.lfn, (unsigned long long)info.seq,
+          failures().fail(strf("cycle %llu: LFN %u programmed anew under sequence %llu in d%d/b%d/p%d, not above %llu "
+                               "from before the reset",
+                               (unsigned long long)now, info.lfn, (unsigned long long)info.seq, p.die, p.block, p.page,
                                (unsigned long long)floor_));
+      }
+      if (info.seq >= top) {
+        where_[info.lfn] = strf("d%d/b%d/p%d at cycle %llu", p.die, p.block, p.page, (unsigned long long)now);
+        newest_hash_[info.lfn] = p.hashes[f];
       }
       top = std::max(top, info.seq);
       seen[p.hashes[f]] = info.seq;
@@ -373,6 +384,8 @@ class SequenceCheck {
   uint64_t floor_ = 0;
   std::unordered_map<uint32_t, uint64_t> epoch_highest_;
   std::unordered_map<uint32_t, std::unordered_map<uint64_t, uint64_t>> copies_;
+  std::unordered_map<uint32_t, std::string> where_;
+  std::unordered_map<uint32_t, uint64_t> newest_hash_;
 };
 
 // Shared scenarios -------------------------------------------------------------
@@ -621,8 +634,12 @@ void test_dr8_reserve(Env& env) {
     }
   }
   b.idle();
+  at_reserve |= (env.apb_read(kRegIrqStatus) & kIrqReserve) != 0;
   std::printf("dirty frames peaked at %u of 48, fewest free blocks %u with a reserve of %u per die\n", most_dirty,
               fewest_free, reserve);
+  std::printf("cycle %llu: a die was at the reserve: %s; %llu blocks erased since GC was enabled\n",
+              (unsigned long long)env.now(), at_reserve ? "yes" : "no",
+              (unsigned long long)(env.nand.reclaim_erases - mark));
   env.check(at_reserve, "IRQ_STATUS never showed a die at the reserve");
   env.check(env.nand.reclaim_erases > mark, "no block was reclaimed with the pool at the reserve");
   finish(b, "writes at the reserve with a full dirty budget");
@@ -672,7 +689,8 @@ void test_dr15_merge_seq(Env& env) {
   SequenceCheck seq(env, watch);
   bring_up(env);
   Field f = build_field(b, 42000);
-  std::vector<uint64_t> merged(f.keep.begin(), f.keep.begin() + 512);
+  size_t merge_count = std::min<size_t>(f.keep.size(), plusarg_number(env, "merged", 512));
+  std::vector<uint64_t> merged(f.keep.begin(), f.keep.begin() + merge_count);
 
   // Leave drain images of some kept frames, newer than their homes
   for (uint64_t lfn : merged) b.write_line(lfn, 3);
@@ -690,12 +708,20 @@ void test_dr15_merge_seq(Env& env) {
   gc_enable(env, false);
   b.verify("after the power cycle");
 
-  // Dirty one line of each, then let GC merge them
+  // Dirty one line of each, then let GC merge them. The frames stay below FRAME_HIGH, so a
+  // new copy programmed before the flush is a merge by the collector, not a cleaning.
   for (uint64_t lfn : merged) b.write_line(lfn, 40);
   b.idle();
   uint64_t mark = env.nand.reclaim_erases;
+  uint64_t copies_mark = seq.new_copies;
+  uint32_t gc_frames_mark = env.apb_read(kRegGcFrames);
   gc_start(env);
   wait_erases(env, mark, uint64_t(env.config.nand.dies), gc_wait(env), "GC to erase a block on every die");
+  uint64_t merges = seq.new_copies - copies_mark;
+  std::printf("cycle %llu: %llu of %zu partly dirty frames merged by GC before the flush, GC_FRAMES %u\n",
+              (unsigned long long)env.now(), (unsigned long long)merges, merged.size(),
+              env.apb_read(kRegGcFrames) - gc_frames_mark);
+  env.check(merges > 0, "GC merged none of the partly dirty frames");
   b.flush();
   std::printf("programmed copies: %llu with new data, %llu unchanged, %llu new since the reset\n",
               (unsigned long long)seq.new_copies, (unsigned long long)seq.relocations,
@@ -1145,6 +1171,12 @@ void test_write_amp(Env& env) {
   // Fill sequentially, then rewrite at random with GC at its reset settings,
   // scaled down where a die has too few blocks to reach GC_HIGH
   gc_settle(env);
+  if (!full && (plusarg_flag(env, "gc_low") || plusarg_flag(env, "gc_high"))) {
+    uint32_t blocks = uint32_t(env.config.nand.blocks);
+    set_gc(env, uint32_t(plusarg_number(env, "gc_low", std::min<uint32_t>(8, blocks / 4))),
+           uint32_t(plusarg_number(env, "gc_high", std::min<uint32_t>(16, blocks / 2))),
+           std::min<uint32_t>(4, blocks / 8));
+  }
   env.apb_write(kRegFrameHigh, kFieldFrameHigh);
   for (uint64_t lfn = 0; lfn < span; ++lfn) {
     b.room(32);
@@ -1182,6 +1214,7 @@ void test_write_amp(Env& env) {
               (unsigned long long)programmed, (unsigned long long)rewrites, port_wa);
   std::printf("GC_FRAMES %u, HOST_FRAMES %u (PSLVERR %d %d)\n", gc_frames, host_frames, gc_error, host_error);
   env.check(!gc_error && !host_error, "GC_FRAMES or HOST_FRAMES answer PSLVERR");
+  env.check(gc_frames > 0, "GC moved no frame during the rewrites, so the counters were compared without collection");
   if (host_frames)
     std::printf("write amplification from the counters: %.3f\n", double(gc_frames + host_frames) / double(host_frames));
   env.check(uint64_t(gc_frames) + host_frames == programmed,
