@@ -1046,6 +1046,9 @@ The collector rows that joined CI with this version, and the long rows run
 for it, were run with ``make test`` and ``make test-long`` (``TESTS`` set) on
 the committed RTL of this version, two at a time while the machine carried a
 load of about 15 to 20 on 8 cores. The CPU seconds are those of the run.
+``top_gc``, ``top_dr16_dirty_victim``, ``top_dr17_resident_uncorr``,
+``top_r2_2_merge_cas`` and ``top_r2_6_gc_durable`` were not run for this
+version, for machine time.
 
 ====================================== =========== ======= =============================================
 Test                                   Cycles      CPU (s) Result, and how the log shows the case
@@ -1066,6 +1069,13 @@ Test                                   Cycles      CPU (s) Result, and how the l
 ``top_write_amp``                      4,520,165   827     pass, GC_FRAMES 2,270, HOST_FRAMES 14,842
 ``top_dr15_merge_seq``                 7,077,581   1,155   pass, 240 of 512 frames merged, drain 13,561
                                                            cycles
+``top_gc_program_fail``                3,414,871   509     pass, 32 of 1,196 GC programs failed
+``top_dr8_reserve``                    4,315,692   625     pass, a die at the reserve, 19 blocks erased
+``top_dr14_gc_reprogram``              3,844,837   586     pass, 16 programs failed, 16 blocks erased
+``top_gc_retire``                      5,795,672   941     fails (known issue), the NAND ports idle after
+                                                           cycle 3,800,000
+``top_gc_write_race``                  3,487,352   629     pass, 1,626 host writes issued as GC read
+                                                           their frames
 ====================================== =========== ======= =============================================
 
 Status
