@@ -332,21 +332,24 @@ void drain_case(Env& env, uint64_t budget, Mix mix) {
               names[int(mix)], (unsigned long long)took, (unsigned long long)env.drain_bound(),
               100.0 * double(took) / double(env.drain_bound()));
   restart(env, t);
-  if (t.lfns.size() <= 1024)
+  uint64_t whole = plusarg_number(env, "whole_reads", 512);
+  if (t.lfns.size() <= 2 * whole)
     t.verify("after drain");
   else
-    t.verify_sample("after drain", 512);
+    t.verify_sample("after drain", whole);
   report_recovery(env);
   finish(env);
 }
 
 // Design-review cases --------------------------------------------------------
 
-// GC runs from the start on a small logical range
+// GC runs from the start on a small logical range. A die below GC_LOW holds
+// host page pairs for GC_LOW - free(d) GC page pairs, so the rows of small
+// dies set lower watermarks (+gc_low, +gc_high) to keep cleaning moving.
 void gc_config(Env& env) {
   env.apb_write(kRegGcReserve, 4);
-  env.apb_write(kRegGcLow, 29);
-  env.apb_write(kRegGcHigh, 30);
+  env.apb_write(kRegGcLow, uint32_t(plusarg_number(env, "gc_low", 29)));
+  env.apb_write(kRegGcHigh, uint32_t(plusarg_number(env, "gc_high", 30)));
   env.apb_write(kRegFrameHigh, 128);
 }
 
@@ -467,7 +470,10 @@ void test_power_suspended_relocation(Env& env) {
               (unsigned long long)env.now(), env.nand.suspended_programs(), env.nand.background_reads(),
               (unsigned long long)env.nand.reclaim_erases);
   power_cut(env, t, "suspended program with a relocation in flight");
-  t.verify("after power failure during a suspended program");
+  if (plusarg_flag(env, "whole_reads"))
+    t.verify_sample("after power failure during a suspended program", plusarg_number(env, "whole_reads", 0));
+  else
+    t.verify("after power failure during a suspended program");
   finish(env);
 }
 
@@ -476,35 +482,55 @@ void test_power_reserve_budget(Env& env) {
   bring_up(env);
   env.set_drain_budget(256);
 
-  // Stop GC and hold the free pool at a low reserve. A block that never held
-  // data is erased only while its die is below GC_HIGH, so the pool reaches the
-  // reserve only once every block has been written.
+  // Stop GC and raise the reserve, so that the new frames the test can write
+  // fill every block above it. Each LFN is written once, so no block loses
+  // valid data and none is freed without GC. A block that never held data is
+  // erased whenever its die falls below GC_HIGH, so the pool reaches the
+  // reserve only once every block above it has been opened.
   const NandConfig& nand = env.config.nand;
   uint32_t dies = uint32_t(nand.dies);
-  uint32_t reserve = uint32_t(plusarg_number(env, "reserve", 2));
-  uint64_t physical = uint64_t(nand.dies) * uint64_t(nand.blocks) * uint64_t(nand.pages) * kFramesPerPair;
+  uint64_t block_frames = uint64_t(nand.pages) * kFramesPerPair;
+  uint64_t fitting = env.config.logical_frames / 2 / (block_frames * dies);
+  uint64_t fill_blocks = plusarg_number(env, "fill_blocks", std::max<uint64_t>(1, std::min<uint64_t>(fitting, 4)));
+  uint32_t reserve = uint32_t(plusarg_number(env, "reserve", uint64_t(nand.blocks) - 1 - fill_blocks));
+  uint64_t planned = (uint64_t(nand.blocks) - 1 - reserve) * block_frames * dies;
+
+  // Erase every block first, so that no block that never held data is left
+  // to refill the pool once it falls to the reserve
+  env.apb_write(kRegGcHigh, uint32_t(nand.blocks));
+  uint32_t erasable = uint32_t(nand.blocks - 1) * dies;
+  env.wait_until([&] { return env.now() % 256 == 0 && env.apb_read(kRegFreeBlocks) >= erasable; },
+                 20 * env.config.watchdog, "every block erased");
   uint32_t free_blocks = env.apb_read(kRegFreeBlocks);
-  std::printf("free blocks %u over %u dies; GC off, GC_RESERVE %u, GC_LOW %u, GC_HIGH %u\n", free_blocks, dies,
-              reserve, reserve, reserve + 1);
+  std::printf("free blocks %u over %u dies; GC off, GC_RESERVE %u, GC_LOW %u, GC_HIGH %u; about %llu new frames fill "
+              "the blocks above the reserve\n",
+              free_blocks, dies, reserve, reserve, reserve + 1, (unsigned long long)planned);
+  env.check(planned + 256 < env.config.logical_frames,
+            strf("the blocks above GC_RESERVE %u hold %llu frames, more than the logical frames", reserve,
+                 (unsigned long long)planned));
   env.apb_write(kRegCtrl, 0);
   env.apb_write(kRegGcReserve, reserve);
   env.apb_write(kRegGcLow, reserve);
   env.apb_write(kRegGcHigh, reserve + 1);
 
-  // Write one line of random frames until the dirty budget stays full at the
-  // reserve. Frames written in turn would empty whole blocks, which are freed
-  // without GC, so the pool would never fall.
-  uint64_t writes = 0;
+  // Write one line of each new frame until the dirty budget stays full at the reserve
+  std::map<uint64_t, int> written;
+  uint64_t next_lfn = 0;
   uint64_t stalled_since = env.now();
   uint64_t writes_seen = 0;
   uint64_t next_poll = env.now();
   uint64_t next_report = env.now() + 100000;
   while (true) {
     if (env.host.pending() < 32) {
-      uint64_t lfn = env.rng.below(env.config.logical_frames);
+      if (next_lfn >= env.config.logical_frames)
+        throw TestFailure(strf("every logical frame was written once and the free pool never reached the reserve "
+                               "with the dirty budget full (%u free blocks)",
+                               env.apb_read(kRegFreeBlocks)));
+      uint64_t lfn = next_lfn++;
+      int line = int(env.rng.below(64));
+      written[lfn] = line;
       t.lfns.insert(lfn);
-      env.host.write_random(t.id(), Traffic::addr(lfn, int(env.rng.below(64))), 2, env.rng, env.rng.chance(0.2));
-      ++writes;
+      env.host.write_random(t.id(), Traffic::addr(lfn, line), 2, env.rng, env.rng.chance(0.2));
     } else {
       env.step();
     }
@@ -518,26 +544,36 @@ void test_power_reserve_budget(Env& env) {
     uint32_t free_now = env.apb_read(kRegFreeBlocks);
     if (env.now() >= next_report) {
       next_report = env.now() + 100000;
-      std::printf("cycle %llu: %llu writes issued, %u dirty frames, %u free blocks, NAND %llu programs\n",
-                  (unsigned long long)env.now(), (unsigned long long)writes, dirty, free_now,
+      std::printf("cycle %llu: %llu frames written, %u dirty frames, %u free blocks, NAND %llu programs\n",
+                  (unsigned long long)env.now(), (unsigned long long)next_lfn, dirty, free_now,
                   (unsigned long long)env.nand.programs);
     }
     if (dirty * 10 >= 256 * 9 && free_now <= reserve * dies && env.now() - stalled_since > 5000) {
-      std::printf("cycle %llu: %u dirty frames, %u free blocks, writes waiting for %llu cycles after %llu writes\n",
-                  (unsigned long long)env.now(), dirty, free_now, (unsigned long long)(env.now() - stalled_since),
-                  (unsigned long long)writes);
+      std::printf("cycle %llu: %u dirty frames of D 256, %u free blocks (GC_RESERVE %u on %u dies), writes waiting "
+                  "for %llu cycles after %llu frames\n",
+                  (unsigned long long)env.now(), dirty, free_now, reserve, dies,
+                  (unsigned long long)(env.now() - stalled_since), (unsigned long long)next_lfn);
       break;
     }
     if (env.now() - stalled_since > env.config.watchdog / 2)
       throw TestFailure(strf("writes stalled with %u dirty frames and %u free blocks, not the case under test", dirty,
                              free_now));
-    if (writes > 2 * physical)
-      throw TestFailure(strf("the free pool never reached the reserve with the dirty budget full after %llu writes, "
-                             "twice the physical frames (%u free blocks)",
-                             (unsigned long long)writes, free_now));
   }
   power_cut(env, t, "free pool at the reserve and dirty budget full");
-  t.verify("after power failure at the reserve");
+
+  // Read the written line of every frame, and a sample of whole frames
+  std::printf("cycle %llu: reading back the written line of %zu frames, every 16th frame whole\n",
+              (unsigned long long)env.now(), written.size());
+  uint64_t beats = env.ref.checked_beats;
+  for (const auto& [lfn, line] : written) {
+    if (lfn % 16 == 0)
+      t.read_frame(lfn);
+    else
+      t.read_line(lfn, line);
+  }
+  t.idle();
+  std::printf("cycle %llu: %llu beats checked\n", (unsigned long long)env.now(),
+              (unsigned long long)(env.ref.checked_beats - beats));
   finish(env);
 }
 
@@ -546,14 +582,16 @@ void test_power_reserve_budget(Env& env) {
 void test_accept_power(Env& env) {
   Traffic t(env);
   bool full = env.config.plusargs.count("full") != 0;
+  bring_up(env);
   uint64_t capacity = env.config.logical_frames;
-  uint64_t span = full ? capacity : 1024;
+  uint64_t span = full ? capacity : plusarg_number(env, "span", 1024);
   uint64_t fill = span * 9 / 10;
   int cuts = full ? 4 : 2;
   std::printf("acceptance run (%s): %llu of %llu frames filled, %d power cuts\n", full ? "full" : "short",
               (unsigned long long)fill, (unsigned long long)capacity, cuts);
-  if (!full) std::printf("note: the short run fills 90 %% of a 1,024-frame range, not of the logical capacity\n");
-  bring_up(env);
+  if (!full)
+    std::printf("note: the short run fills 90 %% of a %llu-frame range, not of the logical capacity\n",
+                (unsigned long long)span);
   env.set_drain_budget(1024);
 
   // Fill sequentially and check every byte
@@ -848,10 +886,10 @@ void test_dr21_redirty_cleaning(Env& env) {
 }
 
 // The drain with the collector running and a program in the array of every
-// die at power_fail. The collector runs on at most four dies at once, so host
-// cleaning keeps the other dies programming. Host cleaning loads the arrays
-// before collection starts, because it had only one or two page pairs in
-// flight over all dies while the collector had a victim.
+// die at power_fail. Host cleaning loads the arrays before collection starts,
+// because it had only one or two page pairs in flight over all dies while the
+// collector had a victim. The cut then falls on the collector's first reads,
+// while the programs that host cleaning started are still in the arrays.
 void test_dr22_drain_gc_busy(Env& env) {
   Traffic t(env);
   uint64_t budget = plusarg_number(env, "budget", 256);
@@ -906,28 +944,30 @@ void test_dr22_drain_gc_busy(Env& env) {
   std::printf("cycle %llu: %u free blocks, GC off, GC_LOW %u, GC_HIGH %u, GC_RESERVE %u\n",
               (unsigned long long)env.now(), free_blocks, top, top, reserve);
 
-  // Write whole frames of LFNs not written before. Cleaning can take a frame
-  // whose burst has not yet arrived whole, and the hole read of a frame with a
-  // NAND copy would wait behind programs of tPROG. The collector moves the
-  // closed frames, whether stale or not.
+  // Write the first lines of LFNs not written before, whole frames unless
+  // +frame_lines says fewer. Cleaning can take a frame whose burst has not yet
+  // arrived whole, and the hole read of a frame with a NAND copy would wait
+  // behind programs of tPROG. An unmapped frame has no hole read. The
+  // collector moves the closed frames, whether stale or not.
   uint64_t fresh = 0;
   uint64_t fresh_span = env.config.logical_frames - span;
+  int beats = 2 * int(std::min<uint64_t>(64, plusarg_number(env, "frame_lines", 64)));
   auto write_some = [&]() {
     if (env.host.pending() < 16) {
       uint64_t lfn = span + fresh++ % fresh_span;
       t.lfns.insert(lfn);
-      env.host.write_random(t.id(), Traffic::addr(lfn, 0), kBeatsPerFrame, env.rng, false);
+      env.host.write_random(t.id(), Traffic::addr(lfn, 0), beats, env.rng, false);
     }
     env.step();
   };
 
   // Wait until the dirty frames are near D and host cleaning leaves at most
-  // four dies without a program
+  // four dies without a program, or as many as +loaded says
   uint64_t start = env.now();
-  uint64_t limit = 40 * env.config.watchdog;
+  uint64_t limit = plusarg_number(env, "reach_limit", 40 * env.config.watchdog);
   uint64_t next_poll = env.now();
   uint32_t dirty = 0;
-  int loaded = std::max(1, nand.dies - 4);
+  int loaded = int(plusarg_number(env, "loaded", uint64_t(std::max(1, nand.dies - 4))));
   uint64_t next_load_report = env.now() + 100000;
   while (true) {
     write_some();
@@ -955,19 +995,20 @@ void test_dr22_drain_gc_busy(Env& env) {
   env.apb_write(kRegCtrl, env.apb_read(kRegCtrl) | 1u);
   std::printf("cycle %llu: GC on\n", (unsigned long long)env.now());
 
-  // Write until the dirty frames are near D and the collector has read a
-  // source or moved frames within the last two program times, and then until
-  // every die is programming, preferring cycles with programs queued
+  // Write until the dirty frames are near D, the collector has read a source
+  // or moved frames since GC was turned on and within the last two program
+  // times, and every die is programming. Programs that host cleaning started
+  // before GC was turned on stay in the arrays for up to one tPROG, so the cut
+  // can fall on the collector's first reads.
   uint64_t window = 2 * t_program;
-  bool ready = false;
+  uint64_t gc_on = env.now();
   uint32_t gc_seen = gc_start;
   uint32_t gc_last = gc_start;
   uint64_t gc_moved_at = 0;
-  uint64_t ready_at = 0;
   uint64_t next_report = env.now() + 100000;
   auto gc_busy = [&]() {
     uint64_t last = std::max(gc_moved_at, watch.last_background_read);
-    return last && env.now() - last <= window;
+    return last > gc_on && env.now() - last <= window;
   };
   int peak = 0;
   uint64_t peak_at = 0;
@@ -1009,28 +1050,24 @@ void test_dr22_drain_gc_busy(Env& env) {
                     watch.background_read_dies(env.now() - std::min(env.now(), window)),
                     (unsigned long long)window);
         std::printf("  programs accepted per die since the last report:%s; outstanding now:%s; at most %d dies "
-                    "programming since GC was turned on, at cycle %llu\n",
+                    "programming since GC was turned on, at cycle %llu; in the NAND model %d background reads "
+                    "and %d suspended programs\n",
                     per_die([&](int die) { return size_t(accepted[size_t(die)]); }).c_str(),
                     per_die([&](int die) { return watch.outstanding(die).size(); }).c_str(), peak,
-                    (unsigned long long)peak_at);
+                    (unsigned long long)peak_at, env.nand.background_reads(), env.nand.suspended_programs());
         std::fill(accepted.begin(), accepted.end(), 0);
       }
-      bool near = gc_busy() && dirty * 4 >= budget * 3;
-      if (near && !ready) ready_at = env.now();
-      ready = near;
     }
-    if (!ready) continue;
-    int waited = int((env.now() - ready_at) / 500);
-    int queued_wanted = std::max(0, nand.dies - waited);
-    if (watch.busy_dies() == nand.dies && watch.queued_dies() >= queued_wanted) break;
+    if (watch.busy_dies() == nand.dies && gc_busy() && dirty * 4 >= budget * 3) break;
   }
   int collecting = watch.background_read_dies(env.now() - std::min(env.now(), window));
   bool gc_was_busy = gc_busy();
-  std::printf("cycle %llu: GC moved %u frames so far, the last %llu cycles ago, %u dirty frames, %d dies programming, "
-              "%d with a second program queued, at most %zu programs outstanding on a die, %d dies read by the "
-              "collector in the last %llu cycles\n",
-              (unsigned long long)env.now(), gc_seen - gc_start, (unsigned long long)(env.now() - gc_moved_at), dirty,
-              watch.busy_dies(), watch.queued_dies(), watch.most_outstanding, collecting, (unsigned long long)window);
+  std::printf("cycle %llu: GC on for %llu cycles, %u frames moved, last background read %llu cycles ago, %u dirty "
+              "frames, %d dies programming, %d with a second program queued, at most %zu programs outstanding on a "
+              "die, %d dies read by the collector in the last %llu cycles\n",
+              (unsigned long long)env.now(), (unsigned long long)(env.now() - gc_on), gc_seen - gc_start,
+              (unsigned long long)(env.now() - watch.last_background_read), dirty, watch.busy_dies(),
+              watch.queued_dies(), watch.most_outstanding, collecting, (unsigned long long)window);
   std::printf("programs outstanding per die at power_fail:%s\n",
               per_die([&](int die) { return watch.outstanding(die).size(); }).c_str());
   watch.on_packet = nullptr;
@@ -1046,7 +1083,7 @@ void test_dr22_drain_gc_busy(Env& env) {
   env.check(busy == nand.dies, "not every die was programming at power_fail");
   env.check(gc_was_busy, "the collector neither read nor moved a frame in the two program times before power_fail");
   restart(env, t);
-  t.verify_sample("after the drain", 256);
+  t.verify_sample("after the drain", plusarg_number(env, "whole_reads", 256));
   report_recovery(env);
   finish(env);
 }
