@@ -344,10 +344,11 @@ power_fail_after_reset power_fail 0 to 40 cycles after ``rst_n`` rises, after a 
 power_suspended\_      power fails while a program is suspended and a background  Power failure,      suspended program at drain
 relocation             read is in flight after GC has reclaimed a block           NAND channel
                                                                                   contract
-power_reserve_budget   GC off, GC_RESERVE and GC_LOW 2, GC_HIGH 3, and one line   Power failure,      drain at the GC reserve
-                       of random logical frames written until the free pool       Dirty budgets
-                       is at the reserve and writes stall with the dirty budget
-                       full, then the power fails
+power_reserve_budget   every block erased, then GC off, GC_LOW at GC_RESERVE,     Power failure,      drain at the GC reserve
+                       GC_HIGH one above, and one line of each logical frame in   Dirty budgets
+                       turn, each written once, until the free pool is at the
+                       reserve and writes stall with the dirty budget full,
+                       then the power fails and every written line is read back
 dr21_redirty_cleaning  four rounds: eight lines of 192 frames dirtied with        Power failure,      redirty of a frame whose page
                        cleaning held off, then FRAME_HIGH 8, a write to each      Where requests      pair is programming at power
                        frame whose page pair reaches the NAND port and to         meet, Faults        failure, kept page pair that
@@ -356,14 +357,15 @@ dr21_redirty_cleaning  four rounds: eight lines of 192 frames dirtied with      
                        the data page pairs queued or started during the drain
                        fail. Every frame is read back after each recovery
 dr22_drain_gc_busy     with GC off, one line of each frame of a block row and an  Power failure,      drain with every die
-                       eighth and a flush, then whole-frame writes of new frames  Dirty budgets,      programming and GC moving
-                       with FRAME_HIGH at ``D`` / 8 until twelve of 16 dies are   Garbage collection  frames
-                       programming, then GC on with GC_LOW and GC_HIGH at the
-                       blocks of a die, until the collector has read or moved
-                       frames within two tPROG, the dirty frames reach three
-                       quarters of ``D`` and every die has a program in its
-                       array. The drain must meet its bound at ``D`` 256 or
-                       4,096 (``+budget``), and frames are read back
+                       eighth and a flush, then writes of new frames with         Dirty budgets,      programming and GC moving
+                       FRAME_HIGH at ``D`` / 8 until twelve of 16 dies are        Garbage collection  frames
+                       programming (``+loaded``), then GC on with GC_LOW and
+                       GC_HIGH at the blocks of a die, until the collector has
+                       read or moved frames since GC was turned on and within
+                       two tPROG, the dirty frames reach three quarters of
+                       ``D`` and every die has a program in its array. The
+                       drain must meet its bound at ``D`` 256 or 4,096
+                       (``+budget``), and frames are read back
 block_table_reset      one program failure on die 1, then overwrites with GC      Static wear         erase counts and a retired
                        until die 1 has opened 8 blocks. BLOCK_INFO of every       leveling, Faults,   block across a reset
                        block is read at rest before and after a reset that        Reset
@@ -396,55 +398,96 @@ program. Erase counts that survive a reset need the block table in the
 checkpoint (see the known issues).
 
 Collection takes one victim per die on at most four dies at once, so
-``dr22_drain_gc_busy`` cannot have it on every die. Host cleaning keeps the
-other dies programming. In the runs of this version, host cleaning had only
-one or two page pairs in flight over all dies while the collector had a
-victim, also with CTRL bit 0 clear, and ten to twelve once the collector was
-idle (see the known issues). The test therefore loads the arrays with host
-cleaning first, with GC off and FRAME_HIGH at an eighth of ``D``, and turns GC
-on once twelve dies are programming, so that the collector can take the dies
-that host cleaning leaves idle. Among the cycles in which
-every die has a program in its array, the test prefers one in which many dies
-also hold a second program behind it. At ``power_fail`` it prints the dies
-programming, the dies with a second program, the programs outstanding on each
-die and the dies that the collector read in the last two tPROG. On this
-design at most 13 dies were programming once GC was on, so the case is not
-reached (see the known issues).
+``dr22_drain_gc_busy`` cannot have it on every die, and host cleaning must keep
+the other dies programming. The page writer gives the host stream at most 12
+of its 16 page-pair descriptors (Iolite-FTL microarchitecture, section
+"Evictor and page writer"), so on 16 dies host cleaning alone programs at most
+12 dies at once, and the collector must hold the other four arrays at the same
+moment. In the runs of this version host cleaning had only one or two page
+pairs in flight over all dies while the collector had a victim, also with
+CTRL bit 0 clear, and the collector itself started only a few page pairs per
+100,000 cycles (see the known issues). The test therefore loads the arrays
+with host cleaning first, with GC off and FRAME_HIGH at an eighth of ``D``,
+turns GC on, and cuts power in the first cycle in which the collector has
+read a source since then, the dirty frames are at three quarters of ``D`` and
+every die still has a program in its array. The programs that host cleaning
+started before the collector's first reads are then still running. At
+``power_fail`` it prints the dies programming, the programs outstanding on
+each die and the dies that the collector read in the last two tPROG.
 
-Every power test of ``make test-long`` has a shorter version. Only
-``drain_uneven_1024_fast`` and ``power_fail_in_recovery_once`` run in CI,
-because CI must end within two hours on two cores and the other versions take
-one to three million cycles each; the others are rows of ``make test-long``
-next to their full versions. The rows ending in ``_small`` run on the small geometry of the wear tests, where
-GC, the reserve and recovery come within minutes. The rows ending in ``_fast``
-run the drain tests above ``D`` 1,024 at the fast timings on the 512-set
-build. ``power_fail_in_recovery_small`` runs two rounds (``+rounds=2``), one
-power failure and one reset inside a recovery. ``power_fail_in_recovery_once``
-runs only the first, the power failure inside a recovery, which reaches the
-cover point ``iol_power_chk.c_stop_before_open``. The coverage step merges only
-the tests that pass, and the second round fails the drain bound on this design
+The page writer sent one page pair every 3,500 cycles or so in the runs of
+this version, so at a tPROG of 12,000 only a few arrays were busy at a time.
+Once the blocks are closed, the ``dr22_drain_gc_busy`` rows therefore set tPROG
+alone to a longer value (``+t_program``), set LINE_BUDGET to ``Lmax(D)`` of
+that tPROG and hold the drain to the bound at that tPROG. The rows ending in
+``_full`` of ``make test-long`` run every NAND timing at the CI set.
+``dr22_drain_gc_busy_256_dies8`` in CI runs the case on 8 dies of 16 blocks of
+8 pages with tPROG 40,000, where host cleaning alone can program every die.
+Its frames carry eight dirty lines each (``+frame_lines=8``), so the image of
+``D`` 256 fills 37 image frames, about five page pairs, and fits the bound on
+8 dies, which could not program 256 whole frames within it. In ``make test
+TESTS=top_dr22_drain_gc_busy_256_dies8`` the power failed 53,165 cycles after
+GC was turned on, 537 cycles after a background read of the collector, with a
+program in every array, and the drain took 67,006 cycles against the bound of
+165,000. The rows on 16 dies (the test geometry, and 16 dies of 16 blocks of
+8 pages for ``dr22_drain_gc_busy_256_small``) use tPROG 60,000 and do not
+reach the case (see the known issues).
+
+Every power test of ``make test-long`` has a shorter version in CI, so that
+each power-failure case is reached on every run. The rows ending in
+``_small``, ``_short``, ``_once`` and ``_dies8`` run on 8 dies of 16 blocks of
+8 pages (``LOGICAL_FRAMES`` 4,352), where GC, the reserve and recovery come
+within minutes. The drain rows ending in ``_fast``, and
+``drain_sparse_4096_short``, run at the fast timings on the 512-set build.
+The log of each row shows that its case was reached.
+
+========================== ================================== ==========================================
+Test of ``make test-long`` CI row                             Reduced to, and shown in the log
+========================== ================================== ==========================================
+power_suspended_relocation power_suspended_relocation_short   300 frames, GC_LOW 14 and GC_HIGH 15; the
+                                                              programs suspended, background reads in
+                                                              flight and blocks reclaimed at
+                                                              ``power_fail``
+accept_power               accept_power_short                 90 % of 384 frames; drain cycles against
+                                                              the bound at each of two cuts
+r2_3_no_stale_copy         r2_3_no_stale_copy_small           1,000 operations; drain cycles against the
+                                                              bound
+dr15_image_vs_merge        dr15_image_vs_merge_small          800 frames; frames relocated by GC while F
+                                                              was partly dirty
+dr13_journal_gate          dr13_journal_gate_small            600 frames; reclaimed erases
+drain_sparse_4096          drain_sparse_4096_short            fast timings, 64 whole frames read back;
+                                                              dirty frames and lines, drain cycles
+                                                              against the bound
+drain_uneven_1024          drain_uneven_1024_fast             fast timings; as above
+drain_uneven_2048          drain_uneven_2048_fast             fast timings; as above
+power_reserve_budget       power_reserve_budget_small         GC_RESERVE 13 (``+fill_blocks=2``); dirty
+                                                              frames and free blocks when the writes
+                                                              stall
+power_fail_in_recovery     power_fail_in_recovery_once        one round, the power failure inside a
+                                                              recovery
+dr22_drain_gc_busy         dr22_drain_gc_busy_256_dies8       8 dies, tPROG 40,000, eight lines a frame;
+                                                              dies programming and collector reads at
+                                                              ``power_fail``
+========================== ================================== ==========================================
+
+``power_fail_in_recovery_small`` runs two rounds (``+rounds=2``), one power
+failure and one reset inside a recovery. ``power_fail_in_recovery_once`` runs
+only the first, the power failure inside a recovery, which reaches the cover
+point ``iol_power_chk.c_stop_before_open``. The coverage step merges only the
+tests that pass, and the second round fails the drain bound on this design
 (see the known issues).
 
-In the runs of this version the page writer sent one page pair every 3,500
-cycles or so while GC ran, so even at a tPROG of 12,000 only two to four arrays
-were busy at a time. Once the blocks are closed, the ``dr22_drain_gc_busy``
-rows of CI therefore set tPROG alone to 60,000 cycles (``+t_program``), set
-LINE_BUDGET to ``Lmax(D)`` of that tPROG, and hold the drain to the bound at
-that tPROG. They run on the 16 dies of the test geometry, because the bound
-counts 128 frames, 8 on each of 16 dies, per tPROG, which 8 dies cannot program
-once tPROG is long. The rows ending in ``_full`` of ``make test-long`` run
-every NAND timing at the CI set. ``dr22_drain_gc_busy_256_small`` runs the
-same case on 16 dies of 16 blocks of 8 pages (``LOGICAL_FRAMES`` 8,704), where
-a block row holds 1,024 frames.
-
-``power_reserve_budget`` reaches the reserve only once every block has held
-data, because a block that never held data is erased whenever its die falls
-below GC_HIGH. On the test geometry that takes more than 100,000 writes (by
-arithmetic, 512 blocks of 256 frames), so the earlier version, which stopped
-after 40,000, never reached its drain. The test now writes one line of random
-logical frames, up to twice the physical frames, and ``make test-long`` also
-runs it on 8 dies of 16 blocks of 8 pages. Frames written in turn would leave
-whole blocks without valid data, and such blocks are freed without GC.
+``power_reserve_budget`` first raises GC_HIGH to the blocks of a die and waits
+until every block is erased, because a block that never held data is erased
+whenever its die falls below GC_HIGH and would refill the pool. It then sets
+GC_RESERVE so that the blocks above it hold ``+fill_blocks`` blocks of each die
+(4 by default, and never more than half the logical frames), and writes one
+line of each logical frame in turn. Every frame is written once, so no block
+loses valid data and none is freed without GC. Random frames, as an earlier
+version wrote, reach the reserve only after more than 100,000 writes on the
+test geometry. On the test geometry the reserve is then 27 blocks and 16,384
+frames fill the blocks above it. The CI row runs 8 dies of 16 blocks of 8
+pages with ``+fill_blocks=2``, a reserve of 13 blocks.
 
 In CI, ``accept_power`` fills 90 % of a 1,024-frame range and cuts power
 twice, which does not meet the acceptance fill. The acceptance run fills 90 %
