@@ -450,8 +450,10 @@ power_suspended_relocation power_suspended_relocation_short   300 frames, GC_LOW
                                                               ``power_fail``
 accept_power               accept_power_short                 90 % of 384 frames; drain cycles against
                                                               the bound at each of two cuts
-r2_3_no_stale_copy         r2_3_no_stale_copy_small           1,000 operations; drain cycles against the
-                                                              bound
+r2_3_no_stale_copy         r2_3_no_stale_copy_small           3,000 operations; GC_BLOCKS and GC_FRAMES
+                                                              at ``power_fail``, which must show a
+                                                              relocated frame, drain cycles against
+                                                              the bound
 dr15_image_vs_merge        dr15_image_vs_merge_small          800 frames; frames relocated by GC while F
                                                               was partly dirty
 dr13_journal_gate          dr13_journal_gate_small            600 frames; reclaimed erases

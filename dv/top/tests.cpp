@@ -1014,6 +1014,12 @@ void test_r2_3_no_stale_copy(Env& env) {
   env.set_drain_budget(512);
   env.apb_write(kRegFrameHigh, 128);
   gc_load(t, 2000, int(plusarg_number(env, "ops", 20000)), 0.1);
+  uint32_t gc_blocks = env.apb_read(kRegGcBlocks);
+  uint32_t gc_frames = env.apb_read(kRegGcFrames);
+  uint32_t dirty = env.apb_read(kRegDirtyFrames);
+  std::printf("cycle %llu: power_fail with GC_BLOCKS %u, GC_FRAMES %u, %u dirty frames\n", (unsigned long long)env.now(),
+              gc_blocks, gc_frames, dirty);
+  env.check(gc_frames > 0, "GC had relocated no frame when the power failed, so no stale copy can exist");
   power_cycle(env, drain_bound(env, 512));
   t.verify("after drain under GC");
   env.reset();
