@@ -456,7 +456,7 @@ r2_3_no_stale_copy         r2_3_no_stale_copy_small           3,000 operations; 
                                                               the bound
 dr15_image_vs_merge        dr15_image_vs_merge_small          800 frames; frames relocated by GC while F
                                                               was partly dirty
-dr13_journal_gate          dr13_journal_gate_small            600 frames; reclaimed erases
+dr13_journal_gate          dr13_journal_gate_small            300 frames; reclaimed erases
 drain_sparse_4096          drain_sparse_4096_short            fast timings, 64 whole frames read back;
                                                               dirty frames and lines, drain cycles
                                                               against the bound
