@@ -434,12 +434,13 @@ program in every array, and the drain took 67,006 cycles against the bound of
 reach the case (see the known issues).
 
 Every power test of ``make test-long`` has a shorter version in CI, so that
-each power-failure case is reached on every run. The rows ending in
+every power-failure case runs in CI. The rows ending in
 ``_small``, ``_short``, ``_once`` and ``_dies8`` run on 8 dies of 16 blocks of
 8 pages (``LOGICAL_FRAMES`` 4,352), where GC, the reserve and recovery come
 within minutes. The drain rows ending in ``_fast``, and
 ``drain_sparse_4096_short``, run at the fast timings on the 512-set build.
-The log of each row shows that its case was reached.
+The log of each row shows that its case was reached, unless the known issues
+say that the row stops before it.
 
 ========================== ================================== ==========================================
 Test of ``make test-long`` CI row                             Reduced to, and shown in the log
@@ -491,8 +492,9 @@ test geometry. On the test geometry the reserve is then 27 blocks and 16,384
 frames fill the blocks above it. The CI row runs 8 dies of 16 blocks of 8
 pages with ``+fill_blocks=2``, a reserve of 13 blocks.
 
-In CI, ``accept_power`` fills 90 % of a 1,024-frame range and cuts power
-twice, which does not meet the acceptance fill. The acceptance run fills 90 %
+In CI, ``accept_power_short`` fills 90 % of a 384-frame range (``+span``) and
+cuts power twice, which does not meet the acceptance fill. Without ``+span``
+the short run fills 90 % of a 1,024-frame range. The acceptance run fills 90 %
 of ``LOGICAL_FRAMES`` (103,808 frames) and cuts power four times when you add
 ``+full``, and it runs outside CI in ``make test-long``.
 
