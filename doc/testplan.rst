@@ -488,9 +488,12 @@ GC_RESERVE so that the blocks above it hold ``+fill_blocks`` blocks of each die
 line of each logical frame in turn. Every frame is written once, so no block
 loses valid data and none is freed without GC. Random frames, as an earlier
 version wrote, reach the reserve only after more than 100,000 writes on the
-test geometry. On the test geometry the reserve is then 27 blocks and 16,384
-frames fill the blocks above it. The CI row runs 8 dies of 16 blocks of 8
-pages with ``+fill_blocks=2``, a reserve of 13 blocks.
+test geometry. The row of ``make test-long`` runs the test geometry with
+``+fill_blocks=3``, a reserve of 28 blocks and 12,288 frames above it. At the
+default of 4 blocks the recovery after the drain scans some 2,050 page pairs
+and needs more than the 2,000,000 cycles that the testbench waits for the host
+port. The CI row runs 8 dies of 16 blocks of 8 pages with ``+fill_blocks=2``,
+a reserve of 13 blocks.
 
 In CI, ``accept_power_short`` fills 90 % of a 384-frame range (``+span``) and
 cuts power twice, which does not meet the acceptance fill. Without ``+span``
