@@ -171,7 +171,7 @@ die, programs at power failure) added DR-18 to DR-22.
      - The GC never drops a fully dirty frame. Its old copy keeps its valid count,
        so the victim cannot be erased, until the evictor has cleaned the frame, and
        that cleaning may use the GC reserve.
-     - ``make model`` (host_line, case c); ``top_r2_6_gc_durable`` in ``make test-long``, not run on the final RTL
+     - ``make model`` (host_line, case c); ``top_r2_6_gc_durable_small`` in ``make test`` (24 blocks reclaimed by the end of the overwrites); ``top_r2_6_gc_durable`` in ``make test-long`` not run on the final RTL
    * - DR-13
      - GC relocates every valid frame of a victim, every CAS succeeds, both
        counts reach zero and the victim is erased while the mapping updates are
@@ -181,7 +181,7 @@ die, programs at power failure) added DR-18 to DR-22.
      - A block whose counts reach zero is erased only once the mapping updates
        that emptied it are durable in NAND. Recovery also scans the blocks
        opened after the last durable mapping state.
-     - ``top_dr13_journal_gate_small`` in ``make test`` passes (three resets behind erases of reclaimed blocks, 1,835,335 cycles); ``top_dr13_journal_gate`` on the larger geometry was not run on the final RTL. The journal is not written to NAND yet; recovery instead rebuilds the mapping from the spare beats of every used block, so a mapping can only point at a page that exists
+     - ``top_dr13_journal_gate_small`` in ``make test`` passes (resets 270, 162 and 47 cycles behind erases of reclaimed blocks, 34 reclaimed erases, 1,074,736 cycles); ``top_dr13_journal_gate`` on the larger geometry was not run on the final RTL. The journal is not written to NAND yet; recovery instead rebuilds the mapping from the spare beats of every used block, so a mapping can only point at a page that exists
    * - DR-14
      - GC copies a clean frame from the cache and unpins the way when the copy
        is read. A miss replaces the way, the program fails, and the reissue
@@ -200,7 +200,7 @@ die, programs at power failure) added DR-18 to DR-22.
      - A merge carries new data and takes a fresh sequence number, and it checks
        the mapping again after setting CLEANING, so its CAS cannot lose to a
        cleaning. Only a pure relocation keeps its source's number.
-     - ``top_dr15_merge_seq`` and ``top_dr15_image_vs_merge`` in ``make test-long``, not run on the final RTL
+     - ``top_dr15_merge_seq`` (240 of 512 frames merged, drain 13,561 cycles) and ``top_dr15_image_vs_merge`` (GC moved 546 frames, drain 3,816 cycles against 12,200) pass in ``make test-long`` on the RTL before the merges of the final version. In ``make test``, ``top_dr15_image_vs_merge_small`` and ``top_dr15_merge_seq_small`` are rows of the known issues (see there)
    * - DR-16
      - At the GC reserve with the dirty budget full, each victim holds a fully
        dirty resident frame that GC leaves to the evictor, whose jobs use the
@@ -210,7 +210,7 @@ die, programs at power failure) added DR-18 to DR-22.
      - GC cleans a fully dirty frame itself on the GC stream (CLEANING set,
        fresh sequence number, CAS on the victim address after a second check),
        so the GC reserve serves it. The old NAND copy is still not read.
-     - ``make model`` (host_line: the GC cleans the frame); ``top_dr16_dirty_victim`` in ``make test-long`` passed on the RTL before the latest collector changes (three rounds at the reserve, 17 blocks reclaimed, 2,592 frames read back in 3,533,959 cycles) and was not run on this RTL
+     - ``make model`` (host_line: the GC cleans the frame); ``top_dr16_dirty_victim_small`` in ``make test``; ``top_dr16_dirty_victim`` in ``make test-long`` passed on an earlier RTL (three rounds at the reserve, 17 blocks reclaimed, 2,592 frames read back in 3,533,959 cycles) and was not run on the final RTL
    * - DR-17
      - A resident frame has clean valid lines and one dirty line, and its NAND
        source is uncorrectable at every level. The merge poisons every beat but
@@ -221,7 +221,7 @@ die, programs at power failure) added DR-18 to DR-22.
        frame is pinned whatever its valid mask, a partly dirty one is merged under
        CLEANING, and a frame with a fill pending is probed again once the fill has
        closed.
-     - ``gc_seed1``, ``gc_disturb`` and ``gc_small`` (partly valid clean frames copied over their valid lines, frames with a fill pending merged once it closed); ``dir_sets4_seed1`` (pins of partly valid ways); ``top_dr17_resident_uncorr`` in ``make test-long`` (not run on this RTL)
+     - ``gc_seed1``, ``gc_disturb`` and ``gc_small`` (partly valid clean frames copied over their valid lines, frames with a fill pending merged once it closed); ``dir_sets4_seed1`` (pins of partly valid ways); ``top_dr17_resident_uncorr_small`` and ``top_dr17_partial_valid_short`` in ``make test``; ``top_dr17_resident_uncorr`` in ``make test-long`` was not run on the final RTL
    * - DR-18
      - The evictor cleans F (mapped at P0) to P1. The update of F to P1 waits
        behind miss-handler lookups at the mapping while the page writer clears
@@ -297,4 +297,4 @@ die, programs at power failure) added DR-18 to DR-22.
        at ``pwr_stop`` every page pair whose command has not reached the
        scheduler is released. ``top_drain_256`` (``make test``) drains in
        47,309 cycles against 53,000 with both changes.
-     - ``top_dr22_drain_gc_busy`` does not reach its case (known issue)
+     - ``top_dr22_drain_gc_busy_256_dies8`` (``make test``, 8 dies, tPROG 40,000) cuts power with all 8 dies programming, a collector read 537 cycles before the cut and D frames dirty, and drains in 67,006 cycles against 165,000. No GC page pair was in an array at the cut, so the case is reached only in part. On 16 dies it is not reached (known issue), because the host stream has at most 12 of the page writer's 16 page-pair descriptors and host cleaning slows while the collector holds a victim
