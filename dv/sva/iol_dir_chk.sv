@@ -46,8 +46,15 @@ module iol_dir_chk #(
     input logic dir_dwr_valid,
     input logic dir_evc_demand_valid,
     input logic s2_valid_q,
-    input logic [15:0] match_s2
+    input logic [15:0] match_s2,
+    input logic [28:0] s2_lfn_q,
+    input logic report_s2,
+    input logic [28:0] rsp_lfn_s2,
+    input logic [134+29-$clog2(NUM_SETS):0] word_new_s2
 );
+
+  localparam int SET_BITS = $clog2(NUM_SETS);
+  localparam int TAG_LSB = 134;
 
   localparam logic [2:0] DRSP_HIT = 3'd0;
   localparam logic [2:0] DRSP_MISS = 3'd1;
@@ -125,6 +132,12 @@ module iol_dir_chk #(
   // A frame sits in at most one way of its set
   a_one_match :
   assert property (@(posedge clk) disable iff (!rst_n) s2_valid_q |-> $onehot0(match_s2));
+
+  // A response names the frame of the word it reports, else the frame it was given
+  a_rsp_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid_q |-> rsp_lfn_s2 == (report_s2 ?
+      {word_new_s2[TAG_LSB+:29-SET_BITS], s2_lfn_q[SET_BITS-1:0]} : s2_lfn_q));
 
   // Requests hold until taken
   a_hst_held :

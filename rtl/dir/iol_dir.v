@@ -352,6 +352,7 @@ module iol_dir (
   // Decision
   wire [            DRSP_W-1:0] rsp_code_s2;
   wire                          report_s2;
+  wire [             LFN_W-1:0] rsp_lfn_s2;
   wire                          way_we_s2;
   wire [             WAY_W-1:0] way_s2;
   wire [            WORD_W-1:0] word_new_s2;
@@ -651,6 +652,7 @@ module iol_dir (
       .frames_full     (frames_full),
       .rsp_code_s2     (rsp_code_s2),
       .report_s2       (report_s2),
+      .rsp_lfn_s2      (rsp_lfn_s2),
       .way_we_s2       (way_we_s2),
       .way_s2          (way_s2),
       .word_new_s2     (word_new_s2),
@@ -730,7 +732,7 @@ module iol_dir (
     s3_rsp_code_q <= rsp_code_s2;
     s3_tag_q <= s2_tag_q;
     s3_rsp_way_q <= report_s2 ? way_s2 : s2_way_q;
-    s3_rsp_lfn_q <= report_s2 ? {word_new_s2[TAG_LSB+:TAG_BITS], s2_set} : s2_lfn_q;
+    s3_rsp_lfn_q <= rsp_lfn_s2;
     s3_rsp_vmask_q <= report_s2 ? word_new_s2[VMASK_LSB+:LINE_MASK_W] : {LINE_MASK_W{1'b0}};
     s3_rsp_dmask_q <= report_s2 ? word_new_s2[DMASK_LSB+:LINE_MASK_W] : {LINE_MASK_W{1'b0}};
     s3_rsp_flags_q <= report_s2 ? {1'b0, word_new_s2[FLAG_LSB+:FLAG_BITS]} : {WFLAG_W{1'b0}};

@@ -29,6 +29,7 @@ module iol_dir_decide (
     // decision
     rsp_code_s2,
     report_s2,
+    rsp_lfn_s2,
     way_we_s2,
     way_s2,
     word_new_s2,
@@ -89,6 +90,7 @@ module iol_dir_decide (
 
   output reg [DRSP_W-1:0] rsp_code_s2;
   output reg report_s2;
+  output reg [LFN_W-1:0] rsp_lfn_s2;
   output reg way_we_s2;
   output reg [WAY_W-1:0] way_s2;
   output reg [WORD_W-1:0] word_new_s2;
@@ -155,18 +157,33 @@ module iol_dir_decide (
   // Choose a way to replace or to clean
   wire [NUM_WAYS-1:0] candidates_s2;
   wire [WAY_W-1:0] victim_s2;
+  wire [NUM_WAYS-1:0] victim_onehot_s2;
   reg [WAY_W-1:0] touch_way_s2;
 
   assign candidates_s2 = ((s2_code_q == DOP_CLEAN_PICK) || (s2_code_q == DOP_FLUSH_SCAN)) ?
       cleanable_s2 : ((|free_s2) ? free_s2 : spare_s2);
 
   iol_dir_plru u_plru (
-      .plru        (plru_s2),
-      .candidates  (candidates_s2),
-      .victim      (victim_s2),
-      .touch_way   (touch_way_s2),
-      .plru_touched(plru_touched_s2)
+      .plru         (plru_s2),
+      .candidates   (candidates_s2),
+      .victim       (victim_s2),
+      .victim_onehot(victim_onehot_s2),
+      .touch_way    (touch_way_s2),
+      .plru_touched (plru_touched_s2)
   );
+
+  // Select the victim's word by its one-hot pick
+  // The pick is not encoded first, because this select is on the slowest path of the stage.
+  reg [WORD_W-1:0] pick_word_s2;
+  integer pick_index;
+
+  always @(*) begin
+    pick_word_s2 = {WORD_W{1'b0}};
+    for (pick_index = 0; pick_index < NUM_WAYS; pick_index = pick_index + 1) begin
+      pick_word_s2 = pick_word_s2 |
+          ({WORD_W{victim_onehot_s2[pick_index]}} & word_s2[pick_index*WORD_W+:WORD_W]);
+    end
+  end
 
   // Count the lines whose dirty state changes
   always @(*) begin
@@ -340,7 +357,7 @@ module iol_dir_decide (
             rsp_code_s2 = DRSP_DONE;
             report_s2 = 1'b1;
             way_s2 = victim_s2;
-            word_new_s2 = word_s2[victim_s2*WORD_W+:WORD_W];
+            word_new_s2 = pick_word_s2;
             word_new_s2[FLAG_LSB+WFLAG_CLEANING] = 1'b1;
             word_new_s2[FLAG_LSB+WFLAG_REDIRTY] = 1'b0;
             way_we_s2 = 1'b1;
@@ -422,6 +439,22 @@ module iol_dir_decide (
           rsp_code_s2 = DRSP_REFUSED;
         end
       endcase
+    end
+  end
+
+  // Report the frame of the response apart from the decision
+  // A hit, a probe and a reload report the frame they were given, because a way matches only on
+  // that tag. So only a pick and the operations on a named way take the tag from a way word.
+  wire pick_code = (s2_code_q == DOP_CLEAN_PICK) || (s2_code_q == DOP_FLUSH_SCAN);
+  wire named_way_code = (s2_code_q == DOP_FILL_COMMIT) || (s2_code_q == DOP_FILL_CLOSE) ||
+      (s2_code_q == DOP_CLEAN_DONE) || (s2_code_q == DOP_UNPIN);
+
+  always @(*) begin
+    rsp_lfn_s2 = s2_lfn_q;
+    if (s2_valid_q && pick_code && (|cleanable_s2)) begin
+      rsp_lfn_s2 = {pick_word_s2[TAG_LSB+:TAG_BITS], s2_set};
+    end else if (s2_valid_q && named_way_code) begin
+      rsp_lfn_s2 = {op_word_s2[TAG_LSB+:TAG_BITS], s2_set};
     end
   end
 

@@ -4,6 +4,7 @@ module iol_dir_plru (
     plru,
     candidates,
     victim,
+    victim_onehot,
     touch_way,
     plru_touched
 );
@@ -15,6 +16,7 @@ module iol_dir_plru (
   input [NODES-1:0] plru;
   input [WAYS-1:0] candidates;
   output [WAY_BITS-1:0] victim;
+  output [WAYS-1:0] victim_onehot;
   input [WAY_BITS-1:0] touch_way;
   output [NODES-1:0] plru_touched;
 
@@ -66,6 +68,7 @@ module iol_dir_plru (
   end
 
   assign victim = victim_code;
+  assign victim_onehot = chosen;
 
   // Point every node on the path away from the touched way
   reg [NODES-1:0] touched;
