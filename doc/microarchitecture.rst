@@ -673,6 +673,14 @@ the old minimum, which is never above the new one, errs toward holding blocks
 back. The FREE_BLOCKS total takes the pool's pops and pushes from registers, a
 cycle after the per-die counts.
 
+Stage 0 reads the block table and the lists in every cycle once the table has
+been cleared, because every slot carries an operation, a query at the least.
+The free pool is read before the priority pick has settled: for the first
+waiting allocation whose die stage 1 does not hold, else for the reserve
+candidate. Only an allocation or a reserve uses the pool word, and when one of
+them wins the slot it is exactly that operation, so the read is always the right
+one. Neither RAM read waits for the priority chain.
+
 Host pacing
 ~~~~~~~~~~~
 

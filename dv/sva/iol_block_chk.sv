@@ -63,6 +63,11 @@ module iol_block_chk #(
     input logic retry_q,
     input logic take_alloc_pgw,
     input logic take_alloc_pwr,
+    input logic p0_valid,
+    input logic [3:0] p0_code,
+    input logic [3:0] p0_die,
+    input logic pool_read,
+    input logic [3:0] pool_die,
     input logic pool_rotate,
     input logic [BLK_IDX_W:0] die_free,
     input logic [NUM_DIES-1:0] wear_need,
@@ -86,6 +91,7 @@ module iol_block_chk #(
   localparam logic [3:0] OPC_ERASE_DONE = 4'd4;
   localparam logic [3:0] OPC_VIC_PICK = 4'd5;
   localparam logic [3:0] OPC_ALLOC = 4'd2;
+  localparam logic [3:0] OPC_RESERVE = 4'd8;
   localparam logic [3:0] LIST_BINS = 4'd8;
   localparam logic [1:0] STREAM_HOST = 2'd0;
   localparam int VC_DEPTH = 16;
@@ -156,6 +162,9 @@ module iol_block_chk #(
       t_state == ST_CLOSED && t_list < LIST_BINS && !t_held);
   a_retry_first :
   assert property (@(posedge clk) disable iff (!rst_n) take_alloc_pgw || take_alloc_pwr |-> !retry_q);
+  a_pool_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p0_valid && (p0_code == OPC_ALLOC || p0_code == OPC_RESERVE) |-> pool_read && pool_die == p0_die);
   a_rotate_spare :
   assert property (@(posedge clk) disable iff (!rst_n) pool_rotate |-> die_free > 1);
   a_due_die_needs_gc :

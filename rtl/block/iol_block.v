@@ -538,7 +538,9 @@ module iol_block (
   wire take_alloc_pgw;
   wire take_alloc_pwr;
   wire take_vpick;
-  wire take_reserve;
+  wire pool_read;
+  wire [DIE_W-1:0] pool_die;
+  wire unused_alloc_takes = take_alloc_pgw | take_alloc_pwr;
 
   iol_block_issue #(
       .BLOCKS(BLOCKS),
@@ -607,7 +609,8 @@ module iol_block (
       .take_alloc_pgw(take_alloc_pgw),
       .take_alloc_pwr(take_alloc_pwr),
       .take_vpick(take_vpick),
-      .take_reserve(take_reserve),
+      .pool_read(pool_read),
+      .pool_die(pool_die),
       .p0_valid(p0_valid),
       .p0_code(p0_code),
       .p0_die(p0_die),
@@ -1258,8 +1261,8 @@ module iol_block (
       .reg_gc_low(reg_gc_low),
       .reg_gc_high(reg_gc_high),
       .reg_gc_reserve(reg_gc_reserve),
-      .read_en(take_alloc_pgw || take_alloc_pwr || take_retry || take_reserve),
-      .read_die(p0_die),
+      .read_en(pool_read),
+      .read_die(pool_die),
       .die(d1),
       .pop(alloc_from_pool || reserve_fill || pool_rotate),
       .push(free_we || pool_rotate),

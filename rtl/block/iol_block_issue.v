@@ -72,7 +72,9 @@ module iol_block_issue (
     take_alloc_pgw,
     take_alloc_pwr,
     take_vpick,
-    take_reserve,
+    // free pool read
+    pool_read,
+    pool_die,
     // stage 0 operation
     p0_valid,
     p0_code,
@@ -192,9 +194,11 @@ module iol_block_issue (
   output take_alloc_pgw;
   output take_alloc_pwr;
   output take_vpick;
-  output take_reserve;
 
-  output reg p0_valid;
+  output pool_read;
+  output reg [DIE_W-1:0] pool_die;
+
+  output p0_valid;
   output reg [OPC_W-1:0] p0_code;
   output reg [DIE_W-1:0] p0_die;
   output reg [BLK_IDX_W-1:0] p0_blk;
@@ -298,6 +302,33 @@ module iol_block_issue (
   assign take_alloc_pgw = alloc_open_slot && !take_alloc_pwr && alloc_pgw_valid && !conflict(
       alloc_pgw_die, p1_blk, 1'b1, p1_busy, p1_die, p1_blk
   );
+
+  // Choose the free pool to read from the allocations alone
+  // An allocation or a reserve is taken only in the allocation slot, and then it is the first
+  // of these whose die is free. Only those operations use the word, so the read needs neither
+  // the slot nor the longer chain of operations ahead of it.
+  wire retry_free = retry_valid && !conflict(retry_die, p1_blk, 1'b1, p1_busy, p1_die, p1_blk);
+  wire alloc_pwr_free = !retry_valid && !alloc_in_p1 && alloc_pwr_valid && !conflict(
+      alloc_pwr_die, p1_blk, 1'b1, p1_busy, p1_die, p1_blk
+  );
+  wire alloc_pgw_free = !retry_valid && !alloc_in_p1 && alloc_pgw_valid && !conflict(
+      alloc_pgw_die, p1_blk, 1'b1, p1_busy, p1_die, p1_blk
+  );
+
+  assign pool_read = !init_busy && (retry_valid || alloc_pwr_valid || alloc_pgw_valid ||
+      reserve_candidate);
+
+  always @(*) begin
+    if (retry_free) begin
+      pool_die = retry_die;
+    end else if (alloc_pwr_free) begin
+      pool_die = alloc_pwr_die;
+    end else if (alloc_pgw_free) begin
+      pool_die = alloc_pgw_die;
+    end else begin
+      pool_die = reserve_die;
+    end
+  end
   wire slot_after_alloc = alloc_slot && !take_retry && !take_alloc_pwr && !take_alloc_pgw;
   wire vic_list_valid = (vic_list != LIST_NONE);
   assign take_vpick = slot_after_alloc && vic_pick_valid && !conflict(
@@ -306,7 +337,7 @@ module iol_block_issue (
   wire take_erase = slot_after_alloc && !take_vpick && erase_candidate && !conflict(
       erase_die, p1_blk, 1'b1, p1_busy, p1_die, p1_blk
   );
-  assign take_reserve = slot_after_alloc && !take_vpick && !take_erase && reserve_candidate &&
+  wire take_reserve = slot_after_alloc && !take_vpick && !take_erase && reserve_candidate &&
       !conflict(
       reserve_die, p1_blk, 1'b1, p1_busy, p1_die, p1_blk
   );
@@ -333,9 +364,12 @@ module iol_block_issue (
   assign alloc_pwr_pop = take_alloc_pwr;
   assign alloc_pgw_pop = take_alloc_pgw;
 
+  // Every cycle carries an operation, a query at the least, but while the table is cleared
+  // The valid bit is formed apart from the priority chain, because it enables the RAM reads.
+  assign p0_valid = !init_busy || take_reinsert || force_query;
+
   // Select the operation and its block
   always @(*) begin
-    p0_valid = 1'b1;
     p0_code = OPC_QUERY;
     p0_die = reg_query_block[BLOCK_ID_W-1:BLK_W];
     p0_blk = reg_query_block[BLK_IDX_W-1:0];
@@ -418,8 +452,6 @@ module iol_block_issue (
       p0_code = OPC_DUMP;
       p0_die  = tab_dump_block[BLOCK_ID_W-1:BLK_W];
       p0_blk  = tab_dump_block[BLK_IDX_W-1:0];
-    end else if (!take_query) begin
-      p0_valid = 1'b0;
     end
   end
 
