@@ -16,5 +16,6 @@ dv/sva/iol_miss_chk.sv
 dv/sva/iol_power_chk.sv
 dv/sva/iol_power_drain_sweep_chk.sv
 dv/sva/iol_power_drain_send_chk.sv
+dv/sva/iol_power_image_reload_chk.sv
 dv/sva/iol_gc_chk.sv
 dv/sva/iol_release_chk.sv

@@ -517,6 +517,19 @@ module iol_power_image_reload (
   wire [DRAM_ADDR_W-1:0] unit_seq_addr = {reg_base_seq, 12'd0} +
       {{(DRAM_ADDR_W - LFN_W - 3) {1'b0}}, unit_lfn_q[LFN_W-1:2], 5'd0};
 
+  // Register the request addresses a cycle ahead
+  // Their operands settle at least a cycle before each request state. Sums of their own keep the
+  // adders behind registers, where synthesis would otherwise share one adder behind the state decode.
+  reg [DRAM_ADDR_W-1:0] frame_addr_q;
+  reg [DRAM_ADDR_W-1:0] pmap_addr_q;
+  reg [DRAM_ADDR_W-1:0] seq_addr_q;
+
+  always @(posedge clk) begin
+    frame_addr_q <= unit_frame_addr;
+    pmap_addr_q  <= unit_pmap_addr;
+    seq_addr_q   <= unit_seq_addr;
+  end
+
   // Ways handed out per set
   reg [WAY_W:0] set_fill_q[0:NUM_SETS-1];
   wire set_full = set_fill_q[unit_set][WAY_W];
@@ -563,9 +576,10 @@ module iol_power_image_reload (
   assign dmq_valid = (st_q == ST_HOME_REQ) || (st_q == ST_PMAP_READ) || (st_q == ST_PMAP_WRITE) ||
       ((st_q == ST_LINE_REQ) && lines_left);
   assign dmq_write = (st_q != ST_PMAP_READ) && (st_q != ST_HOME_REQ);
+  // A line sits inside its 4 KiB frame, so its offset is merged into the frame address, not added
   assign dmq_addr = (st_q == ST_LINE_REQ) ?
-      unit_frame_addr + {{(DRAM_ADDR_W - LINE_W - 6) {1'b0}}, write_line, 6'd0} :
-      (st_q == ST_HOME_REQ) ? unit_seq_addr : unit_pmap_addr;
+      frame_addr_q | {{(DRAM_ADDR_W - LINE_W - 6) {1'b0}}, write_line, 6'd0} :
+      (st_q == ST_HOME_REQ) ? seq_addr_q : pmap_addr_q;
   assign dmq_len = (st_q == ST_LINE_REQ) ? 4'd1 : 4'd0;
   assign dmq_tag = {1'b1, {(TAG_W - 1) {1'b0}}};
 
