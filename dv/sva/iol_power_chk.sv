@@ -38,6 +38,14 @@ module iol_power_chk (
     input logic [3:0] wr_pending_q,
     input logic dmq_take,
     input logic dmw_take_last,
+    input logic dmq_hold_q,
+    input logic dmq_hold_img_q,
+    input logic img_dmq_valid,
+    input logic apl_dmq_valid,
+    input logic nrd_hold_q,
+    input logic nrd_hold_img_q,
+    input logic img_nrd_valid,
+    input logic rec_nrd_valid,
     input logic pwr_cnt_valid,
     input logic pwr_mark_valid,
     input logic blk_pwr_mark_ready,
@@ -86,6 +94,13 @@ module iol_power_chk (
       pwr_dmq_valid && !drm_pwr_dmq_ready |=> pwr_dmq_valid && $stable(
       {pwr_dmq_write, pwr_dmq_addr, pwr_dmq_len, pwr_dmq_tag}
   ));
+  // A held grant still has its source's request behind it, so the fields above come from that request
+  a_dmq_source_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dmq_hold_q |-> (dmq_hold_img_q ? img_dmq_valid : apl_dmq_valid));
+  a_nrd_source_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      nrd_hold_q |-> (nrd_hold_img_q ? img_nrd_valid : rec_nrd_valid));
   a_dmw_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       pwr_dmw_valid && !drm_pwr_dmw_ready |=> pwr_dmw_valid && $stable(
@@ -123,7 +138,9 @@ module iol_power_chk (
   a_one_result :
   assert property (@(posedge clk) disable iff (!rst_n) !(tab_pres_valid && img_pres_valid));
   a_table_programs_before_stop :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(tab_prg_valid) |-> !pwr_stop && pwr_open);
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      tab_prg_valid
+  ) |-> !pwr_stop && pwr_open);
   a_table_tag :
   assert property (@(posedge clk) disable iff (!rst_n) tab_prg_valid |-> pwr_prg_tag[7:4] == 4'b1000);
 

@@ -238,6 +238,7 @@ module iol_power_image_reload (
   endfunction
 
   reg [ST_W-1:0] st_q;
+  reg abort_q;
   reg error_q;
   reg [SEQ_W-1:0] seq_max_q;
   reg done_q;
@@ -312,10 +313,11 @@ module iol_power_image_reload (
   end
 
   // Keep the die of a scan read that waits for ready
+  // After an abort only a read already offered is presented, until taken.
   reg scan_hold_q;
   reg [DIE_IDX_W-1:0] scan_hold_die_q;
   wire [DIE_IDX_W-1:0] scan_die = scan_hold_q ? scan_hold_die_q : walk_die;
-  wire scan_issue = (st_q == ST_SCAN) && (walk_any || scan_hold_q) && !rcv_abort;
+  wire scan_issue = (st_q == ST_SCAN) && (scan_hold_q || (walk_any && !abort_q));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -543,8 +545,29 @@ module iol_power_image_reload (
   // Header of the current packed position
   wire [63:0] header = ram_rd_data[64*pos_q[1:0]+:64];
 
+  // Requests offered last cycle and not taken
+  reg nrd_held_q;
+  reg map_held_q;
+  reg dop_held_q;
+  reg dmq_held_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nrd_held_q <= 1'b0;
+      map_held_q <= 1'b0;
+      dop_held_q <= 1'b0;
+      dmq_held_q <= 1'b0;
+    end else begin
+      nrd_held_q <= nrd_valid && !nrd_ready;
+      map_held_q <= map_valid && !map_ready;
+      dop_held_q <= dop_valid && !dop_ready;
+      dmq_held_q <= dmq_valid && !dmq_ready;
+    end
+  end
+
   // Channel outputs
-  assign nrd_valid = scan_issue || ((st_q == ST_PAIR_REQ) && !list_end);
+  // A pending abort offers no new request, but one already offered stays with its fields until taken.
+  assign nrd_valid = scan_issue || ((st_q == ST_PAIR_REQ) && !list_end && (!abort_q || nrd_held_q));
   assign nrd_pfa = (st_q == ST_SCAN) ? make_pfa(
       scan_die, walk_block_q[scan_die], walk_page_q[scan_die]
   ) : make_pfa(
@@ -559,12 +582,12 @@ module iol_power_image_reload (
   assign nrd_tag = {NCLIENT_POWER, 1'b1, tag_die};
 
   wire decided = dec_valid_q && (dec_lfn_q == unit_lfn_q);
-  assign map_valid = (st_q == ST_LOOKUP) && !decided;
+  assign map_valid = (st_q == ST_LOOKUP) && !decided && (!abort_q || map_held_q);
   assign map_code  = MOP_LOOKUP;
   assign map_lfn   = unit_lfn_q;
   assign map_tag   = {1'b1, {(TAG_W - 1) {1'b0}}};
 
-  assign dop_valid = (st_q == ST_PROBE) || (st_q == ST_RELOAD);
+  assign dop_valid = ((st_q == ST_PROBE) || (st_q == ST_RELOAD)) && (!abort_q || dop_held_q);
   assign dop_code  = (st_q == ST_PROBE) ? DOP_PROBE : DOP_RELOAD;
   assign dop_lfn   = unit_lfn_q;
   assign dop_way   = way_q;
@@ -573,8 +596,9 @@ module iol_power_image_reload (
   assign dop_flags = (old_poison_q || unit_has_poison) ? (4'd1 << DFLAG_POISON) : {DFLAG_W{1'b0}};
 
   wire lines_left = (write_left_q != {LINE_MASK_W{1'b0}});
-  assign dmq_valid = (st_q == ST_HOME_REQ) || (st_q == ST_PMAP_READ) || (st_q == ST_PMAP_WRITE) ||
+  wire dmq_state = (st_q == ST_HOME_REQ) || (st_q == ST_PMAP_READ) || (st_q == ST_PMAP_WRITE) ||
       ((st_q == ST_LINE_REQ) && lines_left);
+  assign dmq_valid = dmq_state && (!abort_q || dmq_held_q);
   assign dmq_write = (st_q != ST_PMAP_READ) && (st_q != ST_HOME_REQ);
   // A line sits inside its 4 KiB frame, so its offset is merged into the frame address, not added
   assign dmq_addr = (st_q == ST_LINE_REQ) ?
@@ -618,6 +642,12 @@ module iol_power_image_reload (
   wire dmq_fire = dmq_valid && dmq_ready;
   wire dmw_fire = dmw_valid && dmw_ready;
 
+  // Stop at an abort once no request is offered and every write has sent its last beat
+  wire beats_owed = (st_q == ST_PMAP_DATA) || (st_q == ST_LINE_READ) || (st_q == ST_LINE_TAKE) ||
+      (st_q == ST_LINE_SEND);
+  wire abort_go = abort_q && (st_q != ST_IDLE) && !beats_owed && !nrd_valid && !map_valid && !dop_valid &&
+      !dmq_valid;
+
   // Finish a unit and move to the next position or frame
   wire [POS_W:0] packed_count = {1'b0, pos_q[POS_W-1:0]} + 1'b1;
   wire packed_more = cur_packed && (cur_lmask[packed_count[POS_W-1:0]]) && !packed_count[POS_W];
@@ -625,6 +655,7 @@ module iol_power_image_reload (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       st_q <= ST_IDLE;
+      abort_q <= 1'b0;
       error_q <= 1'b0;
       seq_max_q <= {SEQ_W{1'b0}};
       done_q <= 1'b0;
@@ -667,7 +698,13 @@ module iol_power_image_reload (
         seq_max_q <= scan_seq_q;
       end
 
-      if (rcv_abort && (st_q != ST_IDLE)) begin
+      if (st_q == ST_IDLE) begin
+        abort_q <= 1'b0;
+      end else if (rcv_abort) begin
+        abort_q <= 1'b1;
+      end
+
+      if (abort_go) begin
         st_q <= ST_ABORT;
       end else begin
         case (st_q)
