@@ -247,6 +247,77 @@ void test_power_fail_in_recovery(Env& env) {
   finish(env);
 }
 
+// Power failure while the image reload writes the cache and the DRAM port stalls its requests
+void test_power_fail_in_reload(Env& env) {
+  Traffic t(env);
+  int rounds = int(plusarg_number(env, "rounds", 3));
+  double stall = double(plusarg_number(env, "dram_stall_pct", 60)) / 100.0;
+  bring_up(env);
+  env.set_drain_budget(1024);
+
+  // Time the reload by its writes to the cache and the poison map before the port opens
+  uint64_t first = 0;
+  uint64_t last = 0;
+  uint64_t writes = 0;
+  env.dram.snoopers.push_back([&](const DramWrite& w) {
+    bool cache = w.addr >= kDramCacheBase && w.addr < kDramStagingBase;
+    bool poison = w.addr >= kDramPoisonBase && w.addr < kDramPoisonBase + (1ull << 20);
+    if (env.port_open || !(cache || poison)) return;
+    uint64_t at = w.cycle - env.release_cycle;
+    if (!writes) first = at;
+    last = at;
+    ++writes;
+  });
+
+  // Stall the DRAM channels during recovery only, so that traffic and drains keep their pace
+  auto stalls = [&](double p) {
+    env.dram.config().ar_stall = p;
+    env.dram.config().aw_stall = p;
+    env.dram.config().w_stall = p;
+  };
+  auto recover = [&](const char* what) {
+    writes = 0;
+    stalls(stall);
+    restart(env, t);
+    stalls(0.0);
+    std::printf("cycle %llu: reload wrote %llu beats from cycle %llu to %llu of the recovery (%s)\n",
+                (unsigned long long)env.now(), (unsigned long long)writes, (unsigned long long)first,
+                (unsigned long long)last, what);
+  };
+
+  // Measure one reload under stalls first
+  traffic_until(t, env.now() + 20000, 0, 1000, 0.7);
+  drain(env, "ahead of the measured reload");
+  recover("measured");
+  env.check(writes > 0, "the measured recovery reloaded no image, so the reload window is not reached");
+  t.verify("after the measured reload");
+
+  for (int round = 0; round < rounds && writes > 0; ++round) {
+    traffic_until(t, env.now() + env.rng.range(5000, 20000), 0, 1000, 0.7);
+    drain(env, "ahead of a reload that is cut");
+
+    // Cut at a spread of points inside the last measured window
+    uint64_t span = last - first;
+    uint64_t cut = first + span * uint64_t(2 * round + 1) / uint64_t(2 * rounds) + env.rng.below(16);
+    writes = 0;
+    stalls(stall);
+    env.reset();
+    env.run(cut);
+    uint64_t before = writes;
+    std::printf("cycle %llu: power_fail %llu cycles into recovery, %llu reload beats written so far\n",
+                (unsigned long long)env.now(), (unsigned long long)cut, (unsigned long long)before);
+    env.check(before > 0, strf("round %d: no reload write before the cut at cycle %llu of recovery, so the "
+                               "cut missed the reload", round, (unsigned long long)cut));
+    drain(env, "during the image reload", 4096);
+    stalls(0.0);
+    recover("after the cut reload");
+    t.verify("after the cut reload");
+  }
+  env.dram.snoopers.pop_back();
+  report_recovery(env);
+  finish(env);
+}
+
 void test_power_fail_after_reset(Env& env) {
   Traffic t(env);
   bring_up(env);
@@ -1566,6 +1637,8 @@ void test_recovery_regs(Env& env) {
 static TestRegistrar power_cut_random({"power_cut_random", "Power failure; Reset", false, test_power_cut_random});
 static TestRegistrar power_fail_in_recovery({"power_fail_in_recovery", "Power failure; Reset", false,
                                             test_power_fail_in_recovery});
+static TestRegistrar power_fail_in_reload({"power_fail_in_reload", "Power failure; Reset", false,
+                                          test_power_fail_in_reload});
 static TestRegistrar power_fail_after_reset({"power_fail_after_reset", "Power failure; Reset", false,
                                             test_power_fail_after_reset});
 static TestRegistrar drain_1024({"drain_1024", "Power failure; Dirty budgets", true,
