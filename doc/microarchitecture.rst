@@ -1109,6 +1109,15 @@ record counts, when an image frame is uncorrectable, when more than 64 drain
 blocks exist, or when a set has no way left. The frames that could be read are
 reloaded in every case.
 
+A power failure during recovery does not stop the reload. Its abort input is
+the image unit's stop, which rises only after the host port has opened, so the
+reload runs on to its end while ``drain_done`` reports at once and the host
+port stays closed until the reset. Should the abort reach a running
+reload, the reload offers no new request, keeps a request already offered with
+its fields until it is taken, and sends the last data beat of a DRAM write
+already taken before it stops. The drain takes the shared directory and DRAM
+ports only after ``img_rcv_done``, when nothing of the reload is outstanding.
+
 Recovery
 ~~~~~~~~
 
