@@ -432,6 +432,7 @@ module tb_iol_page_writer;
 
   // Statistics
   int n_evc_issued = 0, n_gc_issued = 0, n_evc_done = 0, n_gc_done = 0;
+  int n_failed_block_grants = 0;
   int n_programs = 0, n_prog_fail = 0, n_reissue = 0, n_empty_slots = 0, n_frames_ok = 0;
   int n_stale = 0, n_uncorr = 0, n_cas_fail = 0, n_mutations = 0, n_refusals = 0;
   int n_updates = 0, n_cas = 0, n_clean_done = 0, n_lookups = 0, n_releases = 0;
@@ -655,6 +656,11 @@ module tb_iol_page_writer;
     bit pass;
   } cpl_t;
   cpl_t cpl_q[$];
+
+  function automatic bit passing_in_array();
+    foreach (cpl_q[i]) if (cpl_q[i].pass) return 1;
+    return 0;
+  endfunction
   bit hold_host = 0;
   int hold_end = 0;
   logic [63:0] used_seq[logic [63:0]];
@@ -1462,6 +1468,8 @@ module tb_iol_page_writer;
       blk_pgw_alloc_rsp_valid <= 0;
       if (alloc_q.size() != 0 && alloc_q[0].due <= cycle) begin
         automatic alloc_rsp_t rsp = alloc_q.pop_front();
+        // Count grants that reach a block whose program failed after the request
+        if (rsp.ok && bad_block.exists(block_key(rsp.pfa))) n_failed_block_grants++;
         blk_pgw_alloc_rsp_valid <= 1;
         blk_pgw_alloc_rsp_ok <= rsp.ok;
         blk_pgw_alloc_rsp_pfa <= PFA_W'(rsp.pfa);
@@ -1547,6 +1555,8 @@ module tb_iol_page_writer;
         if (!grant_stream.exists(pp))
           fail($sformatf("program of page %h that was not granted", pp));
         if (programmed.exists(pp)) fail($sformatf("page %h programmed twice", pp));
+        if (bad_block.exists(bk))
+          fail($sformatf("program of page %h on a block whose program failed", pp));
         if (last_page.exists(bk) && page <= last_page[bk])
           fail($sformatf("program of page %0d after page %0d of the same block", page, last_page[bk]
                ));
@@ -2028,6 +2038,9 @@ module tb_iol_page_writer;
       gc_enable = 1;
       while (cycle - start < 30000 && total_held < 6) @(posedge clk);
       repeat ($urandom_range(0, 400)) @(posedge clk);
+      // Stop while a page pair that will pass is in its array, so that a kept page
+      // pair always finishes
+      while (cycle - start < 60000 && !passing_in_array()) @(posedge clk);
       print_progress("stop");
       pwr_stop <= 1;
       stop_cycle = cycle;
@@ -2081,6 +2094,8 @@ module tb_iol_page_writer;
       fail("a stimulus class was never exercised");
     $display("tb_iol_page_writer: %0d programs, %0d failed, %0d reissued, %0d empty slots",
              n_programs, n_prog_fail, n_reissue, n_empty_slots);
+    $display("tb_iol_page_writer: %0d pages granted on a block after its program failed",
+             n_failed_block_grants);
     $display("tb_iol_page_writer: %0d lookups, %0d releases, %0d stale, %0d uncorrectable",
              n_lookups, n_releases, n_stale, n_uncorr);
     $display(

@@ -26,7 +26,11 @@ module iol_page_writer_chk (
     input logic [3:0] gc_desc_q,
     input logic pull_take,
     input logic [3:0] pull_desc,
-    input logic [15:0] pulled_q
+    input logic [15:0] pulled_q,
+    input logic [3:0] prog_desc,
+    input logic [15:0] dmove_q,
+    input logic [15:0] fail_match,
+    input logic al_stale
 );
 
   // Requests hold until accepted
@@ -64,6 +68,15 @@ module iol_page_writer_chk (
   a_open_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
       host_open_q && gc_open_q |-> host_desc_q != gc_desc_q);
+
+  // A page pair on a block whose program failed is never offered
+  a_no_offer_moved :
+  assert property (@(posedge clk) disable iff (!rst_n) pgw_prg_valid |-> !dmove_q[prog_desc]);
+
+  c_pair_moved :
+  cover property (@(posedge clk) disable iff (!rst_n) fail_match != '0);
+  c_failed_block_grant :
+  cover property (@(posedge clk) disable iff (!rst_n) al_stale);
 
 endmodule
 

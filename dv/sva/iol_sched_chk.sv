@@ -160,6 +160,53 @@ module iol_sched_chk #(
     end
   end
 
+  // Blocks whose program failed, kept until the block's next erase. A program is
+  // known by its die and tag, because a resumed program completes under its own tag.
+  localparam int BLOCKS = 2048;
+  localparam int TAGS = 256;
+  logic [BLOCKS-1:0] failed_block_q[NUM_DIES];
+  logic [10:0] program_block_q[NUM_DIES][TAGS];
+  logic [TAGS-1:0] program_tag_open_q[NUM_DIES];
+  logic program_failed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int die = 0; die < NUM_DIES; die++) begin
+        failed_block_q[die] <= '0;
+        program_tag_open_q[die] <= '0;
+      end
+    end else begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        logic [31:0] cpl;
+        logic [63:0] cmd;
+        cpl = nand_cpl_data[ch*32+:32];
+        cmd = nand_cmd_data[ch*64+:64];
+        if (nand_cpl_valid[ch] && nand_cpl_ready[ch] && (cpl[11:8] == 4'd2 || cpl[11:8] == 4'd5) &&
+            program_tag_open_q[cpl[15:12]][cpl[7:0]]) begin
+          program_tag_open_q[cpl[15:12]][cpl[7:0]] <= 1'b0;
+          if (!cpl[16] || cpl[17])
+            failed_block_q[cpl[15:12]][program_block_q[cpl[15:12]][cpl[7:0]]] <= 1'b1;
+        end
+        if (nand_cmd_valid[ch] && nand_cmd_ready[ch] && cmd[3:0] == 4'd2) begin
+          program_tag_open_q[cmd[7:4]][cmd[55:48]] <= 1'b1;
+          program_block_q[cmd[7:4]][cmd[55:48]] <= cmd[18:8];
+        end
+        if (nand_cmd_valid[ch] && nand_cmd_ready[ch] && cmd[3:0] == 4'd3)
+          failed_block_q[cmd[7:4]][cmd[18:8]] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    program_failed = 1'b0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (nand_cpl_valid[ch] && nand_cpl_ready[ch] && (nand_cpl_data[ch*32+8+:4] == 4'd2 || nand_cpl_data[ch*32+8+:4] == 4'd5) &&
+          program_tag_open_q[nand_cpl_data[ch*32+12+:4]][nand_cpl_data[ch*32+:8]] &&
+          (!nand_cpl_data[ch*32+16] || nand_cpl_data[ch*32+17]))
+        program_failed = 1'b1;
+    end
+  end
+
   genvar c;
   generate
     for (c = 0; c < NUM_CH; c++) begin : g_ch
@@ -200,6 +247,11 @@ module iol_sched_chk #(
       a_one_program_per_die :
       assert property (@(posedge clk) disable iff (!rst_n)
           nand_cmd_valid[c] && word[3:0] == 4'd2 && !pwr_stop |-> !program_open_q[word[7:4]]);
+      // A block whose program failed takes no further program until it is erased
+      a_no_program_after_fail :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          nand_cmd_valid[c] && nand_cmd_ready[c] && word[3:0] == 4'd2 |->
+          !failed_block_q[word[7:4]][word[18:8]]);
       a_array_planes :
       assert property (@(posedge clk) disable iff (!rst_n)
           nand_cmd_valid[c] && (word[3:0] == 4'd2 || word[3:0] == 4'd3) |-> word[31:30] == 2'b11);
@@ -226,6 +278,8 @@ module iol_sched_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) s1_valid_q && s1_kind_q == KIND_RETRY);
   c_program_issued :
   cover property (@(posedge clk) disable iff (!rst_n) s1_valid_q && s1_kind_q == KIND_PROGRAM);
+  c_program_failed :
+  cover property (@(posedge clk) disable iff (!rst_n) program_failed);
   c_resume_after_stop :
   cover property (@(posedge clk) disable iff (!rst_n)
       pwr_stop && s1_valid_q && s1_kind_q == KIND_RESUME);

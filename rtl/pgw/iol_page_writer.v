@@ -334,6 +334,7 @@ module iol_page_writer (
   reg [SLOT_COUNT_W-1:0] dfill_q[0:NUM_DESC-1];
   reg [NUM_DESC-1:0] dlet_q;
   reg [NUM_DESC-1:0] ddrop_q;
+  reg [NUM_DESC-1:0] dmove_q;
 
   // Open descriptor of each stream
   reg host_open_q;
@@ -818,7 +819,8 @@ module iol_page_writer (
           die_busy[d] = 1'b1;
         end
       end
-      next_ready[d] = (dstate_q[d] == D_PROG_Q) && !prog_blocked[d] && !die_busy[d] && !pwr_stop;
+      next_ready[d] = (dstate_q[d] == D_PROG_Q) && !dmove_q[d] && !prog_blocked[d] && !die_busy[d] &&
+          !pwr_stop;
       prog_ready[d] = next_ready[d] && !stream_busy;
     end
   end
@@ -980,6 +982,43 @@ module iol_page_writer (
   assign pgw_pres_valid = pres_valid_q;
   assign pgw_pres_pfa   = pres_pfa_q;
   assign pgw_pres_pass  = pres_pass_q;
+
+  // A block whose program failed takes no further program. Page pairs already
+  // granted on it move to a new page once staged. A grant in flight when the
+  // failure is reported can still land on the block, because the block manager
+  // holds only later requests of the die until it has taken the result.
+  localparam BLOCK_KEY_W = PFA_W - PFA_BLK_LSB;
+  wire fail_seen = pres_valid_q && !pres_pass_q;
+  wire [BLOCK_KEY_W-1:0] fail_block = pres_pfa_q[PFA_W-1:PFA_BLK_LSB];
+  reg al_check_q;
+  reg [BLOCK_KEY_W-1:0] al_check_block_q;
+  reg [NUM_DESC-1:0] fail_match;
+
+  always @(*) begin
+    for (d = 0; d < NUM_DESC; d = d + 1) begin
+      fail_match[d] = fail_seen && pending_program(dstate_q[d]) && (dstate_q[d] != D_REALLOC) &&
+          (dpfa_q[d][PFA_W-1:PFA_BLK_LSB] == fail_block);
+    end
+  end
+
+  // Check the grant of a request that was in flight at the failure
+  wire al_check = al_check_q || fail_seen;
+  wire [BLOCK_KEY_W-1:0] al_check_block = al_check_q ? al_check_block_q : fail_block;
+  wire al_stale = al_ok && al_check &&
+      (blk_pgw_alloc_rsp_pfa[PFA_W-1:PFA_BLK_LSB] == al_check_block);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      al_check_q <= 1'b0;
+      al_check_block_q <= {BLOCK_KEY_W{1'b0}};
+    end else if ((al_state_q == AL_WAIT) && blk_pgw_alloc_rsp_valid) begin
+      al_check_q <= 1'b0;
+    end else if (fail_seen && (al_state_q != AL_IDLE) &&
+                 (fail_block[BLOCK_KEY_W-1-:DIE_W] == al_die_q)) begin
+      al_check_q <= 1'b1;
+      al_check_block_q <= fail_block;
+    end
+  end
 
   // Completion queue of programmed descriptors
   wire cq_in_ready;
@@ -1230,6 +1269,7 @@ module iol_page_writer (
       end
       dlet_q <= {NUM_DESC{1'b0}};
       ddrop_q <= {NUM_DESC{1'b0}};
+      dmove_q <= {NUM_DESC{1'b0}};
       host_open_q <= 1'b0;
       host_desc_q <= {DESC_W{1'b0}};
       gc_open_q <= 1'b0;
@@ -1277,6 +1317,12 @@ module iol_page_writer (
         dstate_q[al_desc_q] <= D_PROG_Q;
       end
 
+      // Mark page pairs on a block whose program failed
+      dmove_q <= dmove_q | fail_match;
+      if (al_ok) begin
+        dmove_q[al_desc_q] <= al_stale;
+      end
+
       // Fill slots
       if (take_job) begin
         dused_q[job_desc] <= job_used + 1'b1;
@@ -1321,6 +1367,13 @@ module iol_page_writer (
       end
       if (prog_issue) begin
         dstate_q[prog_desc] <= D_PROG;
+      end
+
+      // Ask for a new page for a staged page pair on a failed block
+      for (d = 0; d < NUM_DESC; d = d + 1) begin
+        if ((dstate_q[d] == D_PROG_Q) && dmove_q[d]) begin
+          dstate_q[d] <= D_REALLOC;
+        end
       end
 
       // Program results
