@@ -432,7 +432,8 @@ module tb_iol_page_writer;
 
   // Statistics
   int n_evc_issued = 0, n_gc_issued = 0, n_evc_done = 0, n_gc_done = 0;
-  int n_failed_block_grants = 0;
+  int n_failed_block_grants = 0, n_moved_grants = 0;
+  bit moved_grant[int];
   int n_programs = 0, n_prog_fail = 0, n_reissue = 0, n_empty_slots = 0, n_frames_ok = 0;
   int n_stale = 0, n_uncorr = 0, n_cas_fail = 0, n_mutations = 0, n_refusals = 0;
   int n_updates = 0, n_cas = 0, n_clean_done = 0, n_lookups = 0, n_releases = 0;
@@ -657,8 +658,10 @@ module tb_iol_page_writer;
   } cpl_t;
   cpl_t cpl_q[$];
 
+  bit stop_phase = 0;
+
   function automatic bit passing_in_array();
-    foreach (cpl_q[i]) if (cpl_q[i].pass) return 1;
+    foreach (cpl_q[i]) if (cpl_q[i].pass && cpl_q[i].due > cycle + 20) return 1;
     return 0;
   endfunction
   bit hold_host = 0;
@@ -940,6 +943,16 @@ module tb_iol_page_writer;
     end else begin
       n_prog_fail++;
       failed_pfa[pp] = 1;
+      // The other pages granted on the block are never programmed, because the
+      // page writer moves their page pairs to new pages
+      foreach (grant_stream[g])
+      if (block_key(g) == block_key(pp) && g != pp && !programmed.exists(g) &&
+          !moved_grant.exists(g)) begin
+        moved_grant[g] = 1;
+        n_moved_grants++;
+        total_held--;
+        if (grant_stream[g] == int'(STREAM_HOST)) host_held--;
+      end
       if (pwr_stop) n_stop_fail++;
       else prog_failed_pending[id] = 1;
       bad_block[block_key(pp)] = 1;
@@ -1446,6 +1459,7 @@ module tb_iol_page_writer;
       blk_pgw_alloc_ready <= ($urandom_range(0, 3) != 0);
       if (pgw_alloc_valid && blk_pgw_alloc_ready) begin
         automatic alloc_rsp_t rsp;
+        automatic bit late_fail = 0;
         checks++;
         if (pgw_alloc_stream != STREAM_HOST && pgw_alloc_stream != STREAM_GC)
           fail($sformatf("allocation for stream %0d", pgw_alloc_stream));
@@ -1460,8 +1474,18 @@ module tb_iol_page_writer;
         if (rsp.ok) begin
           rsp.pfa = grant_page(int'(pgw_alloc_stream), int'(pgw_alloc_die));
           grant_stream[rsp.pfa] = int'(pgw_alloc_stream);
+          // Fail a program in the array on the granted block while the grant is on its
+          // way, as when the block manager took the request ahead of the result
+          if (!rate_mode && !stop_phase)
+            foreach (cpl_q[i])
+            if (block_key(prog_rec[cpl_q[i].id].pfa) == block_key(rsp.pfa)) begin
+              cpl_q[i].due  = cycle;
+              cpl_q[i].pass = 0;
+              late_fail = 1;
+            end
         end else n_refusals++;
-        rsp.due = (alloc_last_due > cycle ? alloc_last_due : cycle) + $urandom_range(1, 30);
+        rsp.due = (alloc_last_due > cycle ? alloc_last_due : cycle) + $urandom_range(1, 30) +
+            (late_fail ? 8 : 0);
         alloc_last_due = rsp.due;
         alloc_q.push_back(rsp);
       end
@@ -2031,6 +2055,7 @@ module tb_iol_page_writer;
     begin
       automatic int start = cycle;
       $display("tb_iol_page_writer: pwr_stop with both streams busy");
+      stop_phase = 1;
       evc_enable = 1;
       evc_cap = 200;
       gc_budget = -1;
@@ -2094,8 +2119,8 @@ module tb_iol_page_writer;
       fail("a stimulus class was never exercised");
     $display("tb_iol_page_writer: %0d programs, %0d failed, %0d reissued, %0d empty slots",
              n_programs, n_prog_fail, n_reissue, n_empty_slots);
-    $display("tb_iol_page_writer: %0d pages granted on a block after its program failed",
-             n_failed_block_grants);
+    $display("tb_iol_page_writer: %0d pages given up on failed blocks, %0d of them granted after the failure",
+             n_moved_grants, n_failed_block_grants);
     $display("tb_iol_page_writer: %0d lookups, %0d releases, %0d stale, %0d uncorrectable",
              n_lookups, n_releases, n_stale, n_uncorr);
     $display(
