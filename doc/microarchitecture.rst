@@ -510,10 +510,10 @@ it reports the block to the block manager, takes a new page and programs the
 same staging again.
 
 Page pairs are granted ahead of their programs, so other page pairs of the
-page writer can hold pages of a block whose program has just failed. One cycle
-after the failure is reported, every such page pair that is not commanded is
-marked, and once staged it takes a new page like the failed one and keeps its
-sequence number. A page request that was already with the block manager at
+page writer can hold pages of a block whose program has just failed. In the
+cycle after the failed completion, every such page pair that is not commanded
+is marked, and once staged it takes a new page like the failed one and keeps
+its sequence number. A page request that was already with the block manager at
 the failure can still be granted a page of that block, because the block
 manager holds only the later requests of the die until it has taken the
 result. Such a grant is compared with the failed block and marked the same
