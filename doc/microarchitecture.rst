@@ -900,7 +900,11 @@ Jobs go to the page writer in bursts of up to one page pair (eight frames) from
 one victim, because the page writer closes its open GC page pair as soon as a
 job for another die arrives. A victim starts a burst when eight of its frames
 are ready, or fewer when no more of its frames are coming or every frame
-context is taken. Bursts follow each other with no time gap. The collector
+context is taken. After ``pwr_stop`` a victim's scan stops, so a victim with
+any frame ready starts its burst at once. The page writer releases those jobs,
+and their frames let go of the ways they pin or clean. The drain sweep waits
+for every dirty way that is pinned or being cleaned, so a partial group held
+back would keep the drain from ending. Bursts follow each other with no time gap. The collector
 paces itself only through ``blk_gc_need``, which decides on which dies victims
 are taken, and a victim once taken runs to its end. Wear-leveling victims are
 handled in the same way. The share of program slots left to the host is set by

@@ -52,7 +52,10 @@ module iol_gc_chk #(
     input logic [PAIRS-1:0] pair_busy,
     input logic [FRAMES-1:0] frame_busy,
     input logic emit_go,
-    input logic emit_duplicate
+    input logic emit_duplicate,
+    input logic pwr_stop,
+    input logic [FRAMES-1:0] frame_job_req,
+    input logic job_load
 );
 
   // Requests held until accepted
@@ -101,6 +104,24 @@ module iol_gc_chk #(
 
   // A frame enters a context only when no other context holds its LFN
   assert property (@(posedge clk) disable iff (!rst_n) emit_go |-> !emit_duplicate && !(&frame_busy));
+
+  // After pwr_stop a waiting job leaves within STOP_JOB_WAIT cycles, because the page writer
+  // releases every job then, and the drain waits for the ways the job's frame pins or cleans
+  localparam int STOP_JOB_WAIT = 16384;
+  logic [14:0] stop_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_wait_q <= '0;
+    end else if (!pwr_stop || !(|frame_job_req) || job_load) begin
+      stop_wait_q <= '0;
+    end else if (stop_wait_q != '1) begin
+      stop_wait_q <= stop_wait_q + 1'b1;
+    end
+  end
+
+  a_jobs_leave_after_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) stop_wait_q < STOP_JOB_WAIT);
 
 endmodule
 

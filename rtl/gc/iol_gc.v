@@ -634,10 +634,12 @@ module iol_gc (
         victim_pending[pair_victim[p]] = 1'b1;
       end
     end
+    // Send a partial group at once after pwr_stop. The victim's scan has stopped, so the group
+    // would never fill, and its frames would keep the drain from the dirty ways they pin or clean.
     for (v = 0; v < VICTIMS; v = v + 1) begin
       victim_full[v] = victim_ready_count[v] >= FRAMES_PER_PAIR[COUNT_W-1:0];
-      victim_eligible[v] = victim_full[v] ||
-          ((victim_ready_count[v] != {COUNT_W{1'b0}}) && (!victim_pending[v] || !frame_free_any));
+      victim_eligible[v] = victim_full[v] || ((victim_ready_count[v] != {COUNT_W{1'b0}}) &&
+          (!victim_pending[v] || !frame_free_any || pwr_stop));
     end
   end
 
