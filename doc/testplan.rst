@@ -491,6 +491,12 @@ point ``iol_power_chk.c_stop_before_open``. The coverage step merges only the
 tests that pass, and the second round fails the drain bound on this design
 (see the known issues).
 
+``r2_3_no_stale_copy_small_seed4`` in ``make test-long`` runs the CI row with
+the traffic of ``+seed=4``. The power then fails while a victim of the
+collector has fewer than eight jobs ready, some of whose frames pin or clean a
+dirty way. The collector checker's ``a_jobs_leave_after_stop`` requires such
+jobs to reach the page writer within 16,384 cycles of ``pwr_stop``.
+
 ``power_reserve_budget`` first raises GC_HIGH to the blocks of a die and waits
 until every block is erased, because a block that never held data is erased
 whenever its die falls below GC_HIGH and would refill the pool. It then sets
