@@ -745,6 +745,23 @@ Clearing CTRL bit 0 stops new victims, and victims already taken are finished.
 A die at GC_RESERVE programs nothing for the host until collection has freed
 one of its blocks.
 
+A victim is taken on a die only when the GC stream of the die has room for
+every valid frame the victim can hold. The block manager sorts closed blocks
+into eight bins by valid count, bin ``b`` holding the blocks with
+``b x P`` up to ``(b + 1) x P - 1`` valid frames for a block of ``P`` page
+pairs (bin 7 also holds the full blocks). A victim from bin ``b`` needs
+``ceil((b + 1) x P / 8)`` page pairs, and a retiring or wear-leveling victim
+needs ``P``. The room is one whole block while the die has a free block and
+GC_RESERVE is not zero, because host-stream page pairs never take the last
+GC_RESERVE free blocks. Otherwise it is the page pairs left in the die's open
+GC block. A request that finds no room is answered with no victim, and the
+collector asks again later. Because a started victim always fits, and frees a
+block once it has moved, collection on a die never stops for lack of space.
+The collector sends a page pair of fewer than eight frames only for the last
+frames of a victim, or when all of its frame contexts hold frames waiting to
+be sent, and only to a die whose GC stream can take a page pair at once, so a
+die without space never holds the collection of the others.
+
 Host pacing
 """""""""""
 

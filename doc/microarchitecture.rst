@@ -768,6 +768,20 @@ free blocks or more. The victim choice is then as follows:
    victim and the collector backs off.
 #. Otherwise the policy picks a bin head.
 
+A pick that the victim start rule of the specification refuses is answered
+with no victim. ``iol_block_pace`` registers the rule every cycle as one bit
+per die and bin (``gc_fit``), from the die's free count, GC_RESERVE and the
+next page of the die's open GC block. Each bit compares that page with a
+constant of its bin, so stage 1 only selects a bit with the die and the bin
+(bin 7 for a retiring or cold victim). A pick takes stage 1 only when the
+operation ahead of it is on another die, so the bit it reads is exact. The
+checker ``a_victim_room`` states the rule with the block's own valid count
+instead of its bin's upper bound.
+
+``blk_gc_room`` tells the collector, one registered bit per die, that the
+die's GC stream can take a page pair now, from its open GC block or from the
+pool.
+
 Free-pool entries carry the block's erase count. When an allocation takes a
 block from the pool whose count exceeds the die's lowest free count by more
 than WEAR_DELTA, and the pool holds another block, the block goes to the tail
@@ -900,7 +914,12 @@ Jobs go to the page writer in bursts of up to one page pair (eight frames) from
 one victim, because the page writer closes its open GC page pair as soon as a
 job for another die arrives. A victim starts a burst when eight of its frames
 are ready, or fewer when no more of its frames are coming or every frame
-context is taken. Bursts follow each other with no time gap. The collector
+context waits to send its job. A burst of fewer frames at any other time
+would take page pairs that the victim start rule did not count. The ready
+counts are registered, so no burst opens in the cycle after one ends. Only a
+victim whose die has its ``blk_gc_room`` bit set starts a burst or a page pair
+scan, so a die whose GC stream has no space never holds a job at the page
+writer in front of the other dies. Bursts follow each other with no time gap. The collector
 paces itself only through ``blk_gc_need``, which decides on which dies victims
 are taken, and a victim once taken runs to its end. Wear-leveling victims are
 handled in the same way. The share of program slots left to the host is set by

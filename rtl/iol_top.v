@@ -625,6 +625,7 @@ module iol_top (
   wire blk_gc_vic_rsp_ok;
   wire [PFA_W-1:0] blk_gc_vic_rsp_pfa;
   wire [NUM_DIES-1:0] blk_gc_need;
+  wire [NUM_DIES-1:0] blk_gc_room;
   wire sch_gc_nrd_ready;
   wire sch_gc_rd_valid;
   wire [DATA_W-1:0] sch_gc_rd_data;
@@ -1750,6 +1751,7 @@ module iol_top (
       .gc_vic_done_valid(gc_vic_done_valid),
       .gc_vic_done_pfa(gc_vic_done_pfa),
       .blk_gc_need(blk_gc_need),
+      .blk_gc_room(blk_gc_room),
       .blk_table_ready(blk_table_ready),
       .pwr_blk_go(pwr_blk_go),
       .pwr_mark_valid(pwr_mark_valid),
@@ -1898,6 +1900,7 @@ module iol_top (
       .reg_base_p2l(reg_base_p2l),
       .pwr_stop(pwr_stop),
       .blk_gc_need(blk_gc_need),
+      .blk_gc_room(blk_gc_room),
       .gc_vic_valid(gc_vic_valid),
       .blk_gc_vic_ready(blk_gc_vic_ready),
       .gc_vic_die(gc_vic_die),

@@ -137,6 +137,7 @@ module tb_iol_block;
       .gc_vic_done_valid(vic_done_valid),
       .gc_vic_done_pfa(vic_done_pfa),
       .blk_gc_need(gc_need),
+      .blk_gc_room(),
       .blk_table_ready(),
       .pwr_blk_go(1'b1),
       .pwr_mark_valid(1'b0),
@@ -413,7 +414,9 @@ module tb_iol_block;
     end
   endfunction
 
-  // Host pacing model: GC page pairs since the last host page pair, and a victim in progress
+  // Host pacing model: GC page pairs since the last host page pair, and a victim in progress.
+  // Below GC_LOW a host page pair waits for one GC page pair per free block of deficit.
+  localparam int PACE_PAIRS_PER_BLOCK = 1;
   bit pace_check = 0;
   int pace_die = -1;
   bit pace_victim = 0;
@@ -428,7 +431,8 @@ module tb_iol_block;
   endfunction
 
   function automatic void check_pace(int die, int stream, bit ok);
-    bit hold = gc_enable && pace_victim && (pace_pairs + pool_free(die) < int'(gc_low));
+    int deficit = (pool_free(die) < int'(gc_low)) ? int'(gc_low) - pool_free(die) : 0;
+    bit hold = gc_enable && pace_victim && (pace_pairs < PACE_PAIRS_PER_BLOCK * deficit);
     bit room = (cur_block[die][stream] >= 0) || (pool_free(die) > int'(gc_reserve));
     if (stream == STREAM_HOST) begin
       if (ok != (room && !hold))
@@ -643,17 +647,30 @@ module tb_iol_block;
     return (count / PAGES > 7) ? 7 : count / PAGES;
   endfunction
 
+  // Victim start rule: the GC stream of the die has room for the most frames of the bin,
+  // in the pages left in its open block or in a free block while GC_RESERVE is nonzero
+  function automatic bit victim_fits(int die, int bin);
+    int most = (bin + 1) * PAGES;
+    int gc_block = cur_block[die][STREAM_GC];
+    int pages_left = (gc_block >= 0) ? PAGES - next_page[die][gc_block] : 0;
+    if (pool_free(die) > 0 && gc_reserve != 0) return 1;
+    return most <= FRAMES_PER_PAIR * pages_left;
+  endfunction
+
   function automatic void check_greedy(bit ok, logic [PFA_W-1:0] pfa);
     int d = enum_die;
     int low_bin = 99;
     bit retiring_left = 0;
+    bit fits;
     for (int b = 0; b < BLOCKS; b++) begin
       if (held[d][b]) continue;
       if (state[d][b] == M_CLOSED && bin_of(vcount[d][b]) < low_bin) low_bin = bin_of(vcount[d][b]);
       if (state[d][b] == M_RETIRING && vcount[d][b] + rcount[d][b] != 0) retiring_left = 1;
     end
+    fits = victim_fits(d, retiring_left ? 7 : low_bin);
+    if (ok && !fits) fail($sformatf("victim on die %0d without room in its GC stream", d));
     if (!ok) begin
-      if (low_bin != 99 || retiring_left) begin
+      if ((low_bin != 99 || retiring_left) && fits) begin
         if (debug)
           for (int b = 0; b < BLOCKS; b++)
           if (!held[d][b] && (state[d][b] == M_CLOSED || state[d][b] == M_RETIRING))
@@ -704,6 +721,7 @@ module tb_iol_block;
   bit pace_ask = 0;
   bit wear_answered = 0;
   int forced_victims = 0;
+  int wear_no_room = 0;
 
   function automatic void check_cold(int die, bit ok, logic [PFA_W-1:0] pfa);
     int b = int'(pfa[PFA_BLK_LSB+:BLK_W]);
@@ -712,7 +730,12 @@ module tb_iol_block;
     for (int k = 0; k < BLOCKS; k++)
     if (state[die][k] == M_RETIRING && !held[die][k] && vcount[die][k] + rcount[die][k] != 0)
       retiring_left = 1;
-    if (!ok) fail($sformatf("die %0d is due for wear leveling, but its victim request was refused", die));
+    if (!ok && victim_fits(die, 7))
+      fail($sformatf("die %0d is due for wear leveling, but its victim request was refused", die));
+    if (!ok) begin
+      wear_no_room++;
+      return;
+    end
     if (int'(pfa[PFA_W-1:PFA_DIE_LSB]) != die) fail("forced victim on the wrong die");
     if (retiring_left) begin
       if (state[die][b] != M_RETIRING) fail("forced victim taken ahead of a retiring block");
@@ -1187,8 +1210,8 @@ module tb_iol_block;
     if (wear_spread(die) > int'(wear_delta))
       fail($sformatf("gc_need fell on die %0d with spread %0d over delta %0d", die, wear_spread(die),
                      wear_delta));
-    $display("wear: enable set: %0d cold victims of die %0d in %0d requests, spread now %0d",
-             forced_victims, die, rounds, wear_spread(die));
+    $display("wear: enable set: %0d cold victims of die %0d in %0d requests, %0d refused for room, spread now %0d",
+             forced_victims, die, rounds, wear_no_room, wear_spread(die));
 
     // Lower the delta so that the most-erased pool block is worn, and drain the pool with host pages
     begin

@@ -141,6 +141,7 @@ module tb_iol_gc;
       .reg_base_p2l(reg_base_p2l),
       .pwr_stop(pwr_stop),
       .blk_gc_need(blk_gc_need),
+      .blk_gc_room({NUM_DIES{1'b1}}),
       .gc_vic_valid(gc_vic_valid),
       .blk_gc_vic_ready(blk_gc_vic_ready),
       .gc_vic_die(gc_vic_die),

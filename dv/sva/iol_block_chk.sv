@@ -3,7 +3,9 @@
 module iol_block_chk #(
     parameter int NUM_DIES = 16,
     parameter int BLOCKS = 2048,
-    parameter int BLK_IDX_W = 11
+    parameter int BLK_IDX_W = 11,
+    parameter int PAGES = 2048,
+    parameter int PAGE_IDX_W = 11
 ) (
     input logic clk,
     input logic rst_n,
@@ -70,6 +72,11 @@ module iol_block_chk #(
     // host pacing
     input logic [1:0] p1_stream,
     input logic [NUM_DIES-1:0] host_hold,
+    // victim start rule
+    input logic [14:0] t_vcount,
+    input logic [11:0] reg_gc_reserve,
+    input logic [NUM_DIES*4-1:0] open_valid_q,
+    input logic [PAGE_IDX_W-1:0] open_page_q[NUM_DIES*4],
     // block table copies
     input logic [3:0] p1_list_q,
     input logic ecount_restore,
@@ -148,6 +155,17 @@ module iol_block_chk #(
   a_victim_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
       vic_ok |-> (t_state == ST_CLOSED || t_state == ST_RETIRING) && !t_held);
+
+  // A victim starts only when the GC stream of its die has room for all its valid frames,
+  // in the rest of the GC open block or in a free block kept by the GC reserve
+  int gc_slot;
+  int gc_pages_left;
+  assign gc_slot = int'(d1) * 4 + 1;
+  assign gc_pages_left = open_valid_q[gc_slot] ? PAGES - int'(open_page_q[gc_slot]) : 0;
+
+  a_victim_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vic_ok |-> (die_free != 0 && reg_gc_reserve != 0) || (int'(t_vcount) <= 8 * gc_pages_left));
 
   // Static wear leveling: cold victims come from a bin, retries go first, rotation needs a spare
   a_cold_from_bin :
@@ -256,5 +274,7 @@ endmodule
 bind iol_block iol_block_chk #(
     .NUM_DIES (NUM_DIES),
     .BLOCKS   (BLOCKS),
-    .BLK_IDX_W(BLK_IDX_W)
+    .BLK_IDX_W(BLK_IDX_W),
+    .PAGES(PAGES),
+    .PAGE_IDX_W(PAGE_IDX_W)
 ) u_iol_block_chk (.*);

@@ -7,6 +7,9 @@ module iol_gc_chk #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic burst_open,
+    input logic [$clog2(VICTIMS)-1:0] burst_next,
+    input logic [VICTIMS-1:0] victim_room,
     input logic gc_vic_valid,
     input logic blk_gc_vic_ready,
     input logic [3:0] gc_vic_die,
@@ -99,6 +102,9 @@ module iol_gc_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) gc_job_valid |-> gc_job_src_valid);
   assert property (@(posedge clk) disable iff (!rst_n) gc_job_valid && gc_job_clean |-> !gc_job_seq_valid);
 
+  // A job burst starts only for a victim whose die can take a GC page pair
+  assert property (@(posedge clk) disable iff (!rst_n) burst_open |-> victim_room[burst_next]);
+
   // A frame enters a context only when no other context holds its LFN
   assert property (@(posedge clk) disable iff (!rst_n) emit_go |-> !emit_duplicate && !(&frame_busy));
 
@@ -115,8 +121,13 @@ module iol_gc_victim_chk #(
     input logic [VICTIMS-1:0] victim_done_pulse,
     input logic gc_vic_valid,
     input logic [3:0] gc_vic_die,
-    input logic [NUM_DIES-1:0] die_active
+    input logic [NUM_DIES-1:0] die_active,
+    input logic [VICTIMS-1:0] scan_grant,
+    input logic [VICTIMS-1:0] room_q
 );
+
+  // A victim reads its next page pair only while its die can take a GC page pair
+  assert property (@(posedge clk) disable iff (!rst_n) (scan_grant & ~room_q) == '0);
 
   // A victim is released only with nothing of it in flight, one per cycle
   assert property (@(posedge clk) disable iff (!rst_n) gc_vic_done_valid |-> $onehot(

@@ -74,6 +74,7 @@ module iol_block (
     blk_erase_busy,
     // status
     blk_gc_need,
+    blk_gc_room,
     blk_free_blocks,
     blk_reserve_low,
     blk_ready,
@@ -167,6 +168,7 @@ module iol_block (
   output [NUM_DIES-1:0] blk_erase_busy;
 
   output [NUM_DIES-1:0] blk_gc_need;
+  output [NUM_DIES-1:0] blk_gc_room;
   output [BLOCK_ID_W:0] blk_free_blocks;
   output blk_reserve_low;
   output blk_ready;
@@ -206,6 +208,9 @@ module iol_block (
 
   // Block lists per die: valid-count bins, erase candidates, retiring blocks
   localparam NBINS = 8;
+  localparam BIN_W = 3;
+  localparam [31:0] LAST_BIN_WIDE = NBINS - 1;
+  localparam [BIN_W-1:0] LAST_BIN = LAST_BIN_WIDE[BIN_W-1:0];
   localparam NLISTS = NBINS + 2;
   localparam LIST_W = 4;
   localparam [LIST_W-1:0] LIST_ERASE = NBINS;
@@ -749,6 +754,7 @@ module iol_block (
   wire host_held = (p1_stream == STREAM_HOST) && host_hold[d1];
   wire pool_allowed = (p1_stream == STREAM_HOST) ? die_host_room : die_any_free;
   wire die_wants = (die_free_wide < reg_gc_high) || !ready_q;
+  wire vic_fits;
   wire blank_pass = p1_list_q[0];
 
   always @(*) begin
@@ -837,7 +843,9 @@ module iol_block (
         end
         OPC_VIC_PICK: begin
           vic_rsp = 1'b1;
-          if (p1_flag_q) begin
+          if (!vic_fits) begin
+            vic_ok = 1'b0;
+          end else if (p1_flag_q) begin
             // Take the cold block out of the middle of its bin
             if ((t_state == ST_CLOSED) && !t_held && in_bin(t_list)) begin
               vic_ok = 1'b1;
@@ -1310,23 +1318,46 @@ module iol_block (
 
   // Hold host page pairs on a die whose GC falls behind its deficit
   wire alloc_in_stage1 = p1_valid_q && (p1_code_q == OPC_ALLOC);
+  reg [NUM_DIES-1:0] gc_open;
+  reg [NUM_DIES*PAGE_IDX_W-1:0] gc_open_page;
+  wire [NUM_DIES*NBINS-1:0] gc_fit;
+  integer open_index;
+
+  always @(*) begin
+    for (open_index = 0; open_index < NUM_DIES; open_index = open_index + 1) begin
+      gc_open[open_index] = open_valid_q[{open_index[DIE_W-1:0], STREAM_GC}];
+      gc_open_page[open_index*PAGE_IDX_W+:PAGE_IDX_W] = open_page_q[{open_index[DIE_W-1:0], STREAM_GC}];
+    end
+  end
 
   iol_block_pace #(
       .NUM_DIES(NUM_DIES),
-      .BLOCKS  (BLOCKS)
+      .BLOCKS  (BLOCKS),
+      .PAGES   (PAGES),
+      .NBINS   (NBINS)
   ) u_pace (
       .clk(clk),
       .rst_n(rst_n),
       .reg_gc_enable(reg_gc_enable),
       .reg_gc_low(reg_gc_low),
+      .reg_gc_reserve(reg_gc_reserve),
       .die(d1),
       .gc_grant(alloc_in_stage1 && alloc_ok && (p1_stream == STREAM_GC)),
       .host_grant(alloc_in_stage1 && alloc_ok && (p1_stream == STREAM_HOST)),
       .victim_start(vic_ok),
       .victim_end(p1_valid_q && (p1_code_q == OPC_VIC_DONE) && t_held),
       .free_counts(free_counts),
-      .host_hold(host_hold)
+      .gc_open(gc_open),
+      .gc_open_page(gc_open_page),
+      .host_hold(host_hold),
+      .gc_room(blk_gc_room),
+      .gc_fit(gc_fit)
   );
+
+  // Select the victim start rule's bit, with a retiring or cold victim counted as a full block
+  wire vic_whole = p1_flag_q || !in_bin(p1_list_q);
+  wire [BIN_W-1:0] vic_bin = vic_whole ? LAST_BIN : p1_list_q[BIN_W-1:0];
+  assign vic_fits = gc_fit[{d1[DIE_IDX_W-1:0], vic_bin}];
 
   assign blk_gc_need = water_need | (wear_need & {NUM_DIES{ready_q}});
 

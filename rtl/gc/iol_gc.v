@@ -9,6 +9,7 @@ module iol_gc (
     reg_base_p2l,
     pwr_stop,
     blk_gc_need,
+    blk_gc_room,
     // victims
     gc_vic_valid,
     blk_gc_vic_ready,
@@ -118,6 +119,7 @@ module iol_gc (
   input [BASE_W-1:0] reg_base_p2l;
   input pwr_stop;
   input [NUM_DIES-1:0] blk_gc_need;
+  input [NUM_DIES-1:0] blk_gc_room;
 
   output gc_vic_valid;
   input blk_gc_vic_ready;
@@ -291,6 +293,7 @@ module iol_gc (
 
   wire scan_start;
   wire [VICTIMS-1:0] victim_scanning;
+  wire [VICTIMS-1:0] victim_room;
   wire [VICTIM_W-1:0] scan_victim;
   wire [PFA_W-1:0] scan_pfa;
 
@@ -305,6 +308,7 @@ module iol_gc (
       .reg_gc_policy(reg_gc_policy),
       .pwr_stop(pwr_stop),
       .blk_gc_need(blk_gc_need),
+      .blk_gc_room(blk_gc_room),
       .gc_vic_valid(gc_vic_valid),
       .blk_gc_vic_ready(blk_gc_vic_ready),
       .gc_vic_die(gc_vic_die),
@@ -316,6 +320,7 @@ module iol_gc (
       .gc_vic_done_pfa(gc_vic_done_pfa),
       .victim_in_flight(victim_in_flight),
       .victim_scanning(victim_scanning),
+      .victim_room(victim_room),
       .pair_free_any(pair_free_any),
       .scan_start(scan_start),
       .scan_victim(scan_victim),
@@ -603,19 +608,28 @@ module iol_gc (
     end
   end
 
+  // Note when every frame context waits to send its job, the one case in which
+  // no victim may ever gather a whole page pair
+  reg contexts_stuck_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (g = 0; g < VICTIMS * GROUPS; g = g + 1) begin
         group_count_q[g] <= {COUNT_W{1'b0}};
       end
+      contexts_stuck_q <= 1'b0;
     end else begin
       for (g = 0; g < VICTIMS * GROUPS; g = g + 1) begin
         group_count_q[g] <= group_count[g];
       end
+      contexts_stuck_q <= &frame_job_req;
     end
   end
 
-  // Start a burst at eight ready frames, or fewer when no more are coming or every context is taken
+  // Start a burst at eight ready frames, or fewer when no more are coming or every context
+  // waits to send its job. A partial page pair at any other time would take pages that the
+  // victim start rule of the block manager did not count. Only a victim whose die has room
+  // for a GC page pair starts a burst.
   always @(*) begin
     for (v = 0; v < VICTIMS; v = v + 1) begin
       victim_ready_count[v] = {COUNT_W{1'b0}};
@@ -636,8 +650,8 @@ module iol_gc (
     end
     for (v = 0; v < VICTIMS; v = v + 1) begin
       victim_full[v] = victim_ready_count[v] >= FRAMES_PER_PAIR[COUNT_W-1:0];
-      victim_eligible[v] = victim_full[v] ||
-          ((victim_ready_count[v] != {COUNT_W{1'b0}}) && (!victim_pending[v] || !frame_free_any));
+      victim_eligible[v] = victim_room[v] && (victim_full[v] ||
+          ((victim_ready_count[v] != {COUNT_W{1'b0}}) && (!victim_pending[v] || contexts_stuck_q)));
     end
   end
 
@@ -646,7 +660,9 @@ module iol_gc (
   reg [BURST_W-1:0] burst_sent_q;
   reg [VICTIM_W-1:0] burst_next;
 
-  wire burst_open = !burst_active_q && (|victim_eligible);
+  // The ready counts are a cycle late, so a burst does not open in the cycle after one ends
+  reg burst_ended_q;
+  wire burst_open = !burst_active_q && !burst_ended_q && (|victim_eligible);
 
   // Serve the lowest victim context first, so that one victim empties and
   // frees its block before the others instead of all of them finishing late.
@@ -687,6 +703,8 @@ module iol_gc (
   reg [SEQ_W-1:0] job_seq_q;
   reg [PFA_W-1:0] job_src_pfa_q;
   wire job_load = (|job_request) && (!job_valid_q || pgw_gc_job_ready);
+  wire burst_end = burst_active_q &&
+      ((job_load && (burst_sent_q == FRAMES_PER_PAIR[BURST_W-1:0] - 1'b1)) || !(|job_request));
   wire [FRAMES-1:0] frame_job_grant = job_pick & {FRAMES{job_load}};
   reg [FRAME_W-1:0] job_frame;
 
@@ -715,7 +733,9 @@ module iol_gc (
       burst_active_q <= 1'b0;
       burst_victim_q <= {VICTIM_W{1'b0}};
       burst_sent_q <= {BURST_W{1'b0}};
+      burst_ended_q <= 1'b0;
     end else begin
+      burst_ended_q <= burst_end;
       if (!job_valid_q || pgw_gc_job_ready) begin
         job_valid_q <= |job_request;
       end
@@ -729,7 +749,7 @@ module iol_gc (
         if (job_load) begin
           burst_sent_q <= burst_sent_q + 1'b1;
         end
-        if ((job_load && (burst_sent_q == FRAMES_PER_PAIR[BURST_W-1:0] - 1'b1)) || !(|job_request)) begin
+        if (burst_end) begin
           burst_active_q <= 1'b0;
         end
       end

@@ -7,6 +7,7 @@ module iol_gc_victim (
     reg_gc_policy,
     pwr_stop,
     blk_gc_need,
+    blk_gc_room,
     gc_vic_valid,
     blk_gc_vic_ready,
     gc_vic_die,
@@ -18,6 +19,7 @@ module iol_gc_victim (
     gc_vic_done_pfa,
     victim_in_flight,
     victim_scanning,
+    victim_room,
     pair_free_any,
     scan_start,
     scan_victim,
@@ -42,6 +44,7 @@ module iol_gc_victim (
   input reg_gc_policy;
   input pwr_stop;
   input [NUM_DIES-1:0] blk_gc_need;
+  input [NUM_DIES-1:0] blk_gc_room;
   output gc_vic_valid;
   input blk_gc_vic_ready;
   output [DIE_W-1:0] gc_vic_die;
@@ -53,6 +56,7 @@ module iol_gc_victim (
   output [PFA_W-1:0] gc_vic_done_pfa;
   input [VICTIMS-1:0] victim_in_flight;
   output [VICTIMS-1:0] victim_scanning;
+  output [VICTIMS-1:0] victim_room;
   input pair_free_any;
   output scan_start;
   output [VICTIM_W-1:0] scan_victim;
@@ -158,12 +162,29 @@ module iol_gc_victim (
     end
   end
 
-  // Hand the next page pair of a scanning victim to a free pair context
+  // Look up whether the die of each victim can take a GC page pair, so that a die
+  // without room holds neither scans nor job bursts of the other dies
+  reg [VICTIMS-1:0] room_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_q <= {VICTIMS{1'b0}};
+    end else begin
+      for (v = 0; v < VICTIMS; v = v + 1) begin
+        room_q[v] <= victim_active[v] && blk_gc_room[victim_pfa_q[v][PFA_DIE_LSB+:DIE_W]];
+      end
+    end
+  end
+
+  assign victim_room = room_q;
+
+  // Hand the next page pair of a scanning victim with room to a free pair context
   wire [VICTIMS-1:0] scan_grant;
-  wire scan_go = pair_free_any && !pwr_stop && (|victim_scanning);
+  wire [VICTIMS-1:0] scan_ready = victim_scanning & room_q;
+  wire scan_go = pair_free_any && !pwr_stop && (|scan_ready);
 
   // Lowest victim context first, matching the job bursts
-  wire [VICTIMS-1:0] scan_request = victim_scanning & {VICTIMS{scan_go}};
+  wire [VICTIMS-1:0] scan_request = scan_ready & {VICTIMS{scan_go}};
   assign scan_grant = scan_request & (~scan_request + 1'b1);
 
   reg [VICTIM_W-1:0] scan_pick;
