@@ -726,7 +726,8 @@ three registers.
 Free blocks on a die        Behaviour
 =========================== ===========================================================
 GC_HIGH or more             no new victim is taken on the die, the current one finishes
-GC_LOW up to GC_HIGH        collection that has started on the die continues, none starts
+GC_LOW up to GC_HIGH        collection that started below GC_LOW goes on, taking new
+                            victims, in the program slots that host writes leave idle
 below GC_LOW                collection starts on the die while CTRL bit 0 is set, and
                             host-stream page pairs on the die are paced (see below)
 GC_RESERVE or fewer         a host-stream page pair that needs a new block on the die
@@ -769,7 +770,7 @@ Below GC_LOW the host and the collector share the program slots of a die in
 proportion to the die's deficit, ``deficit(d) = GC_LOW - free(d)``. The block
 manager counts, for each die, the GC-stream page pairs allocated on the die
 since the last host-stream page pair allocated on it. The count saturates at
-4,095, and every host-stream page pair allocated on the die clears it. A
+16,383, and every host-stream page pair allocated on the die clears it. A
 host-stream page pair on die ``d`` is refused while all of these hold when the
 allocation is decided:
 
@@ -777,7 +778,7 @@ allocation is decided:
 - Die ``d`` has a victim in progress, from the block manager's answer that
   hands it to the collector until the collector reports it done. A victim
   forced by static wear leveling counts like any other.
-- The count of GC-stream page pairs on ``d`` is below ``deficit(d)``.
+- The count of GC-stream page pairs on ``d`` is below ``4 x deficit(d)``.
 
 The rule applies to every host-stream page pair, also to one taken from a block
 that is already open, and it is checked before the GC_RESERVE rule. A refused
@@ -787,13 +788,18 @@ follows the free blocks of the die as they change and never depends on a time
 gap. A die that has nothing to collect never holds host writes.
 
 For example, with GC_LOW 8 and five free blocks on a die, a host page pair on
-the die is followed by three GC page pairs before the next host page pair is
-allocated there. At four free blocks it takes four. Moves of static wear
-leveling use the GC stream, so they count toward the deficit and are paced by
-the same rule. Under a steady write load the free blocks of each die settle
-between GC_RESERVE and GC_LOW, where the share of GC matches the write
-amplification, and host writes slow down gradually instead of stopping at
-GC_RESERVE.
+the die is followed by twelve GC page pairs before the next host page pair is
+allocated there. At four free blocks it takes sixteen. The factor of four
+covers a write amplification of up to five with one block of deficit. Under a
+steady write load the free blocks of each die settle below GC_LOW, where the
+share of GC matches the write amplification, and host writes slow down
+gradually instead of stopping at GC_RESERVE.
+
+From GC_LOW up, the collector reads the next page pair of a victim only while
+no host-stream page pair is allocated on the victim's die and not yet
+programmed, so collection there uses only the program slots that host writes
+leave idle. Moves of static wear leveling use the GC stream and follow the
+same two rules, so they hold host writes only on a die below GC_LOW.
 
 After a reset, a block that has never held data is erased only while its die
 has fewer than GC_HIGH free blocks. FREE_BLOCKS and the watermarks count erased

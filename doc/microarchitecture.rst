@@ -682,20 +682,31 @@ It keeps two counters for each die:
 ================ ========= ===================================================
 Counter          Width     Changes
 ================ ========= ===================================================
-GC page pairs    12 bits   raised by a granted GC-stream allocation, saturating,
+GC page pairs    14 bits   raised by a granted GC-stream allocation, saturating,
                            and cleared by a granted host-stream allocation
 victims          2 bits    raised by a victim pick that hands out a block, and
                            lowered by the done report of a held block
 ================ ========= ===================================================
 
-Every cycle it adds each die's GC page pairs to the die's free count and
-compares the sum with GC_LOW, which avoids a subtraction. The hold bit of a
-die is registered from that compare, CTRL bit 0 and a nonzero victim count.
-Stage 1 refuses a host-stream allocation whose die has its hold bit set, before
-it looks at the open block or the pool. The counters change only in stage 1,
-so by the argument above the hold bit an allocation reads is exact. Forced
-wear-leveling victims go through the same pick and done report, so they count
-as victims in progress, and their moves are GC-stream allocations.
+Every cycle it adds each die's GC page pairs, shifted right by two, to the
+die's free count and compares the sum with GC_LOW. The sum is below GC_LOW
+exactly when the count is below four times the deficit, and no subtraction is
+needed. The hold bit of a die is registered from that compare, CTRL bit 0 and
+a nonzero victim count. Stage 1 refuses a host-stream allocation whose die has
+its hold bit set, before it looks at the open block or the pool. The counters
+change only in stage 1, so by the argument above the hold bit an allocation
+reads is exact. Forced wear-leveling victims go through the same pick and done
+report, so they count as victims in progress, and their moves are GC-stream
+allocations.
+
+The unit also registers two bits per die for the collector. ``blk_gc_room``
+is set while the die has an open GC block or a free block. ``blk_gc_slot`` is
+``blk_gc_room`` below GC_LOW, and from GC_LOW up only while
+``pgw_host_busy`` shows no host page pair of the page writer on the die, from
+its allocation until its program result has been handled. The collector scans
+the next page pair of a victim only with the slot bit of its die, and starts a
+job burst only with the room bit, so frames already read are never held back
+by the slot rule.
 
 The unit test ``block_pace`` keeps a victim in progress on one die below
 GC_LOW and alternates GC-stream and host-stream allocations there. It predicts
@@ -777,10 +788,6 @@ constant of its bin, so stage 1 only selects a bit with the die and the bin
 operation ahead of it is on another die, so the bit it reads is exact. The
 checker ``a_victim_room`` states the rule with the block's own valid count
 instead of its bin's upper bound.
-
-``blk_gc_room`` tells the collector, one registered bit per die, that the
-die's GC stream can take a page pair now, from its open GC block or from the
-pool.
 
 Free-pool entries carry the block's erase count. When an allocation takes a
 block from the pool whose count exceeds the die's lowest free count by more
@@ -917,13 +924,16 @@ are ready, or fewer when no more of its frames are coming or every frame
 context waits to send its job. A burst of fewer frames at any other time
 would take page pairs that the victim start rule did not count. The ready
 counts are registered, so no burst opens in the cycle after one ends. Only a
-victim whose die has its ``blk_gc_room`` bit set starts a burst or a page pair
-scan, so a die whose GC stream has no space never holds a job at the page
-writer in front of the other dies. Bursts follow each other with no time gap. The collector
-paces itself only through ``blk_gc_need``, which decides on which dies victims
-are taken, and a victim once taken runs to its end. Wear-leveling victims are
-handled in the same way. The share of program slots left to the host is set by
-the block manager and the die scheduler. When GC and evictor jobs both wait,
+victim whose die has its ``blk_gc_room`` bit set starts a burst, and only one
+whose die has its ``blk_gc_slot`` bit set starts a page pair scan, so a die
+whose GC stream has no space never holds a job at the page writer in front of
+the other dies. Bursts follow each other with no time gap.
+The collector is paced by the block manager alone, through ``blk_gc_need``,
+which decides on which dies victims are taken, and ``blk_gc_slot``, which
+decides when a victim's next page pair is read. A victim once taken runs to
+its end. Wear-leveling victims are handled in the same way. The share of
+program slots left to the host is set by the block manager's host pacing and
+the die scheduler. When GC and evictor jobs both wait,
 the page writer takes them in turn, so that host cleaning still gets frame
 contexts.
 

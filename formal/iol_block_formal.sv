@@ -90,6 +90,7 @@ module iol_block_formal (
   wire [28:0] blk_gc_vic_rsp_pfa;
   wire [NUM_DIES-1:0] blk_gc_need;
   wire [NUM_DIES-1:0] blk_gc_room;
+  wire [NUM_DIES-1:0] blk_gc_slot;
   wire [15:0] blk_free_blocks;
   wire blk_ready;
   wire [3:0] blk_query_state;
@@ -155,6 +156,8 @@ module iol_block_formal (
       .gc_vic_done_pfa(vdone_pfa),
       .blk_gc_need(blk_gc_need),
       .blk_gc_room(blk_gc_room),
+      .blk_gc_slot(blk_gc_slot),
+      .pgw_host_busy('0),
       .blk_free_blocks(blk_free_blocks),
       .blk_ready(blk_ready),
       .reg_query_block({3'd0, query_blk[KEY_W-1], 9'd0, query_blk[BLK_IDX_W-1:0]}),
@@ -171,6 +174,7 @@ module iol_block_formal (
     blk_ers_pfa,
     blk_gc_need,
     blk_gc_room,
+    blk_gc_slot,
     blk_free_blocks,
     blk_ready,
     blk_query_state,

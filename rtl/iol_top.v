@@ -501,6 +501,7 @@ module iol_top (
   wire pgw_pres_valid;
   wire [PFA_W-1:0] pgw_pres_pfa;
   wire pgw_pres_pass;
+  wire [NUM_DIES-1:0] pgw_host_busy;
   wire pgw_map_valid;
   wire map_pgw_ready;
   wire [MOP_W-1:0] pgw_map_code;
@@ -626,6 +627,7 @@ module iol_top (
   wire [PFA_W-1:0] blk_gc_vic_rsp_pfa;
   wire [NUM_DIES-1:0] blk_gc_need;
   wire [NUM_DIES-1:0] blk_gc_room;
+  wire [NUM_DIES-1:0] blk_gc_slot;
   wire sch_gc_nrd_ready;
   wire sch_gc_rd_valid;
   wire [DATA_W-1:0] sch_gc_rd_data;
@@ -1526,6 +1528,7 @@ module iol_top (
       .pgw_pres_valid(pgw_pres_valid),
       .pgw_pres_pfa(pgw_pres_pfa),
       .pgw_pres_pass(pgw_pres_pass),
+      .pgw_host_busy(pgw_host_busy),
       .pgw_map_valid(pgw_map_valid),
       .map_pgw_ready(map_pgw_ready),
       .pgw_map_code(pgw_map_code),
@@ -1719,6 +1722,7 @@ module iol_top (
       .pgw_pres_valid(pgw_pres_valid),
       .pgw_pres_pfa(pgw_pres_pfa),
       .pgw_pres_pass(pgw_pres_pass),
+      .pgw_host_busy(pgw_host_busy),
       .pwr_alloc_valid(pwr_alloc_valid),
       .blk_pwr_alloc_ready(blk_pwr_alloc_ready),
       .pwr_alloc_stream(pwr_alloc_stream),
@@ -1752,6 +1756,7 @@ module iol_top (
       .gc_vic_done_pfa(gc_vic_done_pfa),
       .blk_gc_need(blk_gc_need),
       .blk_gc_room(blk_gc_room),
+      .blk_gc_slot(blk_gc_slot),
       .blk_table_ready(blk_table_ready),
       .pwr_blk_go(pwr_blk_go),
       .pwr_mark_valid(pwr_mark_valid),
@@ -1901,6 +1906,7 @@ module iol_top (
       .pwr_stop(pwr_stop),
       .blk_gc_need(blk_gc_need),
       .blk_gc_room(blk_gc_room),
+      .blk_gc_slot(blk_gc_slot),
       .gc_vic_valid(gc_vic_valid),
       .blk_gc_vic_ready(blk_gc_vic_ready),
       .gc_vic_die(gc_vic_die),

@@ -138,6 +138,8 @@ module tb_iol_block;
       .gc_vic_done_pfa(vic_done_pfa),
       .blk_gc_need(gc_need),
       .blk_gc_room(),
+      .blk_gc_slot(),
+      .pgw_host_busy('0),
       .blk_table_ready(),
       .pwr_blk_go(1'b1),
       .pwr_mark_valid(1'b0),
@@ -415,8 +417,8 @@ module tb_iol_block;
   endfunction
 
   // Host pacing model: GC page pairs since the last host page pair, and a victim in progress.
-  // Below GC_LOW a host page pair waits for one GC page pair per free block of deficit.
-  localparam int PACE_PAIRS_PER_BLOCK = 1;
+  // Below GC_LOW a host page pair waits for four GC page pairs per free block of deficit.
+  localparam int PACE_PAIRS_PER_BLOCK = 4;
   bit pace_check = 0;
   int pace_die = -1;
   bit pace_victim = 0;
@@ -449,7 +451,7 @@ module tb_iol_block;
       if (ok && pace_victim && pool_free(die) < int'(gc_low)) pace_released++;
       if (ok) pace_pairs = 0;
     end else if (stream == STREAM_GC && ok) begin
-      pace_pairs = (pace_pairs < 4095) ? pace_pairs + 1 : pace_pairs;
+      pace_pairs = (pace_pairs < 16383) ? pace_pairs + 1 : pace_pairs;
     end
   endfunction
 

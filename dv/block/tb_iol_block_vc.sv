@@ -180,6 +180,8 @@ module tb_iol_block_vc;
       .blk_erase_busy(),
       .blk_gc_need(unused_gc_need),
       .blk_gc_room(),
+      .blk_gc_slot(),
+      .pgw_host_busy('0),
       .blk_free_blocks(unused_free_blocks),
       .blk_reserve_low(unused_reserve_low),
       .blk_ready(blk_ready),

@@ -142,6 +142,7 @@ module tb_iol_gc;
       .pwr_stop(pwr_stop),
       .blk_gc_need(blk_gc_need),
       .blk_gc_room({NUM_DIES{1'b1}}),
+      .blk_gc_slot({NUM_DIES{1'b1}}),
       .gc_vic_valid(gc_vic_valid),
       .blk_gc_vic_ready(blk_gc_vic_ready),
       .gc_vic_die(gc_vic_die),

@@ -95,6 +95,7 @@ module tb_iol_page_writer;
   logic pgw_pres_valid;
   logic [PFA_W-1:0] pgw_pres_pfa;
   logic pgw_pres_pass;
+  logic [NUM_DIES-1:0] pgw_host_busy;
   logic pgw_map_valid;
   logic map_pgw_ready;
   logic [MOP_W-1:0] pgw_map_code;
@@ -223,6 +224,7 @@ module tb_iol_page_writer;
       .pgw_pres_valid(pgw_pres_valid),
       .pgw_pres_pfa(pgw_pres_pfa),
       .pgw_pres_pass(pgw_pres_pass),
+      .pgw_host_busy(pgw_host_busy),
       .pgw_map_valid(pgw_map_valid),
       .map_pgw_ready(map_pgw_ready),
       .pgw_map_code(pgw_map_code),
@@ -551,6 +553,9 @@ module tb_iol_page_writer;
   bit programmed[int];
   int last_page[int];
   int host_held = 0, total_held = 0, host_held_max = 0;
+  int host_on_die[NUM_DIES];
+  int host_since[NUM_DIES];
+  int host_busy_checks = 0;
   bit pres_expect[int];
   bit pres_pass  [int];
   typedef struct {
@@ -911,7 +916,10 @@ module tb_iol_page_writer;
     automatic int pp = prog_rec[id].pfa;
     pres_expect[pp] = 1;
     pres_pass[pp]   = pass;
-    if (prog_rec[id].stream == int'(STREAM_HOST)) host_held--;
+    if (prog_rec[id].stream == int'(STREAM_HOST)) begin
+      host_held--;
+      host_on_die[(pp >> PFA_DIE_LSB) % NUM_DIES]--;
+    end
     total_held--;
     foreach (jobs[f]) begin
       if (jobs[f].prog != id || jobs[f].state != J_PLACED) continue;
@@ -1467,7 +1475,11 @@ module tb_iol_page_writer;
         blk_pgw_alloc_rsp_pfa <= PFA_W'(rsp.pfa);
         if (rsp.ok) begin
           total_held++;
-          if (grant_stream[rsp.pfa] == int'(STREAM_HOST)) host_held++;
+          if (grant_stream[rsp.pfa] == int'(STREAM_HOST)) begin
+            host_held++;
+            host_on_die[(rsp.pfa >> PFA_DIE_LSB) % NUM_DIES]++;
+            host_since[(rsp.pfa >> PFA_DIE_LSB) % NUM_DIES] = cycle;
+          end
           if (host_held > host_held_max) host_held_max = host_held;
           if (host_held > HOST_DESC_LIMIT)
             fail($sformatf("host stream holds %0d page pairs, limit %0d", host_held, HOST_DESC_LIMIT
@@ -1476,6 +1488,16 @@ module tb_iol_page_writer;
             fail($sformatf("%0d page pairs held, %0d descriptors", total_held, TOTAL_DESC));
         end
       end
+      // A die with a host page pair granted and not yet completed shows in pgw_host_busy
+      if (!pwr_stop)
+        for (int d = 0; d < NUM_DIES; d++)
+        if (host_on_die[d] > 0 && cycle - host_since[d] >= 3) begin
+          host_busy_checks++;
+          if (!pgw_host_busy[d])
+            fail($sformatf("die %0d holds %0d host page pairs, but pgw_host_busy is clear", d,
+                           host_on_die[d]));
+        end
+
       if (pgw_pres_valid) begin
         checks++;
         if (!pres_expect.exists(int'(pgw_pres_pfa)))
@@ -1842,9 +1864,9 @@ module tb_iol_page_writer;
   end
 
   task automatic print_progress(string phase);
-    $display("%0d %s: evictor %0d/%0d, GC %0d/%0d, programs %0d (%0d failed), host held %0d",
+    $display("%0d %s: evictor %0d/%0d, GC %0d/%0d, programs %0d (%0d failed), host held %0d, %0d busy checks",
              cycle, phase, n_evc_done, n_evc_issued, n_gc_done, n_gc_issued, n_programs,
-             n_prog_fail, host_held);
+             n_prog_fail, host_held, host_busy_checks);
   endtask
 
   // Wait for every job to finish

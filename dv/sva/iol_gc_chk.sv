@@ -123,11 +123,11 @@ module iol_gc_victim_chk #(
     input logic [3:0] gc_vic_die,
     input logic [NUM_DIES-1:0] die_active,
     input logic [VICTIMS-1:0] scan_grant,
-    input logic [VICTIMS-1:0] room_q
+    input logic [VICTIMS-1:0] slot_q
 );
 
-  // A victim reads its next page pair only while its die can take a GC page pair
-  assert property (@(posedge clk) disable iff (!rst_n) (scan_grant & ~room_q) == '0);
+  // A victim reads its next page pair only while pacing leaves its die a program slot
+  assert property (@(posedge clk) disable iff (!rst_n) (scan_grant & ~slot_q) == '0);
 
   // A victim is released only with nothing of it in flight, one per cycle
   assert property (@(posedge clk) disable iff (!rst_n) gc_vic_done_valid |-> $onehot(

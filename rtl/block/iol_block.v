@@ -21,6 +21,7 @@ module iol_block (
     pgw_pres_valid,
     pgw_pres_pfa,
     pgw_pres_pass,
+    pgw_host_busy,
     // power-loss unit
     pwr_alloc_valid,
     blk_pwr_alloc_ready,
@@ -75,6 +76,7 @@ module iol_block (
     // status
     blk_gc_need,
     blk_gc_room,
+    blk_gc_slot,
     blk_free_blocks,
     blk_reserve_low,
     blk_ready,
@@ -115,6 +117,7 @@ module iol_block (
   input pgw_pres_valid;
   input [PFA_W-1:0] pgw_pres_pfa;
   input pgw_pres_pass;
+  input [NUM_DIES-1:0] pgw_host_busy;
 
   input pwr_alloc_valid;
   output blk_pwr_alloc_ready;
@@ -169,6 +172,7 @@ module iol_block (
 
   output [NUM_DIES-1:0] blk_gc_need;
   output [NUM_DIES-1:0] blk_gc_room;
+  output [NUM_DIES-1:0] blk_gc_slot;
   output [BLOCK_ID_W:0] blk_free_blocks;
   output blk_reserve_low;
   output blk_ready;
@@ -1326,7 +1330,9 @@ module iol_block (
   always @(*) begin
     for (open_index = 0; open_index < NUM_DIES; open_index = open_index + 1) begin
       gc_open[open_index] = open_valid_q[{open_index[DIE_W-1:0], STREAM_GC}];
-      gc_open_page[open_index*PAGE_IDX_W+:PAGE_IDX_W] = open_page_q[{open_index[DIE_W-1:0], STREAM_GC}];
+      gc_open_page[open_index*PAGE_IDX_W+:PAGE_IDX_W] = open_page_q[{
+        open_index[DIE_W-1:0], STREAM_GC
+      }];
     end
   end
 
@@ -1349,8 +1355,10 @@ module iol_block (
       .free_counts(free_counts),
       .gc_open(gc_open),
       .gc_open_page(gc_open_page),
+      .host_busy(pgw_host_busy),
       .host_hold(host_hold),
       .gc_room(blk_gc_room),
+      .gc_slot(blk_gc_slot),
       .gc_fit(gc_fit)
   );
 

@@ -16,8 +16,10 @@ module iol_block_pace (
     free_counts,
     gc_open,
     gc_open_page,
+    host_busy,
     host_hold,
     gc_room,
+    gc_slot,
     gc_fit
 );
 
@@ -29,7 +31,7 @@ module iol_block_pace (
   `include "iol_defs.vh"
 
   // GC page pairs owed per host page pair for each free block below GC_LOW, as a shift
-  localparam PACE_SHIFT = 0;
+  localparam PACE_SHIFT = 2;
 
   localparam BLK_IDX_W = $clog2(BLOCKS);
   localparam PAGE_IDX_W = $clog2(PAGES);
@@ -54,8 +56,10 @@ module iol_block_pace (
   input [NUM_DIES*FREE_CNT_W-1:0] free_counts;
   input [NUM_DIES-1:0] gc_open;
   input [NUM_DIES*PAGE_IDX_W-1:0] gc_open_page;
+  input [NUM_DIES-1:0] host_busy;
   output [NUM_DIES-1:0] host_hold;
   output [NUM_DIES-1:0] gc_room;
+  output [NUM_DIES-1:0] gc_slot;
   output [NUM_DIES*NBINS-1:0] gc_fit;
 
   // GC page pairs since the last host page pair, and victims in progress
@@ -83,13 +87,15 @@ module iol_block_pace (
     end
   end
 
-  // Decide each die's hold and room bits
+  // Decide each die's hold, room and slot bits
   // The hold compares the GC page pairs with the deficit shifted up, written as
   // (pairs >> PACE_SHIFT) + free < GC_LOW so that no subtraction is needed.
   reg [NUM_DIES-1:0] hold_next;
   reg [NUM_DIES-1:0] room_next;
+  reg [NUM_DIES-1:0] slot_next;
   reg [BLK_W:0] die_free;
   reg [SUM_W-1:0] paced_sum;
+  reg below_low;
   integer hold_index;
 
   always @(*) begin
@@ -97,25 +103,34 @@ module iol_block_pace (
       die_free = {
         {(BLK_W + 1 - FREE_CNT_W) {1'b0}}, free_counts[hold_index*FREE_CNT_W+:FREE_CNT_W]
       };
+      below_low = die_free < reg_gc_low;
       paced_sum = {1'b0, gc_pairs_q[hold_index][PAIRS_W-1:PACE_SHIFT]} + {1'b0, die_free};
-      hold_next[hold_index] = reg_gc_enable && (victims_q[hold_index] != {VICTIMS_W{1'b0}}) &&
-          (paced_sum < {1'b0, reg_gc_low});
 
       // A die whose GC stream can take a page pair now, from its open block or the pool
       room_next[hold_index] = gc_open[hold_index] || (die_free != {(BLK_W + 1) {1'b0}});
+
+      // Hold only a die with a victim in progress
+      hold_next[hold_index] = reg_gc_enable && (victims_q[hold_index] != {VICTIMS_W{1'b0}}) &&
+          (paced_sum < {1'b0, reg_gc_low});
+
+      // From GC_LOW up, collection scans only on a die that holds no host page pair
+      slot_next[hold_index] = room_next[hold_index] && (below_low || !host_busy[hold_index]);
     end
   end
 
   reg [NUM_DIES-1:0] hold_q;
   reg [NUM_DIES-1:0] room_q;
+  reg [NUM_DIES-1:0] slot_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_q <= {NUM_DIES{1'b0}};
       room_q <= {NUM_DIES{1'b0}};
+      slot_q <= {NUM_DIES{1'b0}};
     end else begin
       hold_q <= hold_next;
       room_q <= room_next;
+      slot_q <= slot_next;
     end
   end
 
@@ -124,7 +139,7 @@ module iol_block_pace (
   // in the open GC block. Stage 1 reads the bits of a die only when the operation ahead
   // of it was on another die, so they are exact although registered.
   wire [NUM_DIES*NBINS-1:0] fit_next;
-  reg [NUM_DIES*NBINS-1:0] fit_q;
+  reg  [NUM_DIES*NBINS-1:0] fit_q;
   genvar fit_die;
   genvar fit_bin;
 
@@ -154,5 +169,6 @@ module iol_block_pace (
   assign host_hold = hold_q;
   assign gc_fit = fit_q;
   assign gc_room = room_q;
+  assign gc_slot = slot_q;
 
 endmodule

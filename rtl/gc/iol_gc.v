@@ -10,6 +10,7 @@ module iol_gc (
     pwr_stop,
     blk_gc_need,
     blk_gc_room,
+    blk_gc_slot,
     // victims
     gc_vic_valid,
     blk_gc_vic_ready,
@@ -120,6 +121,7 @@ module iol_gc (
   input pwr_stop;
   input [NUM_DIES-1:0] blk_gc_need;
   input [NUM_DIES-1:0] blk_gc_room;
+  input [NUM_DIES-1:0] blk_gc_slot;
 
   output gc_vic_valid;
   input blk_gc_vic_ready;
@@ -309,6 +311,7 @@ module iol_gc (
       .pwr_stop(pwr_stop),
       .blk_gc_need(blk_gc_need),
       .blk_gc_room(blk_gc_room),
+      .blk_gc_slot(blk_gc_slot),
       .gc_vic_valid(gc_vic_valid),
       .blk_gc_vic_ready(blk_gc_vic_ready),
       .gc_vic_die(gc_vic_die),

@@ -8,6 +8,7 @@ module iol_gc_victim (
     pwr_stop,
     blk_gc_need,
     blk_gc_room,
+    blk_gc_slot,
     gc_vic_valid,
     blk_gc_vic_ready,
     gc_vic_die,
@@ -45,6 +46,7 @@ module iol_gc_victim (
   input pwr_stop;
   input [NUM_DIES-1:0] blk_gc_need;
   input [NUM_DIES-1:0] blk_gc_room;
+  input [NUM_DIES-1:0] blk_gc_slot;
   output gc_vic_valid;
   input blk_gc_vic_ready;
   output [DIE_W-1:0] gc_vic_die;
@@ -163,24 +165,28 @@ module iol_gc_victim (
   end
 
   // Look up whether the die of each victim can take a GC page pair, so that a die
-  // without room holds neither scans nor job bursts of the other dies
+  // without room holds neither scans nor job bursts of the other dies, and whether
+  // pacing leaves the die a program slot for the next scan
   reg [VICTIMS-1:0] room_q;
+  reg [VICTIMS-1:0] slot_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       room_q <= {VICTIMS{1'b0}};
+      slot_q <= {VICTIMS{1'b0}};
     end else begin
       for (v = 0; v < VICTIMS; v = v + 1) begin
         room_q[v] <= victim_active[v] && blk_gc_room[victim_pfa_q[v][PFA_DIE_LSB+:DIE_W]];
+        slot_q[v] <= victim_active[v] && blk_gc_slot[victim_pfa_q[v][PFA_DIE_LSB+:DIE_W]];
       end
     end
   end
 
   assign victim_room = room_q;
 
-  // Hand the next page pair of a scanning victim with room to a free pair context
+  // Hand the next page pair of a scanning victim with a slot to a free pair context
   wire [VICTIMS-1:0] scan_grant;
-  wire [VICTIMS-1:0] scan_ready = victim_scanning & room_q;
+  wire [VICTIMS-1:0] scan_ready = victim_scanning & slot_q;
   wire scan_go = pair_free_any && !pwr_stop && (|scan_ready);
 
   // Lowest victim context first, matching the job bursts

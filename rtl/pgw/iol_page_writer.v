@@ -65,6 +65,7 @@ module iol_page_writer (
     pgw_pres_valid,
     pgw_pres_pfa,
     pgw_pres_pass,
+    pgw_host_busy,
     // mapping
     pgw_map_valid,
     map_pgw_ready,
@@ -209,6 +210,7 @@ module iol_page_writer (
   output pgw_pres_valid;
   output [PFA_W-1:0] pgw_pres_pfa;
   output pgw_pres_pass;
+  output [NUM_DIES-1:0] pgw_host_busy;
 
   output pgw_map_valid;
   input map_pgw_ready;
@@ -541,6 +543,30 @@ module iol_page_writer (
       endcase
     end
   end
+
+  // Mark the dies that hold a host page pair from its allocation to its result, so that
+  // collection between the watermarks takes only the program slots the host leaves idle
+  reg [NUM_DIES-1:0] host_busy_next;
+  reg [NUM_DIES-1:0] host_busy_q;
+
+  always @(*) begin
+    host_busy_next = {NUM_DIES{1'b0}};
+    for (d = 0; d < NUM_DESC; d = d + 1) begin
+      if ((dstate_q[d] != D_FREE) && (dstream_q[d] == STREAM_HOST)) begin
+        host_busy_next[dpfa_q[d][PFA_DIE_LSB+:DIE_W]] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_busy_q <= {NUM_DIES{1'b0}};
+    end else begin
+      host_busy_q <= host_busy_next;
+    end
+  end
+
+  assign pgw_host_busy = host_busy_q;
 
   // Frame engine
   wire fdone_valid;
