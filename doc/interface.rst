@@ -791,9 +791,12 @@ For example, with GC_LOW 8 and five free blocks on a die, a host page pair on
 the die is followed by twelve GC page pairs before the next host page pair is
 allocated there. At four free blocks it takes sixteen. The factor of four
 covers a write amplification of up to five with one block of deficit. Under a
-steady write load the free blocks of each die settle below GC_LOW, where the
-share of GC matches the write amplification, and host writes slow down
-gradually instead of stopping at GC_RESERVE.
+steady write load the rule is meant to hold the free blocks of each die
+between GC_RESERVE and GC_LOW, where the share of GC matches the write
+amplification. This is not reached yet. In ``top_gc_steady`` (``make
+test-long``, GC_LOW 3, GC_RESERVE 1) some die stays at GC_RESERVE through the
+whole measurement, at 5.62 bytes per cycle of host writes and a write
+amplification of 3.91.
 
 From GC_LOW up, the collector reads the next page pair of a victim only while
 no host-stream page pair is allocated on the victim's die and not yet
