@@ -802,7 +802,12 @@ From GC_LOW up, the collector reads the next page pair of a victim only while
 no host-stream page pair is allocated on the victim's die and not yet
 programmed, so collection there uses only the program slots that host writes
 leave idle. Moves of static wear leveling use the GC stream and follow the
-same two rules, so they hold host writes only on a die below GC_LOW.
+same two rules, with one exception. A die that is due for static wear
+leveling, or has a forced victim in progress, counts as one block below
+GC_LOW whatever its free blocks. Its host page pairs then wait for four GC
+page pairs each while a victim is in progress, and its victim reads page pairs
+without waiting for idle program slots, which never come under steady host
+writes.
 
 After a reset, a block that has never held data is erased only while its die
 has fewer than GC_HIGH free blocks. FREE_BLOCKS and the watermarks count erased

@@ -692,7 +692,10 @@ Every cycle it adds each die's GC page pairs, shifted right by two, to the
 die's free count and compares the sum with GC_LOW. The sum is below GC_LOW
 exactly when the count is below four times the deficit, and no subtraction is
 needed. The hold bit of a die is registered from that compare, CTRL bit 0 and
-a nonzero victim count. Stage 1 refuses a host-stream allocation whose die has
+a nonzero victim count. A die whose ``wear_need`` bit is set, or whose victim
+in progress was a cold pick (a third counter bit, set by the pick and cleared
+by the done report of the die's last victim), is also held while its count is
+below four, and its slot bit ignores ``pgw_host_busy``. Stage 1 refuses a host-stream allocation whose die has
 its hold bit set, before it looks at the open block or the pool. The counters
 change only in stage 1, so by the argument above the hold bit an allocation
 reads is exact. Forced wear-leveling victims go through the same pick and done

@@ -11,11 +11,13 @@ module iol_block_pace (
     gc_grant,
     host_grant,
     victim_start,
+    victim_cold,
     victim_end,
     // per-die state
     free_counts,
     gc_open,
     gc_open_page,
+    wear_due,
     host_busy,
     host_hold,
     gc_room,
@@ -51,24 +53,28 @@ module iol_block_pace (
   input gc_grant;
   input host_grant;
   input victim_start;
+  input victim_cold;
   input victim_end;
 
   input [NUM_DIES*FREE_CNT_W-1:0] free_counts;
   input [NUM_DIES-1:0] gc_open;
   input [NUM_DIES*PAGE_IDX_W-1:0] gc_open_page;
+  input [NUM_DIES-1:0] wear_due;
   input [NUM_DIES-1:0] host_busy;
   output [NUM_DIES-1:0] host_hold;
   output [NUM_DIES-1:0] gc_room;
   output [NUM_DIES-1:0] gc_slot;
   output [NUM_DIES*NBINS-1:0] gc_fit;
 
-  // GC page pairs since the last host page pair, and victims in progress
+  // GC page pairs since the last host page pair, victims in progress, and forced victims
   reg [PAIRS_W-1:0] gc_pairs_q[0:NUM_DIES-1];
   reg [VICTIMS_W-1:0] victims_q[0:NUM_DIES-1];
+  reg [NUM_DIES-1:0] cold_q;
   integer die_index;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      cold_q <= {NUM_DIES{1'b0}};
       for (die_index = 0; die_index < NUM_DIES; die_index = die_index + 1) begin
         gc_pairs_q[die_index] <= {PAIRS_W{1'b0}};
         victims_q[die_index]  <= {VICTIMS_W{1'b0}};
@@ -84,6 +90,11 @@ module iol_block_pace (
       end else if (victim_end && !victim_start && (victims_q[die] != {VICTIMS_W{1'b0}})) begin
         victims_q[die] <= victims_q[die] - 1'b1;
       end
+      if (victim_start && victim_cold) begin
+        cold_q[die] <= 1'b1;
+      end else if (victim_end && (victims_q[die] == {{(VICTIMS_W - 1) {1'b0}}, 1'b1})) begin
+        cold_q[die] <= 1'b0;
+      end
     end
   end
 
@@ -96,6 +107,7 @@ module iol_block_pace (
   reg [BLK_W:0] die_free;
   reg [SUM_W-1:0] paced_sum;
   reg below_low;
+  reg forced;
   integer hold_index;
 
   always @(*) begin
@@ -104,17 +116,21 @@ module iol_block_pace (
         {(BLK_W + 1 - FREE_CNT_W) {1'b0}}, free_counts[hold_index*FREE_CNT_W+:FREE_CNT_W]
       };
       below_low = die_free < reg_gc_low;
+      forced = wear_due[hold_index] || cold_q[hold_index];
       paced_sum = {1'b0, gc_pairs_q[hold_index][PAIRS_W-1:PACE_SHIFT]} + {1'b0, die_free};
 
       // A die whose GC stream can take a page pair now, from its open block or the pool
       room_next[hold_index] = gc_open[hold_index] || (die_free != {(BLK_W + 1) {1'b0}});
 
-      // Hold only a die with a victim in progress
+      // Hold only a die with a victim in progress. A die due for wear leveling counts as one
+      // block below GC_LOW, because idle program slots alone never come under hot traffic.
       hold_next[hold_index] = reg_gc_enable && (victims_q[hold_index] != {VICTIMS_W{1'b0}}) &&
-          (paced_sum < {1'b0, reg_gc_low});
+          ((paced_sum < {1'b0, reg_gc_low}) ||
+           (forced && (gc_pairs_q[hold_index][PAIRS_W-1:PACE_SHIFT] == {(PAIRS_W - PACE_SHIFT) {1'b0}})));
 
       // From GC_LOW up, collection scans only on a die that holds no host page pair
-      slot_next[hold_index] = room_next[hold_index] && (below_low || !host_busy[hold_index]);
+      slot_next[hold_index] = room_next[hold_index] &&
+          (below_low || forced || !host_busy[hold_index]);
     end
   end
 
