@@ -877,7 +877,12 @@ dirty, no blocking flag                  cache lines    valid  fresh     ``CLEAN
 ======================================== ============== ====== ========= ===================
 
 A copy of a resident frame takes every line in its valid mask from the cache
-way and reads only the other lines from NAND. A pinned copy carries the way's
+way and reads only the other lines from NAND. Once the way is pinned, the
+context checks the mapping again with ``MOP_LOOKUP``, because the frame may have
+been cleaned to a newer home after the page pair's lookup, and its clean lines
+would then be newer than the source whose number the copy keeps. If the LFN
+still maps to the victim, the job goes out. If it does not, the context sends
+``DOP_UNPIN``, releases its reader count and sends no job. A pinned copy carries the way's
 ``POISON`` flag in ``gc_job_poison``, so that the page writer keeps the poison of
 those lines. A frame whose fill is still pending is not copied until the fill
 has closed, because its valid lines are known only then. A frame that the
@@ -913,7 +918,10 @@ Rules
 
 1. A copy that carries the source's data alone (from NAND or from a pinned
    way) keeps the source's sequence number, and its CAS on the victim address
-   keeps a stale copy from replacing newer data.
+   keeps a stale copy from replacing newer data. A pinned way is used only when
+   the mapping, checked after the pin, still names the victim address. No
+   cleaning can start while the pin is held, so the mapping cannot move before
+   the CAS.
 2. A frame that the collector cleans (a merge of a partly dirty frame, or a
    fully dirty frame) carries new data and takes a fresh sequence number. The
    mapping is checked again after ``CLEANING`` is set, and no other agent can
@@ -949,6 +957,12 @@ Limitations
   the page pair's record before the program.
 * A CRC error of a hole packet in the same cycle as a confirmed uncorrectable
   loss of another frame is not logged.
+* A host write to a pinned way is accepted, and the page writer reads the valid
+  lines of the way only when the page pair streams. A line written before that
+  goes into the copy under the source's sequence number, and the CAS succeeds.
+  The frame stays dirty and is cleaned again with a fresh number after the
+  unpin, but until then the mapping names a copy whose number is older than
+  part of its data.
 
 Power-loss unit
 ---------------

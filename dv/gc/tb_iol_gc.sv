@@ -286,6 +286,8 @@ module tb_iol_gc;
   bit frame_clean_job[int];
   logic [LINE_MASK_W-1:0] frame_job_vmask[int];
   int kind_count[KINDS];
+  int stale_resident = 0;
+  int dropped_pins = 0;
 
   // Victims handed out per die
   int unsigned victims_left[int][$];
@@ -587,8 +589,17 @@ module tb_iol_gc;
       DOP_UNPIN: begin
         check(present && dir[lfn].flags[WFLAG_PINNED], "unpin of a pinned way");
         check(present && gc_dop_way == dir[lfn].way, "unpin names the pinned way");
-        check(frame_done.exists(lfn) && frame_done[lfn], "pin held until the copy is done");
-        if (present) dir[lfn].flags[WFLAG_PINNED] = 1'b0;
+        if (frame_done.exists(lfn) && frame_done[lfn]) begin
+          if (present) dir[lfn].flags[WFLAG_PINNED] = 1'b0;
+        end else begin
+          // A frame that moved before its pin is dropped without a job
+          check(frame_jobs.exists(lfn) && frame_jobs[lfn] == 0, "pin held until the copy is done");
+          check(!(l2p_mapped[lfn] && l2p_pfa[lfn] == frame_src[lfn]),
+                "a pinned frame is dropped only when it has moved");
+          if (present) dir[lfn].flags[WFLAG_PINNED] = 1'b0;
+          frame_left[lfn] = 1'b1;
+          dropped_pins++;
+        end
       end
       default: fail($sformatf("unexpected directory operation %0d", gc_dop_code));
     endcase
@@ -746,6 +757,8 @@ module tb_iol_gc;
             "relocation carries its source number");
       if (gc_job_vmask != '0) begin
         check(dir.exists(lfn) && dir[lfn].flags[WFLAG_PINNED], "cache copy holds a pin");
+        check(l2p_mapped[lfn] && l2p_pfa[lfn] == frame_src[lfn],
+              "cache copy under the source number rechecked the mapping");
         check(dir.exists(lfn) && gc_job_way == dir[lfn].way, "cache copy names the pinned way");
         check(dir.exists(lfn) && (gc_job_vmask & ~dir[lfn].vmask) == '0,
               "cache copy takes only valid lines");
@@ -822,7 +835,7 @@ module tb_iol_gc;
     if (keys.size() == 0) return;
     lfn = keys[$urandom%keys.size()];
     if (!dir.exists(lfn)) return;
-    case ($urandom % 3)
+    case ($urandom % 4)
       0: begin
         // Host write of one valid line
         int line = $urandom % LINES_PER_FRAME;
@@ -836,6 +849,13 @@ module tb_iol_gc;
         if (dir[lfn].dmask == 0 || dir[lfn].flags != 0) return;
         l2p_pfa[lfn]   = pfa_of(1, BLOCKS_PER_DIE + 5, 0, 0) + next_dest_pfa++;
         dir[lfn].dmask = 64'h4;
+      end
+      2: begin
+        // Evictor cleans the frame to a new home and leaves it clean and resident
+        if (dir[lfn].dmask == 0 || dir[lfn].flags != 0) return;
+        l2p_pfa[lfn]   = pfa_of(1, BLOCKS_PER_DIE + 5, 0, 0) + next_dest_pfa++;
+        dir[lfn].dmask = '0;
+        stale_resident++;
       end
       default: begin
         // Replacement of a clean frame
@@ -905,6 +925,9 @@ module tb_iol_gc;
     check(busy_windows > 0, "bursts followed each other without a gap");
     $display("  %0d jobs landed with more than two page pairs in the 4,096 cycles before them",
              busy_windows);
+    $display(
+        "  %0d frames cleaned to a new home and left resident, %0d pins dropped after a recheck",
+        stale_resident, dropped_pins);
     for (int k = K_NAND; k < KINDS; k++) begin
       $display("  kind %0d: %0d set up, %0d moved", k, kind_count[k], jobs_seen[k]);
     end

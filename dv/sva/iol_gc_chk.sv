@@ -135,15 +135,19 @@ module iol_gc_frame_chk (
     input logic rst_n,
     input logic [3:0] state_q,
     input logic pinned_q,
+    input logic drop_q,
     input logic clean_q,
     input logic poison_q,
     input logic [63:0] vmask_q,
     input logic done_match,
+    input logic map_rsp_valid,
+    input logic recheck_hit,
     input logic dop_req,
     input logic [3:0] dop_code
 );
 
   localparam logic [3:0] FS_IDLE = 4'd0;
+  localparam logic [3:0] FS_RECHECK_WAIT = 4'd6;
   localparam logic [3:0] FS_JOB = 4'd7;
   localparam logic [3:0] FS_PROGRAM = 4'd8;
   localparam logic [3:0] FS_UNPIN = 4'd9;
@@ -156,16 +160,36 @@ module iol_gc_frame_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       dop_req && dop_code == DOP_CLEAN_DONE |-> !pinned_q && clean_q);
 
-  // The pin is dropped only after the program and its CAS are done
+  // Note a mapping check after the pin or CLEANING that found the frame at its source
+  logic confirmed_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) confirmed_q <= 1'b0;
+    else if (state_q == FS_IDLE) confirmed_q <= 1'b0;
+    else if (state_q == FS_RECHECK_WAIT && map_rsp_valid && recheck_hit) confirmed_q <= 1'b1;
+  end
+
+  // A copy that takes lines from the cache was checked against the mapping after its pin
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == FS_JOB && (pinned_q || clean_q) |-> confirmed_q);
+  assert property (@(posedge clk) disable iff (!rst_n) drop_q |-> pinned_q && state_q != FS_JOB &&
+      state_q != FS_PROGRAM);
+
+  // The pin is dropped only after the program and its CAS are done, or when the frame had moved
   assert property (@(posedge clk) disable iff (!rst_n) state_q == FS_UNPIN && $past(
       state_q
   ) != FS_UNPIN && $past(
       state_q
-  ) != 4'd10 |-> $past(
+  ) != 4'd10 |-> ($past(
       state_q
   ) == FS_PROGRAM && $past(
       done_match
-  ));
+  )) || ($past(
+      state_q
+  ) == FS_RECHECK_WAIT && $past(
+      map_rsp_valid
+  ) && !$past(
+      recheck_hit
+  )));
 
   // A context in program leaves only on its completion
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -137,6 +137,7 @@ module iol_gc_frame (
   reg clean_q;
   reg poison_q;
   reg pinned_q;
+  reg drop_q;
   reg [HOLD_W-1:0] hold_q;
 
   // Probe outcome
@@ -182,6 +183,7 @@ module iol_gc_frame (
       state_q  <= FS_IDLE;
       clean_q  <= 1'b0;
       pinned_q <= 1'b0;
+      drop_q   <= 1'b0;
     end else begin
       case (state_q)
         FS_IDLE: begin
@@ -189,6 +191,7 @@ module iol_gc_frame (
             state_q  <= FS_PROBE;
             clean_q  <= 1'b0;
             pinned_q <= 1'b0;
+            drop_q   <= 1'b0;
           end
         end
         FS_PROBE: begin
@@ -201,8 +204,10 @@ module iol_gc_frame (
             if (probe_retry) begin
               state_q <= FS_PROBE;
             end else if (probe_pinned) begin
+              // Check the mapping again, because a clean frame may have been cleaned
+              // to a newer home since the pair's lookup, and the copy keeps the source's number
               pinned_q <= 1'b1;
-              state_q  <= FS_JOB;
+              state_q  <= FS_RECHECK;
             end else if (probe_filling) begin
               state_q <= FS_PROBE_HOLD;
             end else if (probe_dirty) begin
@@ -240,7 +245,15 @@ module iol_gc_frame (
         end
         FS_RECHECK_WAIT: begin
           if (map_rsp_valid) begin
-            state_q <= recheck_hit ? FS_JOB : FS_LEAVE;
+            // Drop a frame that moved before its pin or CLEANING was set
+            if (recheck_hit) begin
+              state_q <= FS_JOB;
+            end else if (pinned_q) begin
+              drop_q  <= 1'b1;
+              state_q <= FS_UNPIN;
+            end else begin
+              state_q <= FS_LEAVE;
+            end
           end
         end
         FS_JOB: begin
@@ -260,7 +273,11 @@ module iol_gc_frame (
         end
         FS_UNPIN_WAIT: begin
           if (dop_rsp_valid) begin
-            state_q <= (dop_rsp_code == DRSP_DONE) ? FS_IDLE : FS_UNPIN;
+            if (dop_rsp_code != DRSP_DONE) begin
+              state_q <= FS_UNPIN;
+            end else begin
+              state_q <= drop_q ? FS_RELEASE : FS_IDLE;
+            end
           end
         end
         FS_LEAVE: begin
