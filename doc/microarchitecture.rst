@@ -957,6 +957,11 @@ Limitations
   the page pair's record before the program.
 * A CRC error of a hole packet in the same cycle as a confirmed uncorrectable
   loss of another frame is not logged.
+* While a die has fewer free blocks than GC_HIGH, a victim is taken from any
+  closed block, also one that the collector filled itself. With GC_HIGH equal
+  to the blocks per die, collection on a die whose GC block closes goes on
+  block after block, and a die whose only closed blocks have been collected
+  takes no victim at all, even with ``blk_gc_need`` set.
 * A host write to a pinned way is accepted, and the page writer reads the valid
   lines of the way only when the page pair streams. A line written before that
   goes into the copy under the source's sequence number, and the CAS succeeds.
