@@ -882,9 +882,9 @@ context checks the mapping again with ``MOP_LOOKUP``, because the frame may have
 been cleaned to a newer home after the page pair's lookup, and its clean lines
 would then be newer than the source whose number the copy keeps. If the LFN
 still maps to the victim, the job goes out. If it does not, the context sends
-``DOP_UNPIN``, releases its reader count and sends no job. A pinned copy carries the way's
-``POISON`` flag in ``gc_job_poison``, so that the page writer keeps the poison of
-those lines. A frame whose fill is still pending is not copied until the fill
+``DOP_UNPIN``, releases its reader count and sends no job. A pinned copy
+carries the way's ``POISON`` flag in ``gc_job_poison``, so that the page writer
+keeps the poison of those lines. A frame whose fill is still pending is not copied until the fill
 has closed, because its valid lines are known only then. A frame that the
 evictor is cleaning is copied from NAND alone. Its dirty lines go to NAND with
 the cleaning, whose mapping update replaces the copy or makes its CAS fail.
