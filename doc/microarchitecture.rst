@@ -867,7 +867,7 @@ on the victim address.
 Probe result                             Data           vmask  Sequence  Directory
 ======================================== ============== ====== ========= ===================
 absent                                   NAND           none   source    none
-clean, no flag but ``POISON``            cache lines    valid  source    pinned until done
+clean, no flag but ``POISON``            cache lines    valid  fresh     pinned until done
                                          over NAND      mask
 ``FILLQ`` or ``FILLING`` set             none until the                   probed again every
                                          fill closes                      32 cycles
@@ -877,13 +877,15 @@ dirty, no blocking flag                  cache lines    valid  fresh     ``CLEAN
 ======================================== ============== ====== ========= ===================
 
 A copy of a resident frame takes every line in its valid mask from the cache
-way and reads only the other lines from NAND. Once the way is pinned, the
-context checks the mapping again with ``MOP_LOOKUP``, because the frame may have
-been cleaned to a newer home after the page pair's lookup, and its clean lines
-would then be newer than the source whose number the copy keeps. If the LFN
-still maps to the victim, the job goes out. If it does not, the context sends
-``DOP_UNPIN``, releases its reader count and sends no job. A pinned copy
-carries the way's ``POISON`` flag in ``gc_job_poison``, so that the page writer
+way and reads only the other lines from NAND. It takes a fresh sequence number,
+because a host write to the pinned way is accepted and the page writer reads
+the valid lines only when the page pair streams, so the copy can hold data
+newer than its source. Once the way is pinned, the context checks the mapping
+again with ``MOP_LOOKUP``, because the frame may have been cleaned to a newer
+home after the page pair's lookup. Such a copy would lose its CAS and still
+carry a number above that of the live home. If the LFN still maps to the
+victim, the job goes out. If it does not, the context sends ``DOP_UNPIN``,
+releases its reader count and sends no job. A pinned copy carries the way's ``POISON`` flag in ``gc_job_poison``, so that the page writer
 keeps the poison of those lines. A frame whose fill is still pending is not copied until the fill
 has closed, because its valid lines are known only then. A frame that the
 evictor is cleaning is copied from NAND alone. Its dirty lines go to NAND with
@@ -916,12 +918,11 @@ contexts.
 Rules
 ~~~~~
 
-1. A copy that carries the source's data alone (from NAND or from a pinned
-   way) keeps the source's sequence number, and its CAS on the victim address
-   keeps a stale copy from replacing newer data. A pinned way is used only when
-   the mapping, checked after the pin, still names the victim address. No
-   cleaning can start while the pin is held, so the mapping cannot move before
-   the CAS.
+1. A copy read from NAND alone keeps the source's sequence number, and its CAS
+   on the victim address keeps a stale copy from replacing newer data. A copy
+   of a pinned way takes a fresh number, and the way is used only when the
+   mapping, checked after the pin, still names the victim address. No cleaning
+   can start while the pin is held, so its CAS cannot lose.
 2. A frame that the collector cleans (a merge of a partly dirty frame, or a
    fully dirty frame) carries new data and takes a fresh sequence number. The
    mapping is checked again after ``CLEANING`` is set, and no other agent can
@@ -950,8 +951,8 @@ Limitations
   block is erased, and recovery in that window could prefer it.
 * The collector reads every valid frame of a page pair once from NAND for its
   spare beats, and the page writer reads the holes again, so a relocated frame
-  costs two NAND reads. The first read is made before the probe, so a merged
-  or fully dirty frame, which takes a fresh sequence number, is read for
+  costs two NAND reads. The first read is made before the probe, so a merged,
+  fully dirty or pinned frame, which takes a fresh sequence number, is read for
   nothing. One read would be enough if the page writer took the source's
   sequence number from the spare beats of its own hole read and wrote it into
   the page pair's record before the program.
@@ -962,12 +963,6 @@ Limitations
   to the blocks per die, collection on a die whose GC block closes goes on
   block after block, and a die whose only closed blocks have been collected
   takes no victim at all, even with ``blk_gc_need`` set.
-* A host write to a pinned way is accepted, and the page writer reads the valid
-  lines of the way only when the page pair streams. A line written before that
-  goes into the copy under the source's sequence number, and the CAS succeeds.
-  The frame stays dirty and is cleaned again with a fresh number after the
-  unpin, but until then the mapping names a copy whose number is older than
-  part of its data.
 
 Power-loss unit
 ---------------

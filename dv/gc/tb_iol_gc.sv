@@ -752,8 +752,10 @@ module tb_iol_gc;
       check(l2p_mapped[lfn] && l2p_pfa[lfn] == frame_src[lfn], "merge rechecked the mapping");
     end else begin
       bit seq_known = !nand_uncorr[frame_src[lfn]] && !nand_bad_crc[frame_src[lfn]];
-      check(gc_job_seq_valid == seq_known, "relocation keeps a readable source number");
-      check(!seq_known || gc_job_seq == nand_seq[frame_src[lfn]],
+      bit from_cache = gc_job_vmask != '0;
+      check(gc_job_seq_valid == (seq_known && !from_cache),
+            "only a copy from NAND alone keeps a readable source number");
+      check(!gc_job_seq_valid || gc_job_seq == nand_seq[frame_src[lfn]],
             "relocation carries its source number");
       if (gc_job_vmask != '0) begin
         check(dir.exists(lfn) && dir[lfn].flags[WFLAG_PINNED], "cache copy holds a pin");

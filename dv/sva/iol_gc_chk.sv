@@ -95,7 +95,7 @@ module iol_gc_chk #(
   )-1:0]]);
   assert property (@(posedge clk) disable iff (!rst_n) sch_gc_rd_valid && sch_gc_rd_last |-> |pair_busy);
 
-  // A job hands over the reader count, and only a merge takes a fresh number
+  // A job hands over the reader count, and a merge takes a fresh number
   assert property (@(posedge clk) disable iff (!rst_n) gc_job_valid |-> gc_job_src_valid);
   assert property (@(posedge clk) disable iff (!rst_n) gc_job_valid && gc_job_clean |-> !gc_job_seq_valid);
 
@@ -142,6 +142,7 @@ module iol_gc_frame_chk (
     input logic done_match,
     input logic map_rsp_valid,
     input logic recheck_hit,
+    input logic job_seq_valid,
     input logic dop_req,
     input logic [3:0] dop_code
 );
@@ -171,6 +172,8 @@ module iol_gc_frame_chk (
   // A copy that takes lines from the cache was checked against the mapping after its pin
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == FS_JOB && (pinned_q || clean_q) |-> confirmed_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == FS_JOB && (pinned_q || clean_q) |-> !job_seq_valid);
   assert property (@(posedge clk) disable iff (!rst_n) drop_q |-> pinned_q && state_q != FS_JOB &&
       state_q != FS_PROGRAM);
 

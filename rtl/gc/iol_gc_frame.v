@@ -172,7 +172,9 @@ module iol_gc_frame (
   assign job_vmask = vmask_q;
   assign job_clean = clean_q;
   assign job_poison = poison_q;
-  assign job_seq_valid = !clean_q && seq_good_q;
+  // Keep the source's number only for a copy from NAND alone. A host write to a pinned
+  // way can reach the copy, so a copy of a pinned way takes a fresh number as a merge does.
+  assign job_seq_valid = !clean_q && !pinned_q && seq_good_q;
   assign job_seq = seq_q;
   assign job_src_pfa = pfa_q;
 
