@@ -137,6 +137,7 @@ module iol_gc_frame (
   reg clean_q;
   reg poison_q;
   reg pinned_q;
+  reg drop_q;
   reg [HOLD_W-1:0] hold_q;
 
   // Probe outcome
@@ -171,7 +172,9 @@ module iol_gc_frame (
   assign job_vmask = vmask_q;
   assign job_clean = clean_q;
   assign job_poison = poison_q;
-  assign job_seq_valid = !clean_q && seq_good_q;
+  // Keep the source's number only for a copy from NAND alone. A host write to a pinned
+  // way can reach the copy, so a copy of a pinned way takes a fresh number as a merge does.
+  assign job_seq_valid = !clean_q && !pinned_q && seq_good_q;
   assign job_seq = seq_q;
   assign job_src_pfa = pfa_q;
 
@@ -182,6 +185,7 @@ module iol_gc_frame (
       state_q  <= FS_IDLE;
       clean_q  <= 1'b0;
       pinned_q <= 1'b0;
+      drop_q   <= 1'b0;
     end else begin
       case (state_q)
         FS_IDLE: begin
@@ -189,6 +193,7 @@ module iol_gc_frame (
             state_q  <= FS_PROBE;
             clean_q  <= 1'b0;
             pinned_q <= 1'b0;
+            drop_q   <= 1'b0;
           end
         end
         FS_PROBE: begin
@@ -201,8 +206,10 @@ module iol_gc_frame (
             if (probe_retry) begin
               state_q <= FS_PROBE;
             end else if (probe_pinned) begin
+              // Check the mapping again, because a clean frame may have been cleaned
+              // to a newer home since the pair's lookup, and the copy keeps the source's number
               pinned_q <= 1'b1;
-              state_q  <= FS_JOB;
+              state_q  <= FS_RECHECK;
             end else if (probe_filling) begin
               state_q <= FS_PROBE_HOLD;
             end else if (probe_dirty) begin
@@ -240,7 +247,15 @@ module iol_gc_frame (
         end
         FS_RECHECK_WAIT: begin
           if (map_rsp_valid) begin
-            state_q <= recheck_hit ? FS_JOB : FS_LEAVE;
+            // Drop a frame that moved before its pin or CLEANING was set
+            if (recheck_hit) begin
+              state_q <= FS_JOB;
+            end else if (pinned_q) begin
+              drop_q  <= 1'b1;
+              state_q <= FS_UNPIN;
+            end else begin
+              state_q <= FS_LEAVE;
+            end
           end
         end
         FS_JOB: begin
@@ -260,7 +275,11 @@ module iol_gc_frame (
         end
         FS_UNPIN_WAIT: begin
           if (dop_rsp_valid) begin
-            state_q <= (dop_rsp_code == DRSP_DONE) ? FS_IDLE : FS_UNPIN;
+            if (dop_rsp_code != DRSP_DONE) begin
+              state_q <= FS_UNPIN;
+            end else begin
+              state_q <= drop_q ? FS_RELEASE : FS_IDLE;
+            end
           end
         end
         FS_LEAVE: begin
