@@ -138,7 +138,7 @@ die, programs at power failure) added DR-18 to DR-22.
        cache while the cache calls it clean.
      - high
      - A completion whose CAS failed keeps the dirty mask (``DFLAG_KEEP_DIRTY``).
-     - ``make model`` (host_line, case b); ``top_r2_2_merge_cas`` in ``make test-long``, not run on the final RTL
+     - ``make model`` (host_line, case b); ``top_r2_2_merge_cas_small`` in ``make test``; ``top_r2_2_merge_cas`` in ``make test-long`` passes (69 blocks collected, 4,064 frames moved, 2,000 frames read back, 6,990,995 cycles, on the RTL before the collector and pacing changes of the final version)
    * - R2-3
      - GC's stale copy of F is programmed with a newer sequence number than the
        cleaned copy, its CAS fails, and after a completed drain the recovery scan
@@ -146,7 +146,7 @@ die, programs at power failure) added DR-18 to DR-22.
      - high
      - A relocated copy keeps the sequence number of its source, and the recovery
        scan replaces a mapping only with a strictly newer copy.
-     - ``top_r2_3_no_stale_copy`` in ``make test-long``, not run on the final RTL
+     - ``top_r2_3_no_stale_copy_small`` in ``make test`` (drain 5,153 cycles after GC relocated frames, every frame read back after both resets); ``top_r2_3_no_stale_copy_small_seed4`` and ``top_r2_3_no_stale_copy`` in ``make test-long``
    * - R2-4
      - With D at 4,096 and the line budget at its largest, sparse frames early in
        the sweep fill every die's page pairs while DRAM idles, and the full frames
@@ -171,7 +171,7 @@ die, programs at power failure) added DR-18 to DR-22.
      - The GC never drops a fully dirty frame. Its old copy keeps its valid count,
        so the victim cannot be erased, until the evictor has cleaned the frame, and
        that cleaning may use the GC reserve.
-     - ``make model`` (host_line, case c); ``top_r2_6_gc_durable_small`` in ``make test`` (24 blocks reclaimed by the end of the overwrites); ``top_r2_6_gc_durable`` in ``make test-long`` not run on the final RTL
+     - ``make model`` (host_line, case c); ``top_r2_6_gc_durable_small`` in ``make test`` (24 blocks reclaimed by the end of the overwrites); ``top_r2_6_gc_durable`` in ``make test-long`` passes (69 blocks collected, 4,102 frames moved, 70 erases of reclaimed blocks, 7,116,986 cycles, on the RTL before the collector and pacing changes of the final version)
    * - DR-13
      - GC relocates every valid frame of a victim, every CAS succeeds, both
        counts reach zero and the victim is erased while the mapping updates are
@@ -181,7 +181,7 @@ die, programs at power failure) added DR-18 to DR-22.
      - A block whose counts reach zero is erased only once the mapping updates
        that emptied it are durable in NAND. Recovery also scans the blocks
        opened after the last durable mapping state.
-     - ``top_dr13_journal_gate_small`` in ``make test`` passes (resets 270, 162 and 47 cycles behind erases of reclaimed blocks, 34 reclaimed erases, 1,074,736 cycles); ``top_dr13_journal_gate`` on the larger geometry was not run on the final RTL. The journal is not written to NAND yet; recovery instead rebuilds the mapping from the spare beats of every used block, so a mapping can only point at a page that exists
+     - ``top_dr13_journal_gate_small`` in ``make test`` passes (resets 270, 162 and 47 cycles behind erases of reclaimed blocks, 34 reclaimed erases, 1,074,736 cycles); ``top_dr13_journal_gate`` in ``make test-long`` passes (resets 16, 187 and 129 cycles behind erases of reclaimed blocks, 80 reclaimed erases, 1,500 frames read back after each reset, on the RTL before the collector and pacing changes of the final version). The journal is not written to NAND yet; recovery instead rebuilds the mapping from the spare beats of every used block, so a mapping can only point at a page that exists
    * - DR-14
      - GC copies a clean frame from the cache and unpins the way when the copy
        is read. A miss replaces the way, the program fails, and the reissue
@@ -200,7 +200,7 @@ die, programs at power failure) added DR-18 to DR-22.
      - A merge carries new data and takes a fresh sequence number, and it checks
        the mapping again after setting CLEANING, so its CAS cannot lose to a
        cleaning. Only a pure relocation keeps its source's number.
-     - ``top_dr15_merge_seq`` (240 of 512 frames merged, drain 13,561 cycles) and ``top_dr15_image_vs_merge`` (GC moved 546 frames, drain 3,816 cycles against 12,200) pass in ``make test-long`` on the RTL before the merges of the final version. In ``make test``, ``top_dr15_image_vs_merge_small`` and ``top_dr15_merge_seq_small`` are rows of the known issues (see there)
+     - ``top_dr15_merge_seq`` (240 of 512 frames merged, drain 13,561 cycles) and ``top_dr15_image_vs_merge`` (GC moved 546 frames, drain 3,816 cycles against 12,200) pass in ``make test-long`` on an earlier RTL of this version. In ``make test``, ``top_dr15_merge_seq_small`` and ``top_dr15_image_vs_merge_small`` (drain 4,142 cycles against 12,200) pass. The first found a clean frame cleaned to a newer home and then copied from its pinned way under the old number. A copy now checks the mapping again after the pin, and a copy that takes cache lines takes a fresh number (``gc_disturb`` reaches the case in the unit testbench)
    * - DR-16
      - At the GC reserve with the dirty budget full, each victim holds a fully
        dirty resident frame that GC leaves to the evictor, whose jobs use the
@@ -210,7 +210,7 @@ die, programs at power failure) added DR-18 to DR-22.
      - GC cleans a fully dirty frame itself on the GC stream (CLEANING set,
        fresh sequence number, CAS on the victim address after a second check),
        so the GC reserve serves it. The old NAND copy is still not read.
-     - ``make model`` (host_line: the GC cleans the frame); ``top_dr16_dirty_victim_small`` in ``make test``; ``top_dr16_dirty_victim`` in ``make test-long`` passed on an earlier RTL (three rounds at the reserve, 17 blocks reclaimed, 2,592 frames read back in 3,533,959 cycles) and was not run on the final RTL
+     - ``make model`` (host_line: the GC cleans the frame); ``top_dr16_dirty_victim_small`` in ``make test``; ``top_dr16_dirty_victim`` in ``make test-long`` passes (16 blocks reclaimed, 2,592 frames read back, no poisoned beat, 3,401,255 cycles, on the RTL before the collector and pacing changes of the final version)
    * - DR-17
      - A resident frame has clean valid lines and one dirty line, and its NAND
        source is uncorrectable at every level. The merge poisons every beat but
@@ -221,7 +221,7 @@ die, programs at power failure) added DR-18 to DR-22.
        frame is pinned whatever its valid mask, a partly dirty one is merged under
        CLEANING, and a frame with a fill pending is probed again once the fill has
        closed.
-     - ``gc_seed1``, ``gc_disturb`` and ``gc_small`` (partly valid clean frames copied over their valid lines, frames with a fill pending merged once it closed); ``dir_sets4_seed1`` (pins of partly valid ways); ``top_dr17_resident_uncorr_small`` and ``top_dr17_partial_valid_short`` in ``make test``; ``top_dr17_resident_uncorr`` in ``make test-long`` was not run on the final RTL
+     - ``gc_seed1``, ``gc_disturb`` and ``gc_small`` (partly valid clean frames copied over their valid lines, frames with a fill pending merged once it closed); ``dir_sets4_seed1`` (pins of partly valid ways); ``top_dr17_resident_uncorr_small`` and ``top_dr17_partial_valid_short`` in ``make test``; ``top_dr17_resident_uncorr`` in ``make test-long`` passes (16 of 16 source blocks collected, 816 uncorrectable reads, no poisoned beat, 3,688,470 cycles, on the RTL before the collector and pacing changes of the final version)
    * - DR-18
      - The evictor cleans F (mapped at P0) to P1. The update of F to P1 waits
        behind miss-handler lookups at the mapping while the page writer clears
@@ -297,4 +297,4 @@ die, programs at power failure) added DR-18 to DR-22.
        at ``pwr_stop`` every page pair whose command has not reached the
        scheduler is released. ``top_drain_256`` (``make test``) drains in
        47,309 cycles against 53,000 with both changes.
-     - ``top_dr22_drain_gc_busy_256_dies8`` (``make test``, 8 dies, tPROG 40,000) cuts power with all 8 dies programming, a collector read 537 cycles before the cut and D frames dirty, and drains in 67,006 cycles against 165,000. No GC page pair was in an array at the cut, so the case is reached only in part. On 16 dies it is not reached (known issue), because the host stream has at most 12 of the page writer's 16 page-pair descriptors and host cleaning slows while the collector holds a victim. At D = 4,096, ``top_dr22_drain_gc_busy_4096_dies8`` (``make test-long``, 8 dies of 32 blocks of 16 pages, tPROG 40,000, eight lines a frame) cuts power with all 8 dies programming, none with a second program queued, 4,096 frames dirty and a collector read 6,528 cycles before the cut, and drains in 437,873 cycles against 1,365,000. With ``+seed=4`` the cut came 1,706,421 cycles after GC was turned on and the drain took 434,129 cycles, but a write given at the reset release after the drain was never acknowledged (known issue). The harness does not tell which stream a program in an array came from, so whether a GC page pair was among them is not known
+     - ``top_dr22_drain_gc_busy_256_dies8`` (``make test``, 8 dies, tPROG 40,000) cuts power with all 8 dies programming, a collector read 537 cycles before the cut and D frames dirty, and drains in 81,062 cycles against 165,000. No GC page pair was in an array at the cut, so the case is reached only in part. On 16 dies it is not reached (known issue), because the host stream has at most 12 of the page writer's 16 page-pair descriptors and host cleaning slows while the collector holds a victim. At D = 4,096, ``top_dr22_drain_gc_busy_4096_dies8`` (``make test-long``, 8 dies of 32 blocks of 16 pages, tPROG 40,000, eight lines a frame) cuts power with all 8 dies programming, none with a second program queued, 4,096 frames dirty and a collector read 6,528 cycles before the cut, and drains in 437,873 cycles against 1,365,000. With ``+seed=4`` the cut came 1,706,421 cycles after GC was turned on and the drain took 434,129 cycles, but a write given at the reset release after the drain was never acknowledged (known issue). The harness does not tell which stream a program in an array came from, so whether a GC page pair was among them is not known

@@ -1164,9 +1164,11 @@ The collector rows that joined CI with this version, and the long rows run
 for it, were run with ``make test`` and ``make test-long`` (``TESTS`` set) on
 the committed RTL of this version, two at a time while the machine carried a
 load of about 15 to 20 on 8 cores. The CPU seconds are those of the run.
-``top_gc``, ``top_dr16_dirty_victim``, ``top_dr17_resident_uncorr``,
-``top_r2_2_merge_cas`` and ``top_r2_6_gc_durable`` were not run for this
-version, for machine time.
+``top_dr16_dirty_victim``, ``top_dr17_resident_uncorr``, ``top_r2_2_merge_cas``
+and ``top_r2_6_gc_durable`` were run on the RTL before the collector's pin
+recheck and the pacing changes of this version, and the rows of
+``top_dr15_merge_seq_small`` and ``top_gc_retire`` were rerun after the pin
+recheck. ``top_gc`` was not run for this version, for machine time.
 
 ====================================== =========== ======= =============================================
 Test                                   Cycles      CPU (s) Result, and how the log shows the case
@@ -1180,7 +1182,8 @@ Test                                   Cycles      CPU (s) Result, and how the l
 ``top_r2_2_merge_cas_small``           1,828,216   327     pass, 9 blocks reclaimed during the load
 ``top_r2_6_gc_durable_small``          1,868,820   293     pass, 24 blocks reclaimed by the end of the
                                                            overwrites
-``top_dr15_merge_seq_small``           955,786     137     fails (known issue), 148 of 256 frames merged
+``top_dr15_merge_seq_small``           1,658,565   203     pass, 240 of 256 frames copied with a fresh
+                                                           number (merges and copies of pinned ways)
 ``top_write_amp_small``                749,200     125     pass, GC_FRAMES 703
 ``top_gc_uncorr``                      3,557,016   656     pass, 16 blocks erased, 622 uncorrectable
                                                            NAND reads
@@ -1190,10 +1193,16 @@ Test                                   Cycles      CPU (s) Result, and how the l
 ``top_gc_program_fail``                3,414,871   509     pass, 32 of 1,196 GC programs failed
 ``top_dr8_reserve``                    4,315,692   625     pass, a die at the reserve, 19 blocks erased
 ``top_dr14_gc_reprogram``              3,844,837   586     pass, 16 programs failed, 16 blocks erased
-``top_gc_retire``                      5,795,672   941     fails (known issue), the NAND ports idle after
-                                                           cycle 3,800,000
+``top_gc_retire``                      5,233,736           pass, 16 erases of blocks that held data
+                                                           by cycle 4,254,668
 ``top_gc_write_race``                  3,487,352   629     pass, 1,626 host writes issued as GC read
                                                            their frames
+``top_dr16_dirty_victim``              3,401,255   478     pass, 16 blocks reclaimed, 2,592 frames read
+                                                           back
+``top_dr17_resident_uncorr``           3,688,470   524     pass, 816 uncorrectable reads, no poisoned
+                                                           beat
+``top_r2_2_merge_cas``                 6,990,995   963     pass, 69 blocks collected
+``top_r2_6_gc_durable``                7,116,986   999     pass, 70 erases of reclaimed blocks
 ====================================== =========== ======= =============================================
 
 Status
