@@ -15,6 +15,7 @@ class DutPort {
   virtual void finish() = 0;
   virtual uint64_t time() const = 0;
   virtual bool got_error() const = 0;
+  virtual void enable_assertions(bool on) = 0;
 };
 
 std::unique_ptr<DutPort> make_dut(int argc, char** argv, uint64_t seed, int channels);

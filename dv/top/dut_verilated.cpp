@@ -90,6 +90,8 @@ class VerilatedDut : public DutPort {
 
   bool got_error() const override { return context_->gotError() || context_->gotFinish(); }
 
+  void enable_assertions(bool on) override { context_->assertOn(on); }
+
   void finish() override {
     top_->final();
 #if VM_COVERAGE

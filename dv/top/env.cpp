@@ -6,6 +6,13 @@
 
 namespace iol {
 
+namespace {
+
+// Flops in the reset synchronizer
+constexpr int kResetSyncStages = 2;
+
+}  // namespace
+
 TimingSet timing_set(bool ci) {
   if (ci) return TimingSet{2000, 12000, 40000, 400, 3000};
   return TimingSet{200, 1200, 4000, 40, 300};
@@ -27,14 +34,27 @@ Env::Env(const EnvConfig& c, std::unique_ptr<DutPort> dut)
   dram.snoopers.push_back([this](const DramWrite& w) { shadow.on_dram_write(w); });
   if (!config.watchdog) config.watchdog = config.ci_timing ? 600000 : 100000;
 
-  // Give the asynchronous reset a falling edge before the first clock
+  // Power up with reset released and assertions off
+  // The reset synchronizer can start with its output low, and a two-state simulator then gives the core
+  // reset no falling edge. Clock it high first so that asserting reset resets every flop at once, as the
+  // level-sensitive reset does in silicon.
+  dut_->enable_assertions(false);
   pins.misc.rst_n = true;
   dut_->write_inputs(pins);
+  for (int edge = 0; edge < kResetSyncStages; ++edge) {
+    dut_->set_clock(false);
+    dut_->eval();
+    dut_->set_clock(true);
+    dut_->eval();
+  }
   dut_->set_clock(false);
   dut_->eval();
+
+  // Assert reset before the first checked clock edge
   pins.misc.rst_n = false;
   dut_->write_inputs(pins);
   dut_->eval();
+  dut_->enable_assertions(true);
 }
 
 Env::~Env() { dut_->finish(); }
