@@ -1899,7 +1899,7 @@ module iol_top (
       .LOGICAL_FRAMES(LOGICAL_FRAMES)
   ) u_gc (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(core_rst_n),
       .reg_gc_enable(reg_gc_enable),
       .reg_gc_policy(reg_gc_policy),
       .reg_base_p2l(reg_base_p2l),
