@@ -330,7 +330,10 @@ uint64_t Env::line_budget_max(uint64_t frames, uint64_t t_program) {
 
 void Env::set_drain_budget(uint64_t frames) {
   // Cleaning starts at seven eighths of each budget, the ratio of the reset values
-  uint64_t lines = line_budget_max(frames, timing_set(config.ci_timing).t_program);
+  // Size the line budget for the NAND model's present tPROG, which a test may have lengthened.
+  // A budget for the shorter tPROG set at a reset falls below the dirty lines the reload brings
+  // back, and host writes to clean lines would then wait for cleaning at the longer tPROG.
+  uint64_t lines = line_budget_max(frames, config.nand.t_program);
   drain_frames_ = frames;
   apb_write(kRegFrameBudget, uint32_t(frames));
   apb_write(kRegFrameHigh, uint32_t(frames * 7 / 8));
