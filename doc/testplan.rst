@@ -430,7 +430,10 @@ The page writer sent one page pair every 3,500 cycles or so in the runs of
 this version, so at a tPROG of 12,000 only a few arrays were busy at a time.
 Once the blocks are closed, the ``dr22_drain_gc_busy`` rows therefore set tPROG
 alone to a longer value (``+t_program``), set LINE_BUDGET to ``Lmax(D)`` of
-that tPROG and hold the drain to the bound at that tPROG. The rows ending in
+that tPROG and hold the drain to the bound at that tPROG. The budgets written
+again when the host port opens after the drain use the same tPROG, because a
+line budget below the dirty lines of the reloaded image holds host writes to
+clean lines until cleaning at the long tPROG brings the count under it. The rows ending in
 ``_full`` of ``make test-long`` run every NAND timing at the CI set.
 ``dr22_drain_gc_busy_256_dies8`` in CI runs the case on 8 dies of 16 blocks of
 8 pages with tPROG 40,000, where host cleaning alone can program every die.
