@@ -48,11 +48,11 @@ DRAM port and the mapping. The lines are left out of the drawing.
 | Miss handler, 32 frame entries, per-line fills, read-around, poison per beat, bounded stale re-lookup | built |
 | DRAM port with host-first arbitration, beat-counted fairness, line hazards, poison map | built |
 | Evictor with frame and line budgets, demand cleaning and persistence-flush sweep | built |
-| Page writer with staged page pairs, hole lines staged in bursts, CRC computed while a frame buffer fills, poison in the spare beats, reprogram on failure | built |
+| Page writer with staged page pairs, hole lines staged in bursts, CRC computed while a frame buffer fills, poison in the spare beats, reprogram on failure, no further program on a block whose program failed | built |
 | Mapping with a non-blocking L2P cache (24 miss registers, at most 8 for background clients, write-back buffer, operations on one line in arrival order), compare-and-swap, valid and reader counts with back-pressure to the block manager, journal ring in DRAM, P2L | built |
-| Block manager with free pools, open blocks per stream, erase, bad blocks, victim bins, drain reserve, erase counts, host pacing per die below GC_LOW | built; erase counts restart at every reset |
+| Block manager with free pools, open blocks per stream, erase, bad blocks, victim bins, drain reserve, erase counts and bad blocks kept in NAND copies of the block table, a victim start rule that counts the GC stream's room, host pacing per die | built |
 | Die scheduler with per-die queues, read retry, suspend and resume, one unfinished program per die until power failure | built |
-| Garbage collector, greedy and cost-benefit victims, cache-aware relocation (resident frames copied over their valid lines), merges, GC-stream cleaning of dirty frames, groups with no time gap | built; some top-level tests still fail or were not run to an end (Known issues) |
+| Garbage collector, greedy and cost-benefit victims, cache-aware relocation (resident frames copied over their valid lines after a mapping check under the pin), merges, GC-stream cleaning of dirty frames, pacing per die (four GC page pairs per block below GC_LOW, idle program slots between the watermarks) | built; the steady-state target is missed (Known issues) |
 | Power-fail drain with whole and packed image frames, commit record, image reload; at power failure only page pairs already commanded are kept, and every dirty frame is imaged | built |
 | Recovery after every reset | built as a scan of every used block, drain blocks read once by the image reload; journal pages and checkpoints in NAND are not built |
 | APB4 registers, error log, interrupts, recovery status, GC counters, latency histograms | built |
