@@ -959,7 +959,10 @@ module tb_iol_page_writer;
         moved_grant[g] = 1;
         n_moved_grants++;
         total_held--;
-        if (grant_stream[g] == int'(STREAM_HOST)) host_held--;
+        if (grant_stream[g] == int'(STREAM_HOST)) begin
+          host_held--;
+          host_on_die[(g >> PFA_DIE_LSB) % NUM_DIES]--;
+        end
       end
       if (pwr_stop) n_stop_fail++;
       else prog_failed_pending[id] = 1;
