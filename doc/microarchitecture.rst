@@ -411,9 +411,17 @@ Evictor and page writer
 The evictor cleans when dirty frames exceed FRAME_HIGH or dirty lines exceed
 LINE_HIGH, and first for every set reported by ``dir_evc_demand``. It takes a
 victim with ``DOP_CLEAN_PICK``, which sets ``CLEANING``, and hands the page
-writer a job (LFN, way, valid mask and the way's ``POISON`` flag). A
-persistence flush sweeps every set once with ``DOP_FLUSH_SCAN``, at most 16
-picks per set, waits for every job to finish and then raises ``flush_ack``.
+writer a job (LFN, way, valid mask and the way's ``POISON`` flag). Budget
+cleaning takes at most 16 frames from a set before its clock hand moves on.
+
+A persistence flush sweeps every set once with ``DOP_FLUSH_SCAN`` and stays on
+a set while the directory answers ``DRSP_DONE``. A set that is declined, because
+a dirty frame on it is still being cleaned or waits for its fill, is placed in a
+revisit queue of 16 sets, and the sweep moves on to the next set. Queued sets
+are scanned again, with a pause of 64 cycles after each decline, until the
+directory answers ``DRSP_ABSENT``. When the queue is full, it is served before
+the next set is taken. Once every set has been swept and the queue is empty,
+the evictor waits for every job to finish and then raises ``flush_ack``.
 
 The page writer keeps 16 page-pair descriptors, each with its own 32 KiB
 staging slot. The host stream may hold at most 12 of them, so the GC and

@@ -231,11 +231,12 @@ module tb_iol_evict;
     declined = 0;
     for (int w = 0; w < NUM_WAYS; w++) begin
       if (ways[s][w].dmask == 0) continue;
-      if (ways[s][w].fillq) begin
+      // Decline a scan on a frame still being cleaned, as the directory does, because
+      // a frame written again during its cleaning stays dirty when the job ends
+      if (ways[s][w].fillq || ways[s][w].cleaning) begin
         declined = 1;
         continue;
       end
-      if (ways[s][w].cleaning) continue;
       if (best < 0 || ways[s][w].last_use < ways[s][best].last_use) best = w;
     end
     if (!scan) declined = 0;
@@ -644,8 +645,9 @@ module tb_iol_evict;
       fail("a stimulus class was never exercised");
     $display("tb_iol_evict: %0d picks, %0d scans, %0d absent, %0d declined, %0d refused", n_picks,
              n_scans, n_absent, n_declined, n_refused);
-    $display({"tb_iol_evict: %0d jobs, %0d done, %0d redirtied, %0d demands, %0d flushes, ",
-              "%0d host writes"}, n_jobs, n_done, n_redirty, n_demands, n_flushes, host_writes);
+    $display("tb_iol_evict: %0d jobs, %0d done, %0d redirtied", n_jobs, n_done, n_redirty);
+    $display("tb_iol_evict: %0d demands, %0d flushes, %0d host writes", n_demands, n_flushes,
+             host_writes);
     if (errors == 0) $display("PASS tb_iol_evict: %0d checks", checks);
     else $fatal(1, "FAIL tb_iol_evict: %0d errors", errors);
     $finish;

@@ -10,6 +10,8 @@ module iol_evict_chk (
     input logic pgw_evc_job_ready,
     input logic job_in_valid,
     input logic job_in_ready,
+    input logic revisit_push,
+    input logic revisit_in_ready,
     input logic flush_req,
     input logic evc_flush_ack
 );
@@ -24,6 +26,9 @@ module iol_evict_chk (
 
   // Job queue never overflows
   assert property (@(posedge clk) disable iff (!rst_n) job_in_valid |-> job_in_ready);
+
+  // Revisit queue never overflows
+  assert property (@(posedge clk) disable iff (!rst_n) revisit_push |-> revisit_in_ready);
 
   // Acknowledge only while requested, and hold it until the request drops
   assert property (@(posedge clk) disable iff (!rst_n) $rose(evc_flush_ack) |-> flush_req);

@@ -113,6 +113,8 @@ module iol_evict (
   localparam SCAN_PICKS = 16;
   localparam PICK_W = 5;
   localparam RETRY_WAIT = 64;
+  localparam REVISIT_DEPTH = 16;
+  localparam REVISIT_COUNT_W = $clog2(REVISIT_DEPTH + 1);
   localparam WAIT_W = 7;
 
   // Sequencer states
@@ -131,6 +133,7 @@ module iol_evict (
   localparam [1:0] SRC_DEMAND = 2'd0;
   localparam [1:0] SRC_BUDGET = 2'd1;
   localparam [1:0] SRC_FLUSH = 2'd2;
+  localparam [1:0] SRC_REVISIT = 2'd3;
 
   // Demand queue of sets without a replaceable way. A demand that finds the
   // queue full is dropped, because the directory raises it again on the next
@@ -180,6 +183,15 @@ module iol_evict (
       .count(job_count)
   );
 
+  // Flush sets that still hold a frame being cleaned. The sweep parks such a set
+  // here and moves on, so that it does not wait for one job at a time.
+  wire revisit_push;
+  wire revisit_in_ready;
+  wire revisit_valid;
+  wire [SET_W-1:0] revisit_set;
+  wire revisit_pop;
+  wire [REVISIT_COUNT_W-1:0] revisit_count;
+
   assign evc_job_valid = job_out_valid;
   assign evc_job_poison = job_out_data[JOB_W-1];
   assign evc_job_lfn = job_out_data[JOB_W-2-:LFN_W];
@@ -225,7 +237,10 @@ module iol_evict (
   // so that the flush waits only for a bounded set of jobs.
   wire flushing = (flush_state_q == FL_SWEEP) || (flush_state_q == FL_DRAIN);
   wire want_budget = pressure_q && !flushing;
-  wire want_flush = flush_sweeping && (sweep_left_q != {(SET_IDX_W + 1) {1'b0}});
+  wire sweep_open = sweep_left_q != {(SET_IDX_W + 1) {1'b0}};
+  wire want_flush = flush_sweeping && sweep_open && revisit_in_ready;
+  wire want_revisit = flush_sweeping && revisit_valid && (!sweep_open || !revisit_in_ready);
+  wire flush_source = (source_q == SRC_FLUSH) || (source_q == SRC_REVISIT);
   wire rsp_done = dir_evc_rsp_valid && (dir_evc_rsp_code == DRSP_DONE);
   wire rsp_absent = dir_evc_rsp_valid && (dir_evc_rsp_code == DRSP_ABSENT);
   wire rsp_declined = dir_evc_rsp_valid && (dir_evc_rsp_code == DRSP_DECLINED);
@@ -234,6 +249,27 @@ module iol_evict (
   assign demand_pop = (state_q == ST_WAIT) && (source_q == SRC_DEMAND) && dir_evc_rsp_valid &&
       !rsp_refused;
   assign job_in_valid = rsp_done;
+
+  // Revisit queue traffic
+  wire in_wait_rsp = (state_q == ST_WAIT) && dir_evc_rsp_valid;
+  assign revisit_pop = (state_q == ST_IDLE) && can_pick && !want_demand && want_revisit;
+  assign revisit_push = in_wait_rsp && (((source_q == SRC_FLUSH) && rsp_declined) ||
+      ((source_q == SRC_REVISIT) && !rsp_absent));
+
+  iol_fifo #(
+      .WIDTH(SET_W),
+      .DEPTH(REVISIT_DEPTH)
+  ) u_revisit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(revisit_push),
+      .in_ready(revisit_in_ready),
+      .in_data(pick_set_q),
+      .out_valid(revisit_valid),
+      .out_ready(revisit_pop),
+      .out_data(revisit_set),
+      .count(revisit_count)
+  );
 
   // Pick and clean one frame at a time; the NAND program rate is far below
   // the rate of this loop, so a single outstanding operation is enough.
@@ -258,6 +294,10 @@ module iol_evict (
             state_q <= ST_PICK;
             source_q <= SRC_FLUSH;
             pick_set_q <= {{(SET_W - SET_IDX_W) {1'b0}}, hand_q};
+          end else if (can_pick && want_revisit) begin
+            state_q <= ST_PICK;
+            source_q <= SRC_REVISIT;
+            pick_set_q <= revisit_set;
           end else if (can_pick && want_budget) begin
             state_q <= ST_PICK;
             source_q <= SRC_BUDGET;
@@ -272,7 +312,18 @@ module iol_evict (
         ST_WAIT: begin
           if (dir_evc_rsp_valid) begin
             state_q <= ST_IDLE;
-            if (source_q != SRC_DEMAND) begin
+            if (source_q == SRC_REVISIT) begin
+              // Back into the queue unless clean, and pause after a refusal or decline
+              if (rsp_declined || rsp_refused) begin
+                state_q <= ST_HOLD;
+                wait_q  <= RETRY_WAIT[WAIT_W-1:0];
+              end
+            end else if ((source_q == SRC_FLUSH) && rsp_declined) begin
+              // Park the set and move on
+              picks_q <= {PICK_W{1'b0}};
+              hand_q <= hand_q + 1'b1;
+              sweep_left_q <= sweep_left_q - 1'b1;
+            end else if (source_q != SRC_DEMAND) begin
               // Keep the flush on a set until the directory finds it clean, because the
               // pick share left over from budget cleaning would skip dirty frames
               if (rsp_done && (source_q == SRC_FLUSH)) begin
@@ -315,7 +366,7 @@ module iol_evict (
           end
         end
         FL_SWEEP: begin
-          if (sweep_left_q == {(SET_IDX_W + 1) {1'b0}} && state_q == ST_IDLE) begin
+          if (!sweep_open && !revisit_valid && state_q == ST_IDLE) begin
             flush_state_q <= FL_DRAIN;
           end
         end
@@ -350,7 +401,7 @@ module iol_evict (
 
   // Directory operation
   assign evc_dop_valid = state_q == ST_PICK;
-  assign evc_dop_code  = (source_q == SRC_FLUSH) ? DOP_FLUSH_SCAN : DOP_CLEAN_PICK;
+  assign evc_dop_code  = flush_source ? DOP_FLUSH_SCAN : DOP_CLEAN_PICK;
   assign evc_dop_lfn   = {{(LFN_W - SET_W) {1'b0}}, pick_set_q};
   assign evc_dop_way   = {WAY_W{1'b0}};
   assign evc_dop_mask  = {LINE_MASK_W{1'b0}};
@@ -362,7 +413,7 @@ module iol_evict (
   // Responses carry no information the evictor needs beyond these fields
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_rsp = &{1'b0, dir_evc_rsp_dmask, dir_evc_rsp_flags, pgw_evc_done_lfn,
-      pgw_evc_done_ok, demand_in_ready, demand_count, job_in_ready};
+      pgw_evc_done_ok, demand_in_ready, demand_count, job_in_ready, revisit_count};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
