@@ -104,94 +104,81 @@ other units followed.
 | --- | --- | --- | --- |
 | Read hit latency beyond the DRAM latency | at most 8 cycles | 8 cycles worst and mean over 400 hits | `make test` (`top_hit_latency`) |
 | Random 64-byte hit bandwidth | at least 90 % of the port | 95.2 % | `make test` (`top_hit_bandwidth`) |
-| Hits while full-frame write bursts wait for cleaning | at most 8 cycles | 8 cycles worst over 300 hits (on the RTL of the timing changes, before the merge of this version) | `make test-long` (`top_dr11_hit_fairness`) |
-| Read miss with the host reads ahead, CI timings | the specification's bound for each miss | missed: 243 of 1,598 reads served by NAND over the bound, worst 22,079 cycles against 10,900 (two reads ahead), with the reads ahead counted as the specification defines them (Known issues) | `make test-long` (`top_miss_bound`) |
-| Read-around under the same bound | the specification's bound for each read | 0 of 256 over, worst 11,488 cycles against 12,900 (three reads ahead) | `make test-long` (`top_dr10_read_around`) |
+| Hits while full-frame write bursts wait for cleaning | at most 8 cycles | 8 cycles worst over 300 hits (on an earlier RTL, not rerun) | `make test-long` (`top_dr11_hit_fairness`) |
+| Read miss with the host reads ahead, CI timings | the specification's bound for each miss | missed: 178 of 2,000 reads over the bound (1,575 served by NAND), worst 17,582 cycles against 20,900 (seven reads ahead), largest excess 6,706 cycles (Known issues) | `make test-long` (`top_miss_bound`) |
+| Read misses while the collector runs, CI timings | the specification's bound for each miss | missed: 51 of 2,158 reads over the bound (2,008 served by NAND), largest excess 9,168 cycles, 4 blocks erased during the measurement | `make test-long` (`top_miss_gc`) |
+| Acceptance run of the read-miss bound, at least 20,000 misses under random writes that keep the collector busy, CI timings | the specification's bound for each miss | missed: 429 of 20,684 reads over the bound (19,954 served by NAND), worst 25,974 cycles against 10,900, 41 blocks erased, 37,351,352 cycles (6,183 CPU s), run on the RTL before the miss entries and read-arounds took one age order, not rerun | `make test-long` (`top_miss_gc_full`) |
+| Read-around under the same bound | the specification's bound for each read | 0 of 256 over, worst 11,489 cycles against 12,900 | `make test-long` (`top_dr10_read_around`) |
 | 64 misses on distinct mapping lines, collector holding its registers, die just resumed (DR-20) | the specification's bound for each read | 0 of 260 over, worst 19,434 cycles against 20,900 (seven reads ahead) | `make test-long` (`top_dr20_lookup_burst`) |
-| Program stream, first to last beat of a page pair | 1,144 cycles (specification) | 1,060 mean, 1,121 worst; 64 page pairs in 185,893 cycles (0.41 per tPROG) with one unfinished program per die, the same as with two | `make test` (`top_program_rate`) |
+| Program stream, first to last beat of a page pair | 1,144 cycles (specification) | 1,056 mean, 1,121 worst; 80 page pairs in 271,205 cycles (0.35 per tPROG) with one unfinished program per die. A trial build that allowed two gave the same rate on an earlier version of this test | `make test` (`top_program_rate`) |
 | 64 mapping lookups that all miss the mapping cache, DRAM round trip 100 cycles | none given | 463 cycles | `make test` (`map_rate`) |
-| Steady random 4 KiB writes at 90 % fill with 12 % spare area, 8 dies of 32 blocks of 4 pages | no die at GC_RESERVE after warm-up | missed: one die at the reserve for 1,128,728 of the measured cycles, the others at 2 free blocks; host writes 5.44 bytes per cycle, write amplification 3.78 | `make test-long` (`top_gc_steady`) |
+| Steady random 4 KiB writes at 90 % fill with 12 % spare area, 8 dies of 32 blocks of 4 pages | no die at GC_RESERVE after warm-up | missed: a die at the reserve for all 1,093,235 measured cycles; host writes 5.62 bytes per cycle, write amplification 3.91, per-die free counts 1 to 3 (Known issues) | `make test-long` (`top_gc_steady`) |
+| Write amplification, 8 dies of 16 blocks of 8 pages, random writes with the collector running | none given | 1.069 from the NAND ports, 1.153 from the GC counters (not at the acceptance fill) | `make test-long` (`top_write_amp`) |
 | Fill close after the packet's last beat | 150 cycles | 87 cycles worst (unit testbench, DRAM always ready) | `make test` (`miss_e8_s1`, `miss_e8_s2`, `miss_e32_rel`) |
-| Drain at D = 256, CI timings | 53,000 cycles | 47,309 cycles | `make test` (`top_drain_256`) |
-| Drain at D = 4,096, fast timings | 45,800 cycles | 19,841 cycles | `make test` (`top_power_fail`) |
-| Drain at D = 1,024 with cleaning in flight, fast timings | 17,000 cycles at every cut | 10,361, 5,380, 7,181 and 14,744 cycles; 15,892 cycles with uneven dirty lines per set; 8,254 and 14,594 cycles around a cut recovery (8 dies of 16 blocks of 8 pages) | `make test` (`top_power_cut_random`, `top_drain_uneven_1024_fast`, `top_power_fail_in_recovery_once`) |
-| Drain at D = 1,024 around cut recoveries, fast timings, 8 dies of 16 blocks of 8 pages | 17,000 cycles at every cut | 5,009, 9,296 and 12,725 cycles (on the drain designer's branch before the merge of this version) | `make test-long` (`top_power_fail_in_recovery_small`) |
-| Drain at D = 256 after a frame is written again while its page pair programs (DR-21), fast timings, 8 dies of 16 blocks of 8 pages | 9,800 cycles in every round | 7,822, 9,285, 9,152 and 9,506 cycles | `make test` (`top_dr21_redirty_cleaning`) |
-| Drains with a suspended program and a relocation in flight, with a merge after an older image, and in the acceptance mix, small geometries, fast timings | the specification's bound | 11,799 against 12,200; 4,103 against 12,200; 15,332 and 15,103 against 17,000 (on the drain designer's branch before the merge of this version) | `make test-long` (`top_power_suspended_relocation_small`, `top_dr15_image_vs_merge_small`, `top_accept_power_small`) |
-| Drain at D = 1,024, CI timings | 125,000 cycles | 111,506 cycles (before the recovery changes of this version) | `make test-long` (`top_drain_1024`) |
-| Drain at D = 2,048, CI timings | 221,000 cycles | 196,521 cycles | `make test-long` (`top_drain_2048`) |
-| Drain at D = 4,096, CI timings | 413,000 cycles | 366,474 cycles on the previous version, not rerun | `make test-long` (`top_drain_4096`) |
-| Recovery of a blank NAND | none given | 96,035 cycles (fast timings), 351,345 cycles (CI timings) | `make test` (`top_flush`, `top_drain_256`) |
-| Recovery after a flush of 1,140 frames | none given | 282,694 cycles | `make test` (`top_flush`) |
-| Recovery after a drain of 256 frames, CI timings | none given | 802,356 cycles | `make test` (`top_drain_256`) |
-| Recovery after a drain at D = 4,096, CI timings | none given | 3,283,967 cycles | `make test-long` (`top_drain_4096`) |
-| Erase count spread with wear leveling, 8 dies of 16 blocks of 8 pages | the rule of the specification | CI version (WEAR_DELTA 1, 32 passes): peak spread 2 on every die during the hot traffic; the full run (WEAR_DELTA 2, 100 passes) passes its checks at rest with a peak spread of 5 during the hot traffic (missed, Known issues; measured before the collector's gap was removed) | `make test` (`top_wear_level`), `make test-long` (`top_wear_level_full`) |
-| Synthesis at the product size, slow corner | 2.5 ns | met by the estimate before placement with 47 ps to spare; 863,071 cells, 186,626 flops, 2,754 register-file macros | `make synth` |
-| Proofs | every proof passes | block manager to depth 34 (297 CPU s), miss replay unbounded (365 CPU s), die scheduler read bound unbounded (318 CPU s), beside the tests, each under a limit of 1,200 CPU s | `make ci` (`formal`), `make formal` |
-| Protocol models | no error | 19 of 20 configurations as expected, on a machine at a load of about 28: the host line and mapping cache models and every counterexample passed (mapping cache 409,075 states in 45 s), and `dir_pipe` ran into the 300-second limit (80 s on an idle machine in the previous version; its model did not change) | `make model` |
-| Top-level simulation speed, test geometry | none given | 5,357 to 6,071 cycles per CPU second without coverage (`top_smoke`, `top_hits`, `top_eviction`, `top_power_fail`; 5,250 to 5,460 before the build changes of this version) and 3,250 to 3,591 with coverage (`top_smoke`, `top_hits`), at a load of 30 to 50 on 8 cores | the binaries of `make test` and `make test COVERAGE=1`, run with their arguments (summary line) |
-| Write amplification at 90 % fill with 12 % spare area | none given | not measured | `make test-long` (`top_write_amp_full`) |
-
-The synthesis figure is an estimate before placement, and it lists only the
-four latest paths of each kind. The paths that had less than 100 ps of slack
-in the previous version have a pipeline stage now. WREADY is taken from
-registers, with 271 ps of slack in the last run against 82 ps before. The line
-table takes a new refusal into its retry pick through a register of its own.
-The miss handler picks the oldest entry of each port into a register a cycle
-before its request registers load. The image reload registers the home's
-sequence number before its 64-bit compare, and the host computes the write and
-read latencies a cycle after the B pick and the first R beat. Of these, only
-the retry pick is among the latest paths of the last run, now from the
-allocation pointer instead of the directory response. Because that run lists
-paths between registers only down to 64 ps of slack, it does not show whether
-each of the others has reached 100 ps.
-
-These paths have less than 100 ps of slack in the last `make synth` run:
-
-| Path | Slack | State |
-| --- | --- | --- |
-| Host read splitter, current line into the line table's directory operation address | 47 ps | the address compare now gates only the register's valid bit; not yet seen in a run (synthesis of the host unit alone did not list the path, and `make synth` was not rerun) |
-| Host read splitter, allocation pointer into the line table's retry pick | 48 ps | the age mask is registered (a refusal comes at least four cycles after its line was allocated, so a mask a cycle old is harmless); synthesis of the host unit alone no longer lists the path, its worst host table path has 110 ps; `make synth` was not rerun |
-| Block manager, wear-leveling shadow RAM into the closed-block flags | 56 ps | the word read is registered before it is folded; `make synth` was not rerun |
-| Power-loss drain, CRC buffer into the commit record CRC | 64 ps | no pipeline stage yet |
-| Host AR inputs into the read splitter's conflict flags | 77 to 94 ps | not pipelined, because a stage there would add a cycle to every read hit, and hits already take the 8 cycles that the specification allows |
-
-The run before the read latency stage listed other paths under 100 ps
-instead: the directory's stage-2 forwarded data into its stage-3 response
-dirty mask (59 ps), the read latency (64 ps) and the block manager's stage-1
-die into the read enable of the block table RAM (66 ps). Paths whose logic did
-not change come and go between runs, so the estimate varies by more than the
-40 ps seen before. Place and route, the equivalence check of the routed
-netlist and the gate-level test (`make pnr`) are not built.
+| Drain at D = 256, CI timings | 53,000 cycles | 47,311 cycles | `make test` (`top_drain_256`) |
+| Drain at D = 4,096, fast timings | 45,800 cycles | 20,201 cycles | `make test` (`top_power_fail`) |
+| Drain at D = 1,024 with cleaning in flight, fast timings | 17,000 cycles at every cut | 10,364 and 5,383 cycles (`top_power_cut_random`); 8,257 and 14,564 cycles around a cut during recovery (`top_power_fail_in_recovery_once`); 8,257, 12,649 and 14,044 cycles with the DRAM stalling during recovery (`top_power_fail_in_reload`); 14,895 and 15,615 cycles in the acceptance mix on 1,024 frames (`top_accept_power_short`); 15,733 cycles with uneven dirty lines per set (`top_drain_uneven_1024_fast`) | `make test` |
+| Drains with the collector running, 8 dies of 16 blocks of 8 pages, fast timings | the specification's bound | 6,273 cycles against 12,200 after GC relocated frames (`top_r2_3_no_stale_copy_small`); 7,736 against 12,200 with a merge after an older image (`top_dr15_image_vs_merge_small`); 7,830 against 12,200 with a suspended program and a relocation in flight (`top_power_suspended_relocation_short`); 3,871 against 9,800 with the free pool at the reserve (`top_power_reserve_budget_small`) | `make test` |
+| Drain at D = 256 after a frame is written again while its page pair programs (DR-21), fast timings, 8 dies of 16 blocks of 8 pages | 9,800 cycles in every round | 7,828 and 9,163 cycles | `make test` (`top_dr21_redirty_cleaning`) |
+| Drain with a program in every array and the collector busy (DR-22), 8 dies, tPROG 40,000 | 165,000 cycles at D = 256, 1,365,000 at D = 4,096 | 81,062 cycles at D = 256 (16 blocks of 8 pages); 437,873 and 434,129 cycles at D = 4,096 (32 blocks of 16 pages, two seeds); all measured on the RTL before pacing per die was merged, after which the D = 256 row no longer reaches its case (Known issues) | `make test` (`top_dr22_drain_gc_busy_256_dies8`), `make test-long` (`top_dr22_drain_gc_busy_4096_dies8`, `_seed4`) |
+| Drains of sparse and uneven frames | the specification's bound | 38,650 cycles against 45,800 at D = 4,096 (`top_drain_sparse_4096_short`, fast timings); 24,643 against 26,600 at D = 2,048 (`top_drain_uneven_2048_fast`) | `make test` |
+| Drains at the test geometry, fast timings | the specification's bound | 5,686 cycles against 12,200 with a suspended program and a relocation in flight (`top_power_suspended_relocation`); 15,056 and 15,425 against 17,000 in the acceptance mix (`top_accept_power`) | `make test-long` |
+| Drains at D = 1,024, 2,048 and 4,096, CI timings | 125,000, 221,000 and 413,000 cycles | 111,425 cycles with uneven lines at D = 1,024 (`top_drain_uneven_1024`), 197,239 at D = 2,048 (`top_drain_uneven_2048`), 49,447 with sparse frames at D = 4,096 (`top_drain_sparse_4096`), on the RTL before this version's collector and page writer changes; 366,474 at D = 4,096 with whole frames on the previous version (`top_drain_4096`, not rerun) | `make test-long` |
+| Recovery after a drain of 256 frames, CI timings | none given | 764,934 cycles | `make test` (`top_drain_256`) |
+| Recovery after a drain at D = 4,096, fast timings | none given | 449,003 cycles | `make test` (`top_power_fail`) |
+| Recovery of a blank NAND | none given | 96,046 cycles (fast timings) | `make test` (`top_flush`) |
+| Recovery after a flush of 1,140 frames | none given | 322,701 cycles; the flush itself took 379,744 cycles, and 187,716 cycles with the evictor's revisit queue, which landed after the CI run | `make test` (`top_flush`) |
+| Erase count spread with wear leveling, 8 dies of 16 blocks of 8 pages | the rule of the specification | CI version (WEAR_DELTA 1, 32 passes): peak spread 2 on every die during the hot traffic; the full run (WEAR_DELTA 2, 100 passes) passes its checks at rest, with a peak spread of 6 during the hot traffic (missed, Known issues) | `make test` (`top_wear_level`), `make test-long` (`top_wear_level_full`) |
+| Synthesis at the product size, slow corner | 2.5 ns | met by the estimate before placement with 126 ps to spare; 950,021 cells, 201,910 flops, 2,774 register-file macros | `make synth` |
+| Proofs | every proof passes | block manager to depth 34 (154 CPU s), miss replay unbounded (148 CPU s), die scheduler read bound unbounded (79 CPU s), beside the tests, each under a limit of 1,200 CPU s | `make ci` (`formal`), `make formal` |
+| Protocol models | no error | 19 of 20 configurations as expected in the last run, which was not repeated for this version because no model changed, on a machine at a load of about 28: the host line and mapping cache models and every counterexample passed (mapping cache 409,075 states in 45 s), and `dir_pipe` ran into the 300-second limit (80 s on an idle machine in the previous version; its model did not change) | `make model` |
+| Top-level simulation speed | none given | 4,225 to 4,718 cycles per CPU second with coverage over the top-level rows of the last CI run, on 8 cores shared by the CI steps | the binaries of `make test COVERAGE=1` (summary line of each run) |
 
 | Coverage | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Lines of the RTL | 90 % | 98.5 % (6,956 of 7,062), lowest unit registers 95.1 % | `make ci` (coverage step over the CI test list) |
-| Branches of the RTL | 90 % | 97.0 % (3,087 of 3,183), lowest unit registers 88.5 % | `make ci` |
-| Cover points of the test plan | every one | 33 of 33, `iol_miss_chk.c_orphan_replay` (by `miss_e8_late_wait`) and `iol_power_chk.c_stop_before_open` (by `top_power_fail_in_recovery_once`) among them | `make ci` |
+| Lines of the RTL | 90 % | 98.4 % (7,556 of 7,679), lowest unit registers 93.7 % | `make ci` (coverage step over the CI test list) |
+| Branches of the RTL | 90 % | 97.2 % (3,329 of 3,426), lowest unit registers 87.0 % | `make ci` |
+| Cover points of the test plan | every one | 36 of 36 | `make ci` |
 
 Verilator counts no continuous assignment, so the line figure leaves those out.
+The coverage of the last CI run leaves out the data of the four tests that
+failed in it (see CI time below).
+
+The synthesis figure is an estimate before placement. Its worst slack bounds
+every path, so no path has less than 100 ps of slack in this run. The paths
+that had less than 100 ps in the runs of earlier versions were restructured
+without a pipeline stage, so no latency changed. The directory forms its
+response frame apart from the way decision and selects the cleaning pick with
+the one-hot PLRU victim. The block manager takes its RAM read enables and the
+free pool's read die off the stage-0 priority chain. The image reload
+registers its DRAM request addresses a cycle ahead and ORs the line offset into
+the aligned frame address. The paths closest to the limit are the host AR
+address into the read splitter's conflict flags (126 ps), the block table row
+into the list RAM write enable (133 ps) and the block manager's stage-1 die
+into the wear unit's flags (134 ps). The estimate varies between runs by about
+40 ps for paths whose logic did not change. Place and route, the equivalence
+check of the routed netlist and the gate-level test (`make pnr`) are not built.
 
 ## Known issues
 
 Every test that fails for a known reason is listed with its reason in
 `dv/known_issues.list`, and it still runs in `make test` or `make test-long`.
+The list also holds weaknesses found by reasoning that no test reaches yet.
 In short:
 
 | Issue | Effect |
 | --- | --- |
-| Journal pages and checkpoints in NAND are not built | recovery scans every used block, so its time grows with the data in NAND (about three minutes for a full NAND at the product size, by arithmetic); flush_ack does not wait for a journal page, and the erase gate of the journal is not needed by this recovery and is not built. The block table is in no checkpoint, so erase counts restart at every reset and a retired block is taken into use again: `top_block_table_reset` (8 dies of 16 blocks of 8 pages) now opens the host port after a flush and a reset and reads every frame back, but 128 of 128 erase counts differ after the reset and the retired block is allocated again |
-| DR-22 not reached | `top_dr22_drain_gc_busy` never has a program in every array at power_fail: host cleaning keeps at most 12 of 16 dies programming, and once the collector has a victim, host cleaning falls to one to four dies, so the case of the review is not tested at the top level |
-| Power failure details | a kept page pair whose program fails during the drain is dropped, which only the page writer's testbench (`pgw_seed1`) reaches; `drain_done` does not wait for a kept page pair on a die that gets no image page, so a reset right after `drain_done` can cut that program (its frames are in the image); the one host line operation already offered to the directory at `pwr_stop` is still let through, and if the directory held it back until the sweep had passed its set, its write could be acknowledged without being imaged (not seen in a test); after `pwr_stop` any second program may queue behind the one in a die's array, not only image programs |
-| Read-miss bound at the CI timings | `top_miss_bound` (long list): 243 of 1,598 reads served by NAND over the bound, worst 22,079 cycles against 10,900. In the traced miss two younger read-arounds reached the die first, because entries and read-arounds do not hold each other, and its R then waited behind an older read of its AXI ID. The scheduler merges the four channels into one read stream to the miss handler, so up to about fifteen other packets can be ahead of a miss instead of the channel's own. `top_miss_gc` was not rerun |
-| Garbage collector tests not run on this RTL | the long versions of the collector tests were not run on the RTL of this version. The read-back stalls once seen in `top_dr16_dirty_victim` and `top_dr17_partial_valid` (64 reads outstanding) were not reproduced; a scheduler deadlock found and fixed in this version (a program suspended while the die's next program command was still to be sent) gives the same symptom, but that this was their cause is not shown |
-| `top_gc_small` | since a die holds one unfinished program and the page writer streams one page pair at a time, the CI version's 2,000 operations leave 162 page pairs in NAND and the pool at GC_LOW, so no block is reclaimed and the test fails; the collector tests that drive a die to its reserve reclaimed blocks on the same RTL, and the cause is not traced further |
-| Pacing per die built in part | the block manager holds host page pairs below GC_LOW while the die has a victim in progress, and collection has no time gap. A complete rule (host page pairs below GC_LOW wait for a number of GC page pairs that grows with the deficit; between the marks GC only uses idle program slots) was built for this version and not committed, because with it `top_gc_steady` kept every die at the reserve (write amplification 4.6 to 6.0, host writes 3.3 to 4.5 bytes per cycle), and two of its versions stopped all progress when a GC allocation refused on a die without a free block was retried ahead of every host allocation. `top_gc_steady` still has a die at GC_RESERVE for most of its measurement |
-| Wear leveling while hot traffic runs | `top_wear_level_full` passes its checks at rest, but the erase count spread peaked at 5 against WEAR_DELTA 2 during the hot traffic, because the host hold does not engage for forced moves while a die has GC_LOW free blocks or more |
-| Paths with less than 100 ps of slack before placement | the drain CRC path of the last synthesis run and two paths of the run before it have no pipeline stage or written reason yet, and the three paths that got a stage in this version were not seen in a run of the whole design (Measured results); the estimate lists only four paths of each kind, so further paths under 100 ps may not be shown |
-| Count events of one block | the count queue has back-pressure now, but the block manager takes about one count event per 4 cycles for a block that changes bins on every event, so such a burst stalls the mapping pipeline |
+| Journal pages and checkpoints in NAND are not built | recovery scans every used block, so its time grows with the data in NAND (about three minutes for a full NAND at the product size, by arithmetic), and the tests written for the journal and checkpoints (`top_flush_durable`, `top_ckpt_cycle`, `top_recovery_after_drain_ckpt`, `top_power_fail_early`, `top_recovery_fill` and their long versions) fail in `make test-long`. The block table is kept in NAND copies of its own instead of in a checkpoint; a drain writes no copy, so erases after the last flush are not counted after a reset |
+| Read-miss bound at the CI timings | missed in `top_miss_bound`, `top_miss_gc` and the acceptance run `top_miss_gc_full` (Measured results). Most late reads wait only for an older read of the same AXI ID, whose R must go first; the others were reached first by reads that the harness does not count ahead of them |
+| Steady state at the reserve | `top_gc_steady`: with the victim start rule and pacing per die, collection no longer stops, but a die stays at GC_RESERVE for the whole measurement, and stronger pacing did not raise the free pool. Not traced |
+| DR-22 | since pacing per die was merged, the CI row on 8 dies at D = 256 no longer reaches its case (no cycle with the collector moving frames while all dies program); before the merge it was reached on 8 dies at D = 256 and D = 4,096, and it was never reached on 16 dies: the page writer gives the host stream at most 12 of its 16 page-pair descriptors, and host cleaning slows to a few dies while the collector holds victims |
+| Wear leveling while hot traffic runs | `top_wear_level_full` passes its checks at rest, but the erase count spread peaked at 6 against WEAR_DELTA 2 during the hot traffic |
+| Found by reasoning, not reached by a test | a GC descriptor left partly filled can give a later victim's merge a sequence number below its source's (`gc_fresh_number_order`); the drain can program a block after one of its image programs failed (`drain_program_after_fail`); the abort of a running image reload is reached by no test, because a power failure during recovery lets the reload finish (`power_reload_abort`) |
+| Flush of sparse frames | a persistence flush of frames with one dirty line each takes about three times the programs of whole frames (`flush_one_line_frames`). Not traced |
+| Page writer testbench seeds | seeds outside the list fail two page writer tests, one of them with a DRAM read outside the staging area (`pgw_other_seeds`). Not traced |
+| Count events of one block | the count queue has back-pressure, but the block manager takes about one count event per 4 cycles for a block that changes bins on every event, so such a burst stalls the mapping pipeline |
 | Relocated frames are read twice from NAND | the collector reads every valid frame's spare beats before its probe and the page writer reads the holes again; for merged and fully dirty frames the first read is not needed |
-| Journal and checkpoint tests | the tests written for the journal and checkpoints (`top_flush_durable`, `top_ckpt_cycle`, `top_recovery_after_drain_ckpt`, `top_power_fail_early`, `top_recovery_fill` and their long versions) run in `make test-long` and fail on this design, which builds neither |
 | Sequence limit | the page writer has the input that holds fresh sequence numbers below the journal's durable limit, tied to all ones until the journal writer exists |
-| Area | the directory's and mapping's two-port RAMs and the wear-leveling shadow table map to 2,754 small register-file macros at the product size |
-| CI time | The last `.ci/run`, on a fresh clone with an empty HOME on 8 cores, took 43 minutes against the half hour aimed at, and ended with 191 passed and 2 failed: lint 26 in 62 s (62 CPU s); test 99 passed and 1 failed in 2,514 s (13,167 CPU s); planted faults 27 passed and 1 failed in 2,398 s beside the other steps (3,584 CPU s); proofs 3 in 1,860 s beside the tests (981 CPU s); coverage report 35 in 17 s; elab 1 in 4 s. The failures were `top_gc_small` (listed since, see its row) and the planted fault M25, whose equivalence check could not partition the page writer because a function called from two processes was not automatic; the function is automatic now, and M25 was then run alone (see the planted-fault table). The full `.ci/run` was not repeated after these two changes. The run took 17,808 CPU seconds, so 2 cores would need at least about 148 minutes, above CI's 120-minute limit. The longest step was the run of `top_wear_level`, 1,084 s, 30 % of the runner's 3,600-second step limit |
+| Area | the directory's and mapping's two-port RAMs and the wear-leveling shadow table map to 2,774 small register-file macros at the product size |
+| Place and route | `make pnr` is not built, so no routed timing, equivalence check of the routed netlist or gate-level test exists |
+| CI time | The last `.ci/run`, on a fresh clone with an empty HOME on 8 cores, took 46 minutes against the half hour aimed at, and ended with 215 passed and 3 failed: lint 26 in 26 s (25 CPU s); test 119 passed and 3 failed in 2,479 s (14,112 CPU s); planted faults 28 in 630 s beside the other steps (1,774 CPU s); proofs 3 in 703 s beside the tests (381 CPU s); coverage report 38 in 15 s; elab 1 in 2 s. It took 16,300 CPU s, so 2 cores would need at least about 135 minutes, above CI's 120-minute limit. The longest step was the run of `top_wear_level`, 720 s, 20 % of the runner's 3,600-second step limit. Two of the failures were page writer testbench runs (`pgw_seed1`, `pgw_gc_refused`) whose checks of two changes of this version did not agree; the testbench was fixed after the run, and both tests, and the planted faults M26 and M27 that use `pgw_seed1`, passed when run alone. The third, `top_dr22_drain_gc_busy_256_dies8`, no longer reaches its case (listed). The evictor's revisit queue for flush sets landed after the run; the evictor unit tests, `top_eviction`, `top_flush`, `top_dr13_journal_gate_small`, `top_dr15_merge_seq_small`, `top_block_table_reset_small` and the planted faults M12 and M13 were run on it alone, and the full `.ci/run` was not repeated |
