@@ -292,28 +292,22 @@ module iol_block_issue (
   // A new allocation waits for a retry and for the allocation ahead of it, so answers stay in order
   wire alloc_in_p1 = p1_valid && (p1_code == OPC_ALLOC);
   wire alloc_slot = slot_after_pres && !take_vdone && !take_mark;
-  assign take_retry = alloc_slot && retry_valid && !conflict(
-      retry_die, p1_blk, 1'b1, p1_busy, p1_die, p1_blk
-  );
-  wire alloc_open_slot = alloc_slot && !retry_valid && !alloc_in_p1;
-  assign take_alloc_pwr = alloc_open_slot && alloc_pwr_valid && !conflict(
+  wire alloc_open = !retry_valid && !alloc_in_p1;
+  wire retry_free = retry_valid && !conflict(retry_die, p1_blk, 1'b1, p1_busy, p1_die, p1_blk);
+  wire alloc_pwr_free = alloc_open && alloc_pwr_valid && !conflict(
       alloc_pwr_die, p1_blk, 1'b1, p1_busy, p1_die, p1_blk
   );
-  assign take_alloc_pgw = alloc_open_slot && !take_alloc_pwr && alloc_pgw_valid && !conflict(
+  wire alloc_pgw_free = alloc_open && alloc_pgw_valid && !conflict(
       alloc_pgw_die, p1_blk, 1'b1, p1_busy, p1_die, p1_blk
   );
+  assign take_retry = alloc_slot && retry_free;
+  assign take_alloc_pwr = alloc_slot && alloc_pwr_free;
+  assign take_alloc_pgw = alloc_slot && !take_alloc_pwr && alloc_pgw_free;
 
   // Choose the free pool to read from the allocations alone
   // An allocation or a reserve is taken only in the allocation slot, and then it is the first
   // of these whose die is free. Only those operations use the word, so the read needs neither
   // the slot nor the longer chain of operations ahead of it.
-  wire retry_free = retry_valid && !conflict(retry_die, p1_blk, 1'b1, p1_busy, p1_die, p1_blk);
-  wire alloc_pwr_free = !retry_valid && !alloc_in_p1 && alloc_pwr_valid && !conflict(
-      alloc_pwr_die, p1_blk, 1'b1, p1_busy, p1_die, p1_blk
-  );
-  wire alloc_pgw_free = !retry_valid && !alloc_in_p1 && alloc_pgw_valid && !conflict(
-      alloc_pgw_die, p1_blk, 1'b1, p1_busy, p1_die, p1_blk
-  );
 
   assign pool_read = !init_busy && (retry_valid || alloc_pwr_valid || alloc_pgw_valid ||
       reserve_candidate);

@@ -348,21 +348,26 @@ module iol_page_writer (
   reg [IDLE_W-1:0] gc_idle_q;
   reg [SEQ_W-1:0] seq_q;
 
-  // Free descriptor and host share of staging
+  // Free descriptor, host share of staging, and the dies that hold a host page pair
+  // A die is marked from the pair's allocation to its result, so that collection between
+  // the watermarks takes only the program slots the host leaves idle.
   reg [DESC_W-1:0] free_desc;
   reg free_any;
   reg [DESC_W:0] host_busy;
+  reg [NUM_DIES-1:0] host_busy_next;
 
   always @(*) begin
     free_any  = 1'b0;
     free_desc = {DESC_W{1'b0}};
     host_busy = {(DESC_W + 1) {1'b0}};
+    host_busy_next = {NUM_DIES{1'b0}};
     for (d = NUM_DESC - 1; d >= 0; d = d - 1) begin
       if (dstate_q[d] == D_FREE) begin
         free_any  = 1'b1;
         free_desc = d[DESC_W-1:0];
       end else if (dstream_q[d] == STREAM_HOST) begin
         host_busy = host_busy + 1'b1;
+        host_busy_next[dpfa_q[d][PFA_DIE_LSB+:DIE_W]] = 1'b1;
       end
     end
   end
@@ -545,19 +550,8 @@ module iol_page_writer (
     end
   end
 
-  // Mark the dies that hold a host page pair from its allocation to its result, so that
-  // collection between the watermarks takes only the program slots the host leaves idle
-  reg [NUM_DIES-1:0] host_busy_next;
+  // Register the dies that hold a host page pair
   reg [NUM_DIES-1:0] host_busy_q;
-
-  always @(*) begin
-    host_busy_next = {NUM_DIES{1'b0}};
-    for (d = 0; d < NUM_DESC; d = d + 1) begin
-      if ((dstate_q[d] != D_FREE) && (dstream_q[d] == STREAM_HOST)) begin
-        host_busy_next[dpfa_q[d][PFA_DIE_LSB+:DIE_W]] = 1'b1;
-      end
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
