@@ -52,10 +52,27 @@ class Ctx {
 
   void idle(uint64_t limit = 0) { env.wait_host_idle(limit ? limit : 50 * env.config.watchdog); }
 
-  // Read back every frame the test wrote
+  // Read back every frame the test wrote, or with +whole_reads that many whole
+  // frames spread over them and one random line of each of the others
   void verify(const char* what) {
-    std::printf("cycle %llu: reading back %zu frames (%s)\n", (unsigned long long)env.now(), lfns.size(), what);
-    for (uint64_t lfn : lfns) read_frame(lfn);
+    size_t whole = size_t(plusarg_number(env, "whole_reads", 0));
+    if (!whole || lfns.size() <= 2 * whole) {
+      std::printf("cycle %llu: reading back %zu frames (%s)\n", (unsigned long long)env.now(), lfns.size(), what);
+      for (uint64_t lfn : lfns) read_frame(lfn);
+      idle();
+      return;
+    }
+    size_t every = lfns.size() / whole;
+    size_t sampled = (lfns.size() + every - 1) / every;
+    std::printf("cycle %llu: reading back %zu whole frames and one line of the other %zu (%s)\n",
+                (unsigned long long)env.now(), sampled, lfns.size() - sampled, what);
+    size_t index = 0;
+    for (uint64_t lfn : lfns) {
+      if (index++ % every == 0)
+        read_frame(lfn);
+      else
+        read_line(lfn, int(rng().below(64)));
+    }
     idle();
   }
 
@@ -760,13 +777,17 @@ void test_recovery(Env& env) {
 
 // GC and scheduling ----------------------------------------------------------
 
-// GC_LOW and GC_HIGH three and two blocks below the blocks of a die, so that GC runs from the start
+// GC_LOW and GC_HIGH three and two blocks below the blocks of a die, so that GC runs from the start.
+// Rows on small dies can raise them (+gc_low, +gc_high) to start collection after fewer writes.
 void gc_setup(Env& env) {
   bring_up(env);
   uint32_t blocks = uint32_t(env.config.nand.blocks);
+  uint32_t low = uint32_t(plusarg_number(env, "gc_low", blocks - 3));
+  uint32_t high = uint32_t(plusarg_number(env, "gc_high", blocks - 2));
   env.apb_write(kRegGcReserve, 4);
-  env.apb_write(kRegGcLow, blocks - 3);
-  env.apb_write(kRegGcHigh, blocks - 2);
+  env.apb_write(kRegGcLow, low);
+  env.apb_write(kRegGcHigh, high);
+  std::printf("cycle %llu: GC_LOW %u, GC_HIGH %u, GC_RESERVE 4\n", (unsigned long long)env.now(), low, high);
   env.apb_write(kRegFrameBudget, 512);
   env.apb_write(kRegFrameHigh, 128);
 }

@@ -412,6 +412,14 @@ void drain_case(Env& env, uint64_t budget, Mix mix) {
   finish(env);
 }
 
+// Read back every frame written, or with +whole_reads a sample of whole frames and one line of the others
+void read_back(Traffic& t, const char* what) {
+  if (plusarg_flag(t.env, "whole_reads"))
+    t.verify_sample(what, plusarg_number(t.env, "whole_reads", 0));
+  else
+    t.verify(what);
+}
+
 // Design-review cases --------------------------------------------------------
 
 // GC runs from the start on a small logical range. A die below GC_LOW holds
@@ -453,7 +461,7 @@ void test_dr13_journal_gate(Env& env) {
                 (unsigned long long)delay);
     restart(env, t);
     gc_config(env);
-    t.verify("after reset behind a GC erase");
+    read_back(t, "after reset behind a GC erase");
   }
   std::printf("reclaimed erases %llu, NAND operations cut by reset %llu\n", (unsigned long long)env.nand.reclaim_erases,
               (unsigned long long)env.nand.interrupted);
@@ -504,7 +512,7 @@ void test_dr15_image_vs_merge(Env& env) {
   env.flush(50 * env.config.watchdog);
   std::printf("cycle %llu: plain reset after the flush\n", (unsigned long long)env.now());
   restart(env, t);
-  t.verify("F after merge, flush and reset");
+  read_back(t, "F after merge, flush and reset");
   finish(env);
 }
 
