@@ -463,20 +463,24 @@ power_suspended_relocation power_suspended_relocation_short   300 frames, GC_LOW
                                                               programs suspended, background reads in
                                                               flight and blocks reclaimed at
                                                               ``power_fail``
-accept_power               accept_power_short                 90 % of 384 frames; drain cycles against
+accept_power               accept_power_short                 90 % of 256 frames; drain cycles against
                                                               the bound at each of two cuts
-r2_3_no_stale_copy         r2_3_no_stale_copy_small           3,000 operations; GC_BLOCKS and GC_FRAMES
-                                                              at ``power_fail``, which must show a
-                                                              relocated frame, drain cycles against
-                                                              the bound
-dr15_image_vs_merge        dr15_image_vs_merge_small          800 frames; frames relocated by GC while F
-                                                              was partly dirty
-dr13_journal_gate          dr13_journal_gate_small            300 frames; reclaimed erases
+r2_3_no_stale_copy         r2_3_no_stale_copy_small           2,000 operations, GC_LOW 14 and GC_HIGH
+                                                              15, 128 whole frames read back; GC_BLOCKS
+                                                              and GC_FRAMES at ``power_fail``, which
+                                                              must show a relocated frame, drain
+                                                              cycles against the bound
+dr15_image_vs_merge        dr15_image_vs_merge_small          480 frames, 64 whole frames read back;
+                                                              frames relocated by GC while F was
+                                                              partly dirty
+dr13_journal_gate          dr13_journal_gate_small            300 frames, 32 whole frames read back;
+                                                              reclaimed erases
 drain_sparse_4096          drain_sparse_4096_short            fast timings, 64 whole frames read back;
                                                               dirty frames and lines, drain cycles
                                                               against the bound
 drain_uneven_1024          drain_uneven_1024_fast             fast timings; as above
-drain_uneven_2048          drain_uneven_2048_fast             fast timings; as above
+drain_uneven_2048          drain_uneven_2048_fast             fast timings, 64 whole frames read back;
+                                                              as above
 power_reserve_budget       power_reserve_budget_small         GC_RESERVE 13 (``+fill_blocks=2``); dirty
                                                               frames and free blocks when the writes
                                                               stall
@@ -494,8 +498,9 @@ point ``iol_power_chk.c_stop_before_open``. The coverage step merges only the
 tests that pass, and the second round fails the drain bound on this design
 (see the known issues).
 
-``r2_3_no_stale_copy_small_seed4`` in ``make test-long`` runs the CI row with
-the traffic of ``+seed=4``. The power then fails while a victim of the
+``r2_3_no_stale_copy_small_seed4`` in ``make test-long`` runs 3,000
+operations at GC_LOW 13 and GC_HIGH 14 with the traffic of ``+seed=4`` and
+reads back every frame. The power then fails while a victim of the
 collector has fewer than eight jobs ready, some of whose frames pin or clean a
 dirty way. The collector checker's ``a_jobs_leave_after_stop`` requires such
 jobs to reach the page writer within 16,384 cycles of ``pwr_stop``.
@@ -682,20 +687,28 @@ geometry of the wear tests (8 dies of 16 blocks of 8 pages, ``LOGICAL_FRAMES`` 4
 collection starts within thousands of cycles. Their rows carry the suffix
 ``_small``, and all of them run in CI. The tests that build a field of victim
 blocks write two block rows (1,024 frames, ``+field_frames=1024``) instead of
-four, which still leaves two victim blocks on every die, and
-``dr15_merge_seq_small`` dirties 256 of the kept frames instead of 512
-(``+merged``). The other rows cut the traffic with plusargs: ``+ops`` for
+four, which still leaves two victim blocks on every die. ``dr15_merge_seq_small``
+writes one block row (``+field_frames=512``) and dirties 256 of the kept frames
+instead of 512 (``+merged``). The other rows cut the traffic with plusargs: ``+ops`` for
 ``gc``, ``r2_2_merge_cas`` and ``r2_6_gc_durable``, ``+writes`` for
 ``dr8_reserve``, and ``+span`` and ``+rewrites`` for ``write_amp``, whose row
 also sets GC_LOW and GC_HIGH (``+gc_low``, ``+gc_high``) so that GC runs
-during its rewrites. The checks are those of the long rows, and
-each log shows that its case was reached: the erases of blocks that held data,
-a die at the reserve, the failed programs, the uncorrectable sources or the
-merges programmed before the flush.
+during its rewrites. The checks are those of the long rows, except that rows
+with ``+whole_reads`` read back that many whole frames, spread over the frames
+written, and one random line of each other frame, because a read-back of every
+frame from NAND took up to half of a run. Each log shows that its case was
+reached: the erases of blocks that held data, a die at the reserve, the failed
+programs, the uncorrectable sources or the merges programmed before the flush.
+``dr15_merge_seq_line_reads`` is ``dr15_merge_seq_small`` with the sampled
+read-back after its power cycle, which leaves the kept frames resident with few
+valid lines when the collector merges them. It fails (see the known issues).
 
 ``gc``, ``r2_2_merge_cas`` and ``r2_6_gc_durable`` need about 3,000
-operations on this geometry before any die falls below GC_LOW, so
-``r2_6_gc_durable_small`` takes 2,000 before its flush and 1,000 after it.
+operations on this geometry before any die falls below GC_LOW 13. The rows of
+``r2_2_merge_cas`` and ``r2_3_no_stale_copy`` therefore set GC_LOW and GC_HIGH
+to 14 and 15 (``+gc_low``, ``+gc_high``) and take 2,000, and
+``r2_6_gc_durable_small`` does the same and takes 1,500 before its flush and
+750 after it.
 Host writes run ahead of cleaning by up to FRAME_BUDGET frames (512 in these
 tests), and with GC_HIGH at 14 the blocks that never held data keep the free
 pool of a die at 13 or 14 until the die has filled two blocks. With 2,000
