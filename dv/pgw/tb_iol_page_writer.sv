@@ -408,6 +408,8 @@ module tb_iol_page_writer;
     int old_pfa;
     bit old_uncorr;
     logic [63:0] src_seq;
+    bit fresh;
+    logic [63:0] floor;
     bit cas_fail;
     bit cas_failed;
     jstate_t state;
@@ -496,6 +498,9 @@ module tb_iol_page_writer;
     j.old_pfa = l2p_pfa[f];
     j.old_uncorr = 0;
     j.src_seq = gc ? nand_mem[nand_key(l2p_pfa[f], 0)][SP0_SEQ_LSB+:64] : '0;
+    // A copy that takes lines from the cache carries new data and a fresh number
+    j.fresh = !gc || (j.vmask != '0);
+    j.floor = '0;
     j.cas_fail = gc && ($urandom_range(0, 2) == 0);
     j.cas_failed = 0;
     j.state = J_WAIT;
@@ -671,8 +676,16 @@ module tb_iol_page_writer;
   endfunction
   bit hold_host = 0;
   int hold_end = 0;
-  logic [63:0] used_seq[logic [63:0]];
   logic [63:0] max_seq = '0;
+
+  // Largest sequence number of any copy of each frame's LFN in NAND. A fresh number
+  // must be above the value seen when its job was taken, because every such copy
+  // holds older data.
+  logic [63:0] newest_seq[int];
+  int n_fresh_checked = 0, n_fresh_gc = 0, n_fresh_rewritten = 0;
+  function automatic void note_copy(int f, logic [63:0] seq);
+    if (!newest_seq.exists(f) || seq > newest_seq[f]) newest_seq[f] = seq;
+  endfunction
 
   // DRAM stand-in
   typedef struct {
@@ -704,7 +717,7 @@ module tb_iol_page_writer;
     automatic int pp = prog_rec[id].pfa;
     automatic int stream = prog_rec[id].stream;
     automatic bit have_seq = 0;
-    automatic logic [63:0] pair_seq = '0;
+    logic [63:0] fresh_seqs[$];
     automatic int reissue_of = -1;
     beat_t pkt[PACKET_BEATS];
     for (int i = 0; i < FRAMES_PER_PAIR; i++) begin
@@ -791,7 +804,7 @@ module tb_iol_page_writer;
       // Spare beats
       if (pkt[0][255:168] != '0 || pkt[1][223:128] != '0)
         fail($sformatf("program %h LFN %h: reserved spare bits set", pp, lfn));
-      if (jobs[f].gc) begin
+      if (!jobs[f].fresh) begin
         if (pkt[0][SP0_SEQ_LSB+:64] != jobs[f].src_seq)
           fail($sformatf(
                "relocated LFN %h: sequence %h, source %h",
@@ -800,15 +813,19 @@ module tb_iol_page_writer;
                jobs[f].src_seq
                ));
       end else begin
-        if (!have_seq) begin
-          have_seq = 1;
-          pair_seq = pkt[0][SP0_SEQ_LSB+:64];
-        end else if (pkt[0][SP0_SEQ_LSB+:64] != pair_seq)
+        have_seq = 1;
+        fresh_seqs.push_back(pkt[0][SP0_SEQ_LSB+:64]);
+        n_fresh_checked++;
+        if (jobs[f].gc) n_fresh_gc++;
+        if (jobs[f].floor >= SEQ_START) n_fresh_rewritten++;
+        if (pkt[0][SP0_SEQ_LSB+:64] <= jobs[f].floor)
           fail($sformatf(
-               "program %h: sequence %h differs from the pair's %h",
+               "program %h %s LFN %h: sequence %h not above %h, the newest copy in NAND when its job was taken",
                pp,
+               jobs[f].gc ? "GC" : "cleaned",
+               lfn,
                pkt[0][SP0_SEQ_LSB+:64],
-               pair_seq
+               jobs[f].floor
                ));
       end
       jobs[f].seq = pkt[0][SP0_SEQ_LSB+:64];
@@ -901,13 +918,12 @@ module tb_iol_page_writer;
         prog_store.delete(longint'(reissue_of) * PAIR_BEATS + longint'(b));
       end
     end else if (have_seq) begin
-      if (pair_seq < SEQ_START)
-        fail($sformatf(
-             "program %h: sequence %h below the loaded counter %h", pp, pair_seq, SEQ_START));
-      if (used_seq.exists(pair_seq))
-        fail($sformatf("program %h: sequence %h already used by another page pair", pp, pair_seq));
-      used_seq[pair_seq] = pair_seq;
-      if (pair_seq > max_seq) max_seq = pair_seq;
+      foreach (fresh_seqs[k]) begin
+        if (fresh_seqs[k] < SEQ_START)
+          fail($sformatf(
+               "program %h: sequence %h below the loaded counter %h", pp, fresh_seqs[k], SEQ_START));
+        if (fresh_seqs[k] > max_seq) max_seq = fresh_seqs[k];
+      end
     end
   endfunction
 
@@ -935,6 +951,7 @@ module tb_iol_page_writer;
       if (pass) begin
         jobs[f].state   = J_PASSED;
         jobs[f].new_pfa = pp + jobs[f].slot;
+        note_copy(f, jobs[f].seq);
       end else jobs[f].state = J_FAILED;
     end
     if (pass) begin
@@ -1039,6 +1056,17 @@ module tb_iol_page_writer;
   int active_evc = 0;
   int active_gc = 0;
 
+  // Relocations given one by one on a chosen die, with or without lines from the cache
+  typedef struct {
+    int frame;
+    bit fresh;
+  } forced_t;
+  forced_t forced_gc[$];
+  int forced_die = 0;
+  bit late_watch = 0;
+  int late_since = 0;
+  int late_frames[$];
+
   task automatic handle_done(logic [LFN_W-1:0] lfn, bit ok, bit gc);
     automatic int f = frame_of_lfn.exists(int'(lfn)) ? frame_of_lfn[int'(lfn)] : -1;
     checks++;
@@ -1067,6 +1095,7 @@ module tb_iol_page_writer;
       if (!gc && !ok) fail($sformatf("evictor job LFN %h done with ok low", lfn));
     end
     if (!jobs[f].clean) n_relocate_only++;
+    if (late_watch && !gc && ok && jobs[f].accept_cycle >= late_since) late_frames.push_back(f);
     if (cycle - jobs[f].accept_cycle > max_latency) max_latency = cycle - jobs[f].accept_cycle;
     if (cycle - jobs[f].accept_cycle > LATENCY_LIMIT && !hold_host &&
         jobs[f].accept_cycle > hold_end)
@@ -1150,6 +1179,7 @@ module tb_iol_page_writer;
         evc_job_valid <= 0;
         n_evc_issued++;
         jobs[evc_frame].accept_cycle = cycle;
+        if (newest_seq.exists(evc_frame)) jobs[evc_frame].floor = newest_seq[evc_frame];
         if (jobs[evc_frame].mutate)
           mutations.push_back('{frame: evc_frame, due: cycle + $urandom_range(0, 300)});
       end
@@ -1180,10 +1210,30 @@ module tb_iol_page_writer;
         gc_job_valid <= 0;
         n_gc_issued++;
         jobs[gc_frame].accept_cycle = cycle;
+        if (newest_seq.exists(gc_frame)) jobs[gc_frame].floor = newest_seq[gc_frame];
         if (jobs[gc_frame].mutate)
           mutations.push_back('{frame: gc_frame, due: cycle + $urandom_range(0, 300)});
       end
-      if ((!gc_job_valid || pgw_gc_job_ready) && gc_enable && gc_budget != 0 &&
+      if ((!gc_job_valid || pgw_gc_job_ready) && forced_gc.size() != 0) begin
+        automatic forced_t job = forced_gc.pop_front();
+        automatic int f = job.frame;
+        prepare_job(f, 1);
+        jobs[f].vmask = !job.fresh ? '0 : (jobs[f].vmask == '0) ? '1 : jobs[f].vmask;
+        jobs[f].fresh = job.fresh;
+        active_gc++;
+        gc_frame = f;
+        gc_job_valid <= 1;
+        gc_job_lfn <= LFN_W'(frame_lfn[f]);
+        gc_job_way <= WAY_W'(frame_way(f));
+        gc_job_vmask <= jobs[f].vmask;
+        gc_job_src_valid <= 1;
+        gc_job_src_pfa <= PFA_W'(jobs[f].old_pfa);
+        gc_job_seq_valid <= !jobs[f].fresh;
+        gc_job_seq <= jobs[f].fresh ? '0 : jobs[f].src_seq;
+        gc_job_die <= DIE_W'(forced_die);
+        gc_job_clean <= jobs[f].clean;
+        gc_job_poison <= jobs[f].poisoned;
+      end else if ((!gc_job_valid || pgw_gc_job_ready) && gc_enable && gc_budget != 0 &&
           (gc_burst > 0 || $urandom_range(
               0, gc_rate
           ) == 0)) begin
@@ -1206,8 +1256,8 @@ module tb_iol_page_writer;
           gc_job_vmask <= jobs[f].vmask;
           gc_job_src_valid <= 1;
           gc_job_src_pfa <= PFA_W'(jobs[f].old_pfa);
-          gc_job_seq_valid <= 1;
-          gc_job_seq <= jobs[f].src_seq;
+          gc_job_seq_valid <= !jobs[f].fresh;
+          gc_job_seq <= jobs[f].fresh ? '0 : jobs[f].src_seq;
           gc_job_die <= DIE_W'(gc_burst_die);
           gc_job_clean <= jobs[f].clean;
           gc_job_poison <= jobs[f].poisoned;
@@ -1408,12 +1458,12 @@ module tb_iol_page_writer;
                        pgw_map_old,
                        jobs[f].old_pfa
                        ));
-                if (pgw_map_seq != jobs[f].src_seq)
+                if (pgw_map_seq != (jobs[f].fresh ? jobs[f].seq : jobs[f].src_seq))
                   fail($sformatf(
                        "MOP_CAS LFN %h: sequence %h, expected %h",
                        pgw_map_lfn,
                        pgw_map_seq,
-                       jobs[f].src_seq
+                       jobs[f].fresh ? jobs[f].seq : jobs[f].src_seq
                        ));
               end
               if (jobs[f].cas_fail && !lost) begin
@@ -1427,7 +1477,9 @@ module tb_iol_page_writer;
                     (foreign_next / NUM_DIES) % 8
                 );
                 foreign_next++;
-                nand_store(foreign, frame_lfn[f], jobs[f].src_seq + 1, PTYPE_DATA, '0);
+                nand_store(foreign, frame_lfn[f], (jobs[f].fresh ? jobs[f].seq : jobs[f].src_seq) + 1,
+                           PTYPE_DATA, '0);
+                note_copy(f, (jobs[f].fresh ? jobs[f].seq : jobs[f].src_seq) + 1);
                 l2p_mapped[f] = 1;
                 l2p_pfa[f] = foreign;
               end
@@ -1950,6 +2002,7 @@ module tb_iol_page_writer;
               {$urandom(), $urandom(), $urandom(), $urandom()} &
               {$urandom(), $urandom(), $urandom(), $urandom()};
         nand_store(l2p_pfa[f], frame_lfn[f], 64'($urandom_range(1, 1000)), PTYPE_DATA, poison);
+        note_copy(f, nand_mem[nand_key(l2p_pfa[f], 0)][SP0_SEQ_LSB+:64]);
       end
     end
 
@@ -2043,6 +2096,49 @@ module tb_iol_page_writer;
     end
     drain("saturation drain");
     repeat (2000) @(posedge clk);
+
+    // A GC page pair left partly filled takes a frame cleaned after the pair opened. The
+    // frame's fresh number must be above that of its cleaned copy.
+    begin
+      automatic int start = cycle;
+      automatic int keep_alive = 0;
+      automatic int first = pick_free_frame(1);
+      automatic int late_given = 0;
+      automatic int evc_before;
+      $display("tb_iol_page_writer: GC page pair left open while host cleaning writes its next sources");
+      forced_die = NUM_DIES - 1;
+      forced_gc.push_back('{frame: first, fresh: 1});
+      while (forced_gc.size() != 0 || gc_job_valid) @(posedge clk);
+      late_watch = 1;
+      late_since = cycle;
+      evc_before = n_evc_issued;
+      evc_enable = 1;
+      evc_cap = 8;
+      while (n_evc_issued < evc_before + 8 && cycle - start < 20000) @(posedge clk);
+      evc_enable = 0;
+      // Keep the GC page pair open with relocations of its die until host cleaning is done
+      while ((late_frames.size() < 4 || active_evc != 0) && keep_alive < 5 && cycle - start < 20000) begin
+        repeat (1200) @(posedge clk);
+        if (late_frames.size() >= 4 && active_evc == 0) break;
+        begin
+          automatic int f = pick_free_frame(1);
+          if (f >= 0) begin
+            forced_gc.push_back('{frame: f, fresh: 0});
+            keep_alive++;
+          end
+        end
+      end
+      late_watch = 0;
+      while (late_frames.size() != 0 && late_given < FRAMES_PER_PAIR - 1 - keep_alive) begin
+        forced_gc.push_back('{frame: late_frames.pop_front(), fresh: 1});
+        late_given++;
+      end
+      late_frames.delete();
+      $display("tb_iol_page_writer: %0d relocations kept the pair open, %0d frames cleaned since it opened given to it",
+               keep_alive, late_given);
+      if (late_given == 0) fail("no frame cleaned after the GC page pair opened was given to it");
+      drain("open GC pair drain");
+    end
 
     // Program stream rate with DRAM otherwise idle and the channel always ready
     begin
@@ -2140,7 +2236,7 @@ module tb_iol_page_writer;
       fail($sformatf("next sequence %h not above the largest used %h", pgw_seq_next, max_seq));
     if (n_programs < 20 || n_prog_fail == 0 || n_reissue == 0 || n_stale == 0 || n_uncorr == 0 ||
         n_cas_fail == 0 || n_empty_slots == 0 || n_mutations == 0 || n_refusals == 0 ||
-        n_relocate_only == 0 || n_pmap_reads == 0)
+        n_relocate_only == 0 || n_pmap_reads == 0 || n_fresh_gc == 0 || n_fresh_rewritten == 0)
       fail("a stimulus class was never exercised");
     $display("tb_iol_page_writer: %0d programs, %0d failed, %0d reissued, %0d empty slots",
              n_programs, n_prog_fail, n_reissue, n_empty_slots);
@@ -2158,6 +2254,8 @@ module tb_iol_page_writer;
     $display("tb_iol_page_writer: %0d pages granted and unused; %0d other error log entries",
              total_held, n_err_other);
     $display("tb_iol_page_writer: %0d pulls ahead of an older program", n_pull_reorder);
+    $display("tb_iol_page_writer: %0d fresh numbers checked (%0d GC), %0d above a copy this unit wrote",
+             n_fresh_checked, n_fresh_gc, n_fresh_rewritten);
     $display("tb_iol_page_writer: longest job %0d cycles, %0d relocations without holes",
              max_latency, n_gc_full);
     if (errors == 0) $display("PASS tb_iol_page_writer: %0d checks", checks);

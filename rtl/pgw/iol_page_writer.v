@@ -330,7 +330,6 @@ module iol_page_writer (
   reg [2:0] dstate_q[0:NUM_DESC-1];
   reg [STREAM_W-1:0] dstream_q[0:NUM_DESC-1];
   reg [PFA_W-1:0] dpfa_q[0:NUM_DESC-1];
-  reg [SEQ_W-1:0] dseq_q[0:NUM_DESC-1];
   reg [SLOT_COUNT_W-1:0] dused_q[0:NUM_DESC-1];
   reg [SLOT_COUNT_W-1:0] ddone_q[0:NUM_DESC-1];
   reg [SLOT_COUNT_W-1:0] dfill_q[0:NUM_DESC-1];
@@ -381,12 +380,17 @@ module iol_page_writer (
       (dused_q[gc_desc_q] != FRAMES_PER_PAIR[SLOT_COUNT_W-1:0]);
   wire host_fits = host_open_q && (dstate_q[host_desc_q] == D_OPEN) &&
       (dused_q[host_desc_q] != FRAMES_PER_PAIR[SLOT_COUNT_W-1:0]);
+  // A frame with new data takes the next sequence number when its job is taken,
+  // after every copy that it replaces has taken its own. A number taken when the
+  // descriptor opened could be below that of a source written later.
+  wire seq_room = seq_q < pwr_seq_limit;
   // Alternate between the streams when both have a job that fits. At the GC
   // reserve the collector offers jobs without a break, and strict priority
   // would keep host cleaning out of the frame contexts until it ran dry.
   reg host_turn_q;
-  wire gc_can = gc_job_valid && gc_fits && frame_job_ready && !pwr_stop;
-  wire evc_can = evc_job_valid && host_fits && frame_job_ready && !pwr_stop;
+  wire gc_can = gc_job_valid && gc_fits && frame_job_ready && !pwr_stop &&
+      (gc_job_seq_valid || seq_room);
+  wire evc_can = evc_job_valid && host_fits && frame_job_ready && !pwr_stop && seq_room;
   wire take_gc = gc_can && !(evc_can && host_turn_q);
   wire take_evc = !take_gc && evc_can;
   wire take_job = take_gc || take_evc;
@@ -402,7 +406,8 @@ module iol_page_writer (
   wire job_owns_way = !take_gc || gc_job_clean;
   wire job_poison = take_gc ? gc_job_poison : evc_job_poison;
   wire [PFA_W-1:0] job_src_pfa = gc_job_src_pfa;
-  wire [SEQ_W-1:0] job_seq = (take_gc && gc_job_seq_valid) ? gc_job_seq : dseq_q[job_desc];
+  wire job_fresh = take_evc || (take_gc && !gc_job_seq_valid);
+  wire [SEQ_W-1:0] job_seq = job_fresh ? seq_q : gc_job_seq;
   wire [SET_W-1:0] job_set = {{(SET_W - SET_IDX_W) {1'b0}}, job_lfn[SET_IDX_W-1:0]};
 
   assign pgw_gc_job_ready  = take_gc || drop_gc;
@@ -471,9 +476,6 @@ module iol_page_writer (
     end
   end
 
-  // A new descriptor takes a fresh sequence number, so none opens while the
-  // counter is at the power-loss unit's limit. A reallocation keeps its number.
-  wire seq_room = seq_q < pwr_seq_limit;
   wire want_host = evc_job_valid && !host_open_q && free_any && seq_room &&
       (host_busy < HOST_DESC_MAX[DESC_W:0]);
   // Serve the GC stream ahead of the host stream. A host page pair that must be
@@ -485,7 +487,8 @@ module iol_page_writer (
   reg gc_refused_q;
   wire host_asks = realloc_host_any || want_host;
   wire gc_turn = !gc_refused_q || !host_asks;
-  wire want_gc = gc_job_valid && !gc_open_q && free_any && seq_room && gc_turn;
+  wire want_gc = gc_job_valid && !gc_open_q && free_any && (gc_job_seq_valid || seq_room) &&
+      gc_turn;
   wire realloc_gc_go = realloc_gc_any && gc_turn;
   wire realloc_any = realloc_gc_go || (!want_gc && realloc_host_any);
   wire [DESC_W-1:0] realloc_desc = realloc_gc_go ? realloc_gc_desc : realloc_host_desc;
@@ -1306,8 +1309,11 @@ module iol_page_writer (
         host_turn_q <= 1'b0;
       end
 
+      // Number each frame with new data as its job is taken
       if (pwr_seq_valid) begin
         seq_q <= pwr_seq_value;
+      end else if (job_fresh) begin
+        seq_q <= seq_q + 1'b1;
       end
 
       // Open a descriptor on a granted page
@@ -1316,12 +1322,8 @@ module iol_page_writer (
         dstream_q[al_desc_q] <= al_stream_q;
         dused_q[al_desc_q] <= {SLOT_COUNT_W{1'b0}};
         ddone_q[al_desc_q] <= {SLOT_COUNT_W{1'b0}};
-        dseq_q[al_desc_q] <= seq_q;
         dlet_q[al_desc_q] <= 1'b0;
         ddrop_q[al_desc_q] <= 1'b0;
-        if (!pwr_seq_valid) begin
-          seq_q <= seq_q + 1'b1;
-        end
         if (al_stream_q == STREAM_GC) begin
           gc_open_q <= 1'b1;
           gc_desc_q <= al_desc_q;
