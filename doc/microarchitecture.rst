@@ -461,9 +461,10 @@ Page allocations are served one at a time. A GC page pair that must be
 reprogrammed goes first, then a new GC page pair, then a host page pair that
 must be reprogrammed, then a new host page pair. A host page pair is refused
 while its die is at GC_RESERVE, so it must not keep the allocator from the GC
-page pairs that free a block. No page pair opens while the page writer's next
-sequence number is at or above ``pwr_seq_limit``, and a reprogrammed page pair
-keeps its number.
+page pairs that free a block. While the page writer's next sequence number is
+at or above ``pwr_seq_limit``, no host page pair opens and no job that needs a
+fresh number is taken. A reprogrammed page pair keeps the numbers of its
+frames.
 
 Only the holes of a frame go to staging. Hole lines are written to staging in
 bursts, one for each run of hole lines within an aligned group of eight lines,
@@ -506,9 +507,28 @@ it still maps to the address just read, the frame is lost: the holes are
 poisoned and written as zeros, and the loss is logged with code 1 from source
 4 and the LFN. If the frame has moved, the new address is read.
 
-A cleaned frame's sequence number is the descriptor's, taken from a 64-bit
-counter when the descriptor opens. A relocated frame keeps the sequence number
-of its source. On program success the page writer updates each frame's mapping
+A frame with new data (a cleaned frame, and a merge or a copy of a pinned way
+from the collector) takes a fresh sequence number from a 64-bit counter when
+the page writer takes its job, and the counter then advances. A relocated
+frame keeps the sequence number of its source. Every copy that a fresh frame
+replaces was programmed, and so numbered, before its job was handed over, so
+the fresh number is above all of them, and recovery after a reset without a
+drain keeps the newest data.
+
+The number is taken per job rather than once per page pair, because a page
+pair can stay open while other page pairs are numbered and programmed. A GC
+page pair left partly filled by one victim can take a later burst of another
+victim of its die, whose frames may have been written after the pair opened.
+A host page pair opened before a GC page pair can likewise take a frame that
+the collector copied and released in the meantime. With a number taken when the
+pair opened, both would carry a number below that of the copy they replace.
+Closing a partial GC page pair at a burst of another victim would cover only
+the first case, and would program empty slots at the end of most victims. The
+pair's frames therefore carry different numbers, and copies of one LFN are
+still ordered by the time their jobs were taken (``make test
+TESTS=pgw_seed1``, phase with an open GC page pair).
+
+On program success the page writer updates each frame's mapping
 (``MOP_UPDATE`` for cleaning, ``MOP_CAS`` on the source address for
 relocation) and sends ``DOP_CLEAN_DONE``, with ``DFLAG_KEEP_DIRTY`` when the CAS
 failed, because the frame's newest data then is not in the copy just written.
@@ -988,10 +1008,13 @@ Rules
    on the victim address keeps a stale copy from replacing newer data. A copy
    of a pinned way takes a fresh number, and the way is used only when the
    mapping, checked after the pin, still names the victim address. No cleaning
-   can start while the pin is held, so its CAS cannot lose.
+   can start while the pin is held, so its CAS cannot lose. The page writer
+   takes a fresh number when it takes the job, after the source was
+   programmed, so the copy is numbered above its source even when it joins a
+   GC page pair that opened before the source was written.
 2. A frame that the collector cleans (a merge of a partly dirty frame, or a
-   fully dirty frame) carries new data and takes a fresh sequence number. The
-   mapping is checked again after ``CLEANING`` is set, and no other agent can
+   fully dirty frame) carries new data and takes a fresh sequence number, in
+   the same way as a pinned copy. The mapping is checked again after ``CLEANING`` is set, and no other agent can
    clean the frame while the flag is held, so its CAS cannot lose (DR-15).
 3. A fully dirty frame has every line valid, so its job has a full valid mask
    and its NAND copy is never read. It is cleaned on the GC stream, and no GC
@@ -1108,16 +1131,23 @@ poison map entry read first, and the poison bits of its carried beats move with
 the lines to the poison mask in spare beat 1.
 
 Every image frame of one drain carries sequence number ``S``, the page
-writer's next free number when the drain starts. A page pair that opens after
-``pwr_stop`` is released and never programmed, so every page pair that the
-page writer keeps has a smaller number and recovery prefers the image. The buffers are written
+writer's next free number when the drain starts. The page writer takes no job
+after ``pwr_stop``, so every frame that it keeps has a smaller number and
+recovery prefers the image. The buffers are written
 twice, once for a CRC pass and once for the program stream, so that both run at
 one beat per cycle. The CRC pass registers each beat before the CRC tree,
 because the buffer read and the tree did not fit one cycle together, so a
 buffer's CRC reaches the send queue one cycle after its last beat is read. A page pair is allocated on ``STREAM_DRAIN`` on
 the next die in turn. Its program command is issued once its first frame is
 ready, while the page pair before it streams its last slot, so that the
-scheduler pulls it as soon as that stream ends. When the stream needs a frame
+scheduler pulls it as soon as that stream ends. A die that still has an
+unfinished page pair of the drain is skipped, and the page pair goes to the
+next die that has none. The scheduler may queue a drain program behind the one
+in the array, and without this rule a die could hold a third image page pair
+of the same block in the scheduler's queue. That page pair would be sent after
+the first one had failed, and a block whose program failed must take no
+further program. With 16 dies a die gets a new image page pair about every 16
+page transfers, so the rule rarely holds the stream. When the stream needs a frame
 and none is on its way, the open packed frame is closed early, or an empty slot
 is sent, so that a drain stream never holds the program path while the sweep
 waits for another unit. An empty slot has LFN field FFFF_FFFFh and sequence
@@ -1132,8 +1162,13 @@ When the sweep is over and every image page pair is sent, the drain waits for
 sequence number ``S + 1``, the number of image frames in the LFN field and ``S``
 in the line mask field, and seven empty slots. ``img_drain_done`` rises when
 every program of the drain has completed. A failed image program is reported
-to the block manager and the drain goes on. The image is then short of those
-frames, which recovery reports as an error.
+to the block manager and the drain goes on. Its die takes its next page pair
+from another block, because the block manager holds the die's allocations until
+it has taken the failed result. The image is then short of those frames, which
+recovery reports as an error (``make test TESTS=top_drain_image_fail``: D 384,
+``tPROG`` 60,000, the first image page pair of die 1 failed, drain of 247,462
+cycles against 305,000, ``RECOVERY_STATUS`` 4, and the other 376 frames read
+back).
 
 A power failure seen before the reload of the current recovery has finished
 writes nothing, so the newest committed image stays the one to reload.

@@ -1305,6 +1305,82 @@ void test_block_table_reset(Env& env) {
   finish(env);
 }
 
+// An image page pair fails while later image page pairs of its die are on their
+// way. tPROG is lengthened, so that the drain has a die's third page pair ready
+// while its first is still in the array. The failed block must take no further
+// program, the drain must end within its bound, and recovery must report the
+// short image and return every other frame.
+void test_drain_image_fail(Env& env) {
+  Traffic t(env);
+  uint64_t budget = plusarg_number(env, "budget", 384);
+  uint64_t t_program = plusarg_number(env, "t_program", 60000);
+  int die = int(plusarg_number(env, "fail_die", 1)) % env.config.nand.dies;
+  bring_up(env);
+  env.config.nand.t_program = t_program;
+  env.nand.mutable_config().t_program = t_program;
+  env.set_drain_budget(budget);
+  env.apb_write(kRegFrameHigh, uint32_t(budget));
+  uint32_t lines = env.apb_read(kRegLineBudget);
+  env.apb_write(kRegLineHigh, lines);
+
+  // Fill the budget: whole frames within the line budget, one line of each other frame
+  uint64_t full = std::min<uint64_t>(budget, (lines - budget) / 63);
+  std::printf("image failure test: D %llu frames, %llu whole, tPROG %llu, failing the first image page pair of die %d\n",
+              (unsigned long long)budget, (unsigned long long)full, (unsigned long long)t_program, die);
+  for (uint64_t i = 0; i < budget; ++i) {
+    if (i < full)
+      t.write_frame(10000 + i);
+    else
+      t.write_line(10000 + i * 17, int(i % 64));
+  }
+  t.idle();
+  std::printf("dirty frames %u, dirty lines %u before power failure\n", env.apb_read(kRegDirtyFrames),
+              env.apb_read(kRegDirtyLines));
+
+  // Fail the first image page pair of the chosen die and note the frames it carries
+  ProgramWatch watch(env);
+  int failed_block = -1, failed_page = -1;
+  std::set<uint64_t> lost;
+  size_t queued_on_die = 0;
+  watch.on_packet = [&](ProgramWatch::Program& p, uint32_t lfn, uint8_t type, uint64_t) {
+    if (p.die != die) return;
+    queued_on_die = std::max(queued_on_die, watch.outstanding(die).size());
+    if (failed_block < 0 && p.packets == 0 && type == 0x02) {
+      failed_block = p.block;
+      failed_page = p.page;
+      env.nand.fail_program(p.die, p.block, p.page);
+    }
+    if (p.block == failed_block && p.page == failed_page && type == 0x02) {
+      if (lfn & 0x80000000u)
+        lost.insert(~uint64_t(0));
+      else
+        lost.insert(lfn);
+    }
+  };
+  uint64_t took = drain(env, "image page pair failing", budget, t_program);
+  watch.on_packet = nullptr;
+  std::printf("drain of %llu cycles: %llu programs completed, %llu failed, at most %zu outstanding on one die, "
+              "%zu on die %d while its image streamed\n",
+              (unsigned long long)took, (unsigned long long)watch.completed, (unsigned long long)watch.failed,
+              watch.most_outstanding, queued_on_die, die);
+  env.check(failed_block >= 0, strf("no image page pair was programmed on die %d", die));
+  env.check(watch.failed > 0, "the image program did not fail");
+  for (const auto& p : watch.programs_of_failed_blocks) std::printf("%s\n", p.c_str());
+  if (!watch.programs_of_failed_blocks.empty()) deferred.push_back(watch.programs_of_failed_blocks.front());
+
+  // Recovery reports the short image. A packed frame's lines are not told apart here,
+  // so the test keeps to whole frames in the failed page pair.
+  env.check(!lost.count(~uint64_t(0)), "the failed image page pair held a packed frame");
+  restart(env, t);
+  uint32_t recovery = env.apb_read(kRegRecoveryStatus) & 7;
+  std::printf("RECOVERY_STATUS %u, %zu frames lost with the failed image page pair d%d/b%d/p%d\n", recovery,
+              lost.size(), die, failed_block, failed_page);
+  env.check(recovery == 4, strf("RECOVERY_STATUS %u after a drain whose image page pair failed, expected 4", recovery));
+  for (uint64_t lfn : lost) t.lfns.erase(lfn);
+  t.verify("after recovery of the short image");
+  finish(env);
+}
+
 // Registers ------------------------------------------------------------------
 
 int hist_bin(uint64_t latency) {
@@ -1671,6 +1747,8 @@ static TestRegistrar dr21_redirty_cleaning({"dr21_redirty_cleaning", "Power fail
                                            test_dr21_redirty_cleaning});
 static TestRegistrar dr22_drain_gc_busy({"dr22_drain_gc_busy", "Power failure; Dirty budgets; Garbage collection",
                                         false, test_dr22_drain_gc_busy});
+static TestRegistrar drain_image_fail({"drain_image_fail", "Power failure; Faults", false,
+                                     test_drain_image_fail});
 static TestRegistrar block_table_reset({"block_table_reset", "Static wear leveling; Faults; Reset", false,
                                        test_block_table_reset});
 static TestRegistrar drain_sparse_4096_fast({"drain_sparse_4096_fast", "Power failure; Dirty budgets", false,

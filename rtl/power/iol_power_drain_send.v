@@ -508,7 +508,21 @@ module iol_power_drain_send (
       !crc_busy_q && !crcp_valid_q && !crcq_valid;
   wire image_idle = sweep_done && pipeline_empty;
 
-  assign alloc_valid = (iss_q == IST_ALLOC);
+  // Skip a die that still has an unfinished page pair of the drain. A second page pair
+  // of its block could otherwise reach the channel after the first had failed, and a
+  // block whose program failed takes no further program.
+  reg die_pending;
+  integer pending_index;
+  always @(*) begin
+    die_pending = 1'b0;
+    for (pending_index = 0; pending_index < NUM_PTAGS; pending_index = pending_index + 1) begin
+      if (ptag_busy_q[pending_index] && (ptag_pfa_q[pending_index][PFA_DIE_LSB+:DIE_W] == die_q)) begin
+        die_pending = 1'b1;
+      end
+    end
+  end
+
+  assign alloc_valid = (iss_q == IST_ALLOC) && !die_pending;
   assign alloc_die   = die_q;
   // Take any free tag, because programs complete out of order when a die was still busy
   reg tag_free_any;
@@ -665,7 +679,9 @@ module iol_power_drain_send (
           end
         end
         IST_ALLOC: begin
-          if (alloc_ready) begin
+          if (die_pending) begin
+            die_q <= last_die ? {DIE_W{1'b0}} : die_q + 1'b1;
+          end else if (alloc_ready) begin
             iss_q <= IST_ALLOC_WAIT;
           end
         end
