@@ -1166,7 +1166,7 @@ to the block manager and the drain goes on. Its die takes its next page pair
 from another block, because the block manager holds the die's allocations until
 it has taken the failed result. The image is then short of those frames, which
 recovery reports as an error (``make test TESTS=top_drain_image_fail``: D 384,
-``tPROG`` 60,000, the first image page pair of die 1 failed, drain of 247,462
+``tPROG`` 60,000, the first image page pair of die 0 failed, drain of 247,443
 cycles against 305,000, ``RECOVERY_STATUS`` 4, and the other 376 frames read
 back).
 

@@ -1306,15 +1306,15 @@ void test_block_table_reset(Env& env) {
 }
 
 // An image page pair fails while later image page pairs of its die are on their
-// way. tPROG is lengthened, so that the drain has a die's third page pair ready
-// while its first is still in the array. The failed block must take no further
-// program, the drain must end within its bound, and recovery must report the
-// short image and return every other frame.
+// way. tPROG is lengthened, so that the drain has further page pairs ready for
+// die 0, which takes the first image page pair, while that one is still in the
+// array. The failed block must take no further program, the drain must end within
+// its bound, and recovery must report the short image and return every other frame.
 void test_drain_image_fail(Env& env) {
   Traffic t(env);
   uint64_t budget = plusarg_number(env, "budget", 384);
   uint64_t t_program = plusarg_number(env, "t_program", 60000);
-  int die = int(plusarg_number(env, "fail_die", 1)) % env.config.nand.dies;
+  int die = int(plusarg_number(env, "fail_die", 0)) % env.config.nand.dies;
   bring_up(env);
   env.config.nand.t_program = t_program;
   env.nand.mutable_config().t_program = t_program;
@@ -1342,9 +1342,11 @@ void test_drain_image_fail(Env& env) {
   int failed_block = -1, failed_page = -1;
   std::set<uint64_t> lost;
   size_t queued_on_die = 0;
+  std::set<int> same_block_pages;
   watch.on_packet = [&](ProgramWatch::Program& p, uint32_t lfn, uint8_t type, uint64_t) {
     if (p.die != die) return;
     queued_on_die = std::max(queued_on_die, watch.outstanding(die).size());
+    if (failed_block >= 0 && p.block == failed_block && p.page != failed_page) same_block_pages.insert(p.page);
     if (failed_block < 0 && p.packets == 0 && type == 0x02) {
       failed_block = p.block;
       failed_page = p.page;
@@ -1360,9 +1362,9 @@ void test_drain_image_fail(Env& env) {
   uint64_t took = drain(env, "image page pair failing", budget, t_program);
   watch.on_packet = nullptr;
   std::printf("drain of %llu cycles: %llu programs completed, %llu failed, at most %zu outstanding on one die, "
-              "%zu on die %d while its image streamed\n",
+              "%zu on die %d while its image streamed, %zu other pages of the failed block programmed\n",
               (unsigned long long)took, (unsigned long long)watch.completed, (unsigned long long)watch.failed,
-              watch.most_outstanding, queued_on_die, die);
+              watch.most_outstanding, queued_on_die, die, same_block_pages.size());
   env.check(failed_block >= 0, strf("no image page pair was programmed on die %d", die));
   env.check(watch.failed > 0, "the image program did not fail");
   for (const auto& p : watch.programs_of_failed_blocks) std::printf("%s\n", p.c_str());
