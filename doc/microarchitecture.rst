@@ -1014,8 +1014,9 @@ Rules
    GC page pair that opened before the source was written.
 2. A frame that the collector cleans (a merge of a partly dirty frame, or a
    fully dirty frame) carries new data and takes a fresh sequence number, in
-   the same way as a pinned copy. The mapping is checked again after ``CLEANING`` is set, and no other agent can
-   clean the frame while the flag is held, so its CAS cannot lose (DR-15).
+   the same way as a pinned copy. The mapping is checked again after
+   ``CLEANING`` is set, and no other agent can clean the frame while the flag
+   is held, so its CAS cannot lose (DR-15).
 3. A fully dirty frame has every line valid, so its job has a full valid mask
    and its NAND copy is never read. It is cleaned on the GC stream, and no GC
    frame waits for the host stream at the reserve (DR-16).
@@ -1143,11 +1144,13 @@ ready, while the page pair before it streams its last slot, so that the
 scheduler pulls it as soon as that stream ends. A die that still has an
 unfinished page pair of the drain is skipped, and the page pair goes to the
 next die that has none. The scheduler may queue a drain program behind the one
-in the array, and without this rule a die could hold a third image page pair
-of the same block in the scheduler's queue. That page pair would be sent after
-the first one had failed, and a block whose program failed must take no
-further program. With 16 dies a die gets a new image page pair about every 16
-page transfers, so the rule rarely holds the stream. When the stream needs a frame
+in the array, so without this rule a later image page pair of the same block
+could be programmed after the first one had failed, either as a cache program
+already in the die or as a command sent after the failure, while a block whose
+program failed must take no further program. The rule also keeps the stream from waiting for the
+pull of a page pair whose die already holds two programs. With 16 dies a die
+gets a new image page pair about every 16 page transfers, so the rule rarely
+holds the stream. When the stream needs a frame
 and none is on its way, the open packed frame is closed early, or an empty slot
 is sent, so that a drain stream never holds the program path while the sweep
 waits for another unit. An empty slot has LFN field FFFF_FFFFh and sequence
