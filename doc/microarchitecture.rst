@@ -541,9 +541,10 @@ Page pairs are granted ahead of their programs, so other page pairs of the
 page writer can hold pages of a block whose program has just failed. In the
 cycle after the failed completion, every such page pair that is not commanded
 is marked, and once staged it takes a new page like the failed one and keeps
-its sequence number. A page request that was already with the block manager at
-the failure can still be granted a page of that block, because the block
-manager holds only the later requests of the die until it has taken the
+the sequence numbers of its frames. A page request that was already with the
+block manager at the failure can still be granted a page of that block,
+because the block manager holds only the later requests of the die until it
+has taken the
 result. Such a grant is compared with the failed block and marked the same
 way. Because only one page pair of the page writer on a die is commanded at a
 time, no command of the failed block can be waiting in the scheduler. The
