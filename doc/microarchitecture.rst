@@ -544,9 +544,8 @@ is marked, and once staged it takes a new page like the failed one and keeps
 the sequence numbers of its frames. A page request that was already with the
 block manager at the failure can still be granted a page of that block,
 because the block manager holds only the later requests of the die until it
-has taken the
-result. Such a grant is compared with the failed block and marked the same
-way. Because only one page pair of the page writer on a die is commanded at a
+has taken the result. Such a grant is compared with the failed block and
+marked the same way. Because only one page pair of the page writer on a die is commanded at a
 time, no command of the failed block can be waiting in the scheduler. The
 scheduler checker asserts that no program reaches a block after a failed
 program of that block until the block is erased.
