@@ -790,6 +790,7 @@ module tb_iol_page_writer;
       end
       jobs[f].state = J_PLACED;
       jobs[f].prog  = id;
+      prog_of_frame[f] = id;
       jobs[f].slot  = i;
       if (trace)
         $display(
@@ -1066,6 +1067,7 @@ module tb_iol_page_writer;
   bit late_watch = 0;
   int late_since = 0;
   int late_frames[$];
+  int prog_of_frame[int];
 
   task automatic handle_done(logic [LFN_W-1:0] lfn, bit ok, bit gc);
     automatic int f = frame_of_lfn.exists(int'(lfn)) ? frame_of_lfn[int'(lfn)] : -1;
@@ -2104,40 +2106,51 @@ module tb_iol_page_writer;
       automatic int keep_alive = 0;
       automatic int first = pick_free_frame(1);
       automatic int late_given = 0;
+      automatic int late_joined = 0;
+      automatic int late_given_frames[$];
       automatic int evc_before;
+      automatic int last_gc;
       $display("tb_iol_page_writer: GC page pair left open while host cleaning writes its next sources");
       forced_die = NUM_DIES - 1;
       forced_gc.push_back('{frame: first, fresh: 1});
       while (forced_gc.size() != 0 || gc_job_valid) @(posedge clk);
+      last_gc = cycle;
       late_watch = 1;
       late_since = cycle;
       evc_before = n_evc_issued;
       evc_enable = 1;
       evc_cap = 8;
-      while (n_evc_issued < evc_before + 8 && cycle - start < 20000) @(posedge clk);
-      evc_enable = 0;
-      // Keep the GC page pair open with relocations of its die until host cleaning is done
-      while ((late_frames.size() < 4 || active_evc != 0) && keep_alive < 5 && cycle - start < 20000) begin
-        repeat (1200) @(posedge clk);
-        if (late_frames.size() >= 4 && active_evc == 0) break;
-        begin
+      // Keep the GC page pair open with relocations of its die, each within the page
+      // writer's idle limit, until a cleaned frame is back, and leave a slot for it
+      while (late_frames.size() == 0 && keep_alive < FRAMES_PER_PAIR - 2 && cycle - start < 40000) begin
+        @(posedge clk);
+        if (n_evc_issued >= evc_before + 8) evc_enable = 0;
+        if (cycle - last_gc >= 1500) begin
           automatic int f = pick_free_frame(1);
           if (f >= 0) begin
             forced_gc.push_back('{frame: f, fresh: 0});
             keep_alive++;
+            while (forced_gc.size() != 0 || gc_job_valid) @(posedge clk);
+            last_gc = cycle;
           end
         end
       end
+      evc_enable = 0;
       late_watch = 0;
       while (late_frames.size() != 0 && late_given < FRAMES_PER_PAIR - 1 - keep_alive) begin
+        late_given_frames.push_back(late_frames[0]);
         forced_gc.push_back('{frame: late_frames.pop_front(), fresh: 1});
         late_given++;
       end
       late_frames.delete();
-      $display("tb_iol_page_writer: %0d relocations kept the pair open, %0d frames cleaned since it opened given to it",
-               keep_alive, late_given);
-      if (late_given == 0) fail("no frame cleaned after the GC page pair opened was given to it");
       drain("open GC pair drain");
+      foreach (late_given_frames[i])
+      if (prog_of_frame.exists(late_given_frames[i]) && prog_of_frame.exists(first) &&
+          prog_of_frame[late_given_frames[i]] == prog_of_frame[first])
+        late_joined++;
+      $display("tb_iol_page_writer: %0d relocations kept the pair open, %0d of %0d frames cleaned since it opened joined it",
+               keep_alive, late_joined, late_given);
+      if (late_joined == 0) fail("no frame cleaned after the GC page pair opened joined it");
     end
 
     // Program stream rate with DRAM otherwise idle and the channel always ready
