@@ -650,6 +650,7 @@ module tb_iol_page_writer;
   beat_t prog_buf[PAIR_BEATS];
   beat_t prog_store[longint];
   bit prog_failed_pending[int];
+  bit failed_before_stop[int];
 
   // Power stop: frames let go, released jobs, kept programs
   bit prg_valid_prev = 0;
@@ -659,6 +660,7 @@ module tb_iol_page_writer;
   int n_released = 0;
   int n_kept_done = 0;
   int n_stop_fail = 0;
+  int n_kept_programs = 0;
   int stop_cycle = 0;
   bit failed_pfa[int];
   typedef struct {
@@ -940,6 +942,7 @@ module tb_iol_page_writer;
 
   function automatic void complete_program(int id, bit pass);
     automatic int pp = prog_rec[id].pfa;
+    if (pwr_stop) n_kept_programs++;
     pres_expect[pp] = 1;
     pres_pass[pp]   = pass;
     if (prog_rec[id].stream == int'(STREAM_HOST)) begin
@@ -2043,6 +2046,9 @@ module tb_iol_page_writer;
       refuse_gc  = 1;
       evc_enable = 1;
       gc_enable  = 1;
+      // Send one relocation to the refusing die, which random bursts often miss
+      forced_die = REFUSE_DIE;
+      forced_gc.push_back('{frame: pick_free_frame(1), fresh: 0});
       while (cycle - start < 30000 && host_past_refusal < 8) begin
         @(posedge clk);
         last_progress = cycle;
@@ -2110,6 +2116,7 @@ module tb_iol_page_writer;
       automatic int late_given_frames[$];
       automatic int evc_before;
       automatic int last_gc;
+      automatic int late_cycle;
       $display("tb_iol_page_writer: GC page pair left open while host cleaning writes its next sources");
       forced_die = NUM_DIES - 1;
       forced_gc.push_back('{frame: first, fresh: 1});
@@ -2125,7 +2132,7 @@ module tb_iol_page_writer;
       while (late_frames.size() == 0 && keep_alive < FRAMES_PER_PAIR - 2 && cycle - start < 40000) begin
         @(posedge clk);
         if (n_evc_issued >= evc_before + 8) evc_enable = 0;
-        if (cycle - last_gc >= 1500) begin
+        if (cycle - last_gc >= 2000) begin
           automatic int f = pick_free_frame(1);
           if (f >= 0) begin
             forced_gc.push_back('{frame: f, fresh: 0});
@@ -2137,6 +2144,7 @@ module tb_iol_page_writer;
       end
       evc_enable = 0;
       late_watch = 0;
+      late_cycle = cycle;
       while (late_frames.size() != 0 && late_given < FRAMES_PER_PAIR - 1 - keep_alive) begin
         late_given_frames.push_back(late_frames[0]);
         forced_gc.push_back('{frame: late_frames.pop_front(), fresh: 1});
@@ -2148,8 +2156,8 @@ module tb_iol_page_writer;
       if (prog_of_frame.exists(late_given_frames[i]) && prog_of_frame.exists(first) &&
           prog_of_frame[late_given_frames[i]] == prog_of_frame[first])
         late_joined++;
-      $display("tb_iol_page_writer: %0d relocations kept the pair open, %0d of %0d frames cleaned since it opened joined it",
-               keep_alive, late_joined, late_given);
+      $display("tb_iol_page_writer: %0d relocations kept the pair open, %0d of %0d frames cleaned since it opened joined it, %0d cycles after it opened",
+               keep_alive, late_joined, late_given, late_cycle - late_since);
       if (late_joined == 0) fail("no frame cleaned after the GC page pair opened joined it");
     end
 
@@ -2203,9 +2211,9 @@ module tb_iol_page_writer;
       print_progress("stop");
       pwr_stop <= 1;
       stop_cycle = cycle;
-      // A page pair that failed before the stop and waits for a new page is released
-      n_stop_fail += prog_failed_pending.size();
-      prog_failed_pending.delete();
+      // A page pair that failed before the stop and waits for a new page is released,
+      // unless its reissue is already offered to the scheduler
+      foreach (prog_failed_pending[k]) failed_before_stop[k] = 1;
       // Jobs picked before the stop still arrive
       repeat (300) @(posedge clk);
       evc_enable = 0;
@@ -2218,10 +2226,13 @@ module tb_iol_page_writer;
       end
       print_progress("stopped");
       if (jobs.size() != 0) fail($sformatf("%0d jobs never finished after pwr_stop", jobs.size()));
-      $display("tb_iol_page_writer: after pwr_stop %0d frames let go, %0d released, %0d kept, %0d kept programs failed",
-               n_let_go, n_released, n_kept_done, n_stop_fail);
-      if (n_let_go == 0 || n_released == 0 || n_kept_done == 0)
-        fail("the stop phase let go, released or kept no frame");
+      foreach (prog_failed_pending[id]) if (failed_before_stop.exists(id)) n_stop_fail++;
+      $display("tb_iol_page_writer: after pwr_stop %0d frames let go, %0d released, %0d kept, %0d kept programs ended, %0d failed",
+               n_let_go, n_released, n_kept_done, n_kept_programs, n_stop_fail);
+      // A kept page pair of relocations alone lets go of no frame, and a kept program
+      // may fail, so a kept page pair is counted by its program
+      if (n_let_go == 0 || n_released == 0 || n_kept_programs == 0)
+        fail("the stop phase let go, released or kept nothing");
     end
 
     // Final checks
@@ -2237,7 +2248,8 @@ module tb_iol_page_writer;
     if (!pres_pass[pfa])
       fail($sformatf("failed program %h never reported to the block manager", pfa));
     foreach (prog_failed_pending[id])
-    fail($sformatf("failed program %h never reissued", prog_rec[id].pfa));
+    if (!failed_before_stop.exists(id))
+      fail($sformatf("failed program %h never reissued", prog_rec[id].pfa));
     if (hole_q.size() != 0 || rd_active) fail("hole packets left unread");
     if (drd_q.size() != 0 || dwr_q.size() != 0 || wbuf_data.size() != 0)
       fail("DRAM requests left unfinished");
