@@ -1249,9 +1249,14 @@ module tb_iol_page_writer;
           // Relocations come in small bursts, as from one victim block, so a burst
           // stays on one die. Held host programs occupy the lower dies, and a die takes
           // no program while it holds one, so relocations go to the upper dies meanwhile.
-          if (gc_burst == 0)
+          if (gc_burst == 0) begin
             gc_burst_die = hold_host ? $urandom_range(NUM_DIES / 2, NUM_DIES - 1) :
                 $urandom_range(0, NUM_DIES - 1);
+            // A held host page pair can also sit on an upper die, so take a die without one
+            if (hold_host)
+              for (int k = 0; k < NUM_DIES && host_on_die[gc_burst_die] != 0; k++)
+                gc_burst_die = (gc_burst_die + 1) % NUM_DIES;
+          end
           gc_burst = gc_burst > 0 ? gc_burst - 1 : $urandom_range(0, 4);
           if (gc_budget > 0) gc_budget--;
           gc_frame = f;
@@ -2086,6 +2091,8 @@ module tb_iol_page_writer;
       gc_before = n_gc_done;
       gc_budget = 4;
       gc_rate = 19;
+      // Start a new burst, because one left from the random phase keeps its die
+      gc_burst = 0;
       gc_enable = 1;
       start = cycle;
       while (n_gc_done < gc_before + 4 && cycle - start < 20000) begin
