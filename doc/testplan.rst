@@ -392,6 +392,11 @@ drain_uneven_2048,     and full frames after them up to the line budget         
 r2_4_drain_uneven
 drain_mixed            drain bound at D 1,024 with a quarter full frames          Power failure,      mixed frames
                                                                                   Dirty budgets
+drain_image_fail       D 384 of whole frames with tPROG 60,000, and the first     Power failure,      image program failure
+                       image page pair of die 0 fails. No program may reach its   Faults
+                       block after the failure, the drain must meet its bound,
+                       RECOVERY_STATUS must be 4, and every other frame is read
+                       back
 recovery               three power cycles, one after a flush                      Power failure,      repeated recovery
                                                                                   Reset
 accept_power           acceptance of memory semantics: a sequential fill to       Persistence,        fill, cuts, full read-back
