@@ -1309,6 +1309,74 @@ commanded is streamed and completes inside the drain bound, as the program in
 the array when power fails. The image half starts its page requests only
 after a table request in flight has been answered.
 
+System page engine
+~~~~~~~~~~~~~~~~~~
+
+``iol_power_sys_write`` programs system page pairs whose frames are read from
+DRAM. The journal writer and the checkpoint writer are its requesters. It
+takes one request at a time and is free again once the eight packets have
+left, while the program completes in the background. Each request runs two
+passes over the same DRAM data, which the requester must keep unchanged until
+the packets have left:
+
+#. The first pass reads the eight frames into two frame buffers and computes
+   each packet's CRC-32C over spare beat 0, spare beat 1 with a zero CRC field
+   and the 128 data beats.
+#. The program command then goes to the scheduler, and the second pass reads
+   the frames again and streams the packets, with the CRC in spare beat 1, as
+   the scheduler pulls them.
+
+A request names the page pair and the requester's tag. The frame fields are
+not carried by the request. The engine asks for them by frame index while the
+request is held, and the requester answers in the same cycle from state that
+it keeps from the request to ``sys_streamed_valid``.
+
+====================== ===== ==========================================================
+Signal                 Dir   Meaning
+====================== ===== ==========================================================
+``sys_req_valid``      in    request, held until ``sys_req_ready``
+``sys_req_ready``      out   the engine holds no request
+``sys_req_pfa``        in    page pair (slot 0), allocated on ``STREAM_SYS``
+``sys_req_tag``        in    2-bit requester tag, returned with the results
+``sys_req_wrap``       in    address bits that a frame's reads may carry into, a ring
+                             of 64 KiB is 0FFFFh, a linear area is all ones
+``sys_abort``          in    drop the request, honored only before its program command
+                             has been offered, answered with ``sys_done_pass`` low
+``sys_cur_tag``        out   tag of the request held, to select the requester's fields
+``sys_fetch_index``    out   frame whose DRAM source is asked for
+``sys_fetch_addr``     in    byte address of the frame's first 16-byte half
+``sys_fetch_zero``     in    the frame's data beats are zero and nothing is read
+``sys_build_index``    out   frame whose spare beats are asked for
+``sys_build_spare0``   in    spare beat 0 as sent
+``sys_build_spare1``   in    spare beat 1 as sent, the CRC field is replaced
+``sys_build_halves``   in    valid 16-byte halves of the data, 0 to 256. Halves from this
+                             one on are sent as all ones
+``sys_streamed_valid`` out   the last beat of the request has left, fields may change
+``sys_done_valid``     out   program result (or abort answer) of the request of
+                             ``sys_done_tag``, pass in ``sys_done_pass``
+``sys_die_hold``       in    dies with another program of the power-loss unit in flight
+``sys_die_busy``       out   dies with a program of the engine in flight
+====================== ===== ==========================================================
+
+The frame data are the 256 halves of 16 bytes from ``sys_fetch_addr`` on,
+two per beat with the lower address in bits 127:0. The address may start in
+the upper half of a 32-byte beat. The engine then reads 129 aligned beats and
+moves every half down by one as the beats land, writing the two halves of a
+buffer word separately. Reads are bursts of 16 beats at 512-byte boundaries,
+eight or nine per frame, and a burst address carries only into the bits set in
+``sys_req_wrap``, so a frame read from the journal ring wraps at its end. DRAM
+may return the bursts in any order, and each burst has its own beat counter.
+DRAM tags have bit 7 clear, bit 6 set, the buffer in bit 4 and the burst in
+bits 3:0.
+
+The program tag is ``{NCLIENT_POWER, 0, die}``, the same as the table
+writer's, so a die carries at most one program of the two. The engine waits
+with its command while its die is set in ``sys_die_hold`` or in its own
+busy dies, and the wrapper holds the table writer's command while the die is
+set in ``sys_die_busy``. Completions with tag bit 4 clear go to the engine
+when it owns the die. Program results go to the block manager on the shared
+``pwr_pres`` port.
+
 Table restore
 ~~~~~~~~~~~~~
 
