@@ -442,8 +442,9 @@ module tb_iol_page_writer;
   bit moved_grant[int];
   int n_programs = 0, n_prog_fail = 0, n_reissue = 0, n_empty_slots = 0, n_frames_ok = 0;
 
-  // Journal position: one step per mapping answer, and now and then a few more for other clients.
-  // A page pair carries the position at its first grant in spare beat 1.
+  // Journal position: one step per mapping answer, and two more every eighth cycle for other
+  // clients. It draws no random numbers, so the stimulus of every seed stays as it was. A page
+  // pair carries the position at its first grant in spare beat 1.
   logic [SEQ_W-1:0] grant_stamp[longint];
   bit grant_stamp_seen[logic [SEQ_W-1:0]];
   logic [SEQ_W-1:0] prog_stamp[int];
@@ -452,9 +453,9 @@ module tb_iol_page_writer;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      map_jrn_pos <= 64'hFFFF_FFFF_0000_0000 + 64'($urandom_range(0, 1000));
+      map_jrn_pos <= 64'hFFFF_FFFF_0000_0000;
     end else begin
-      map_jrn_pos <= map_jrn_pos + 64'(map_pgw_rsp_valid) + (($urandom_range(0, 7) == 0) ? 64'd2 : 64'd0);
+      map_jrn_pos <= map_jrn_pos + 64'(map_pgw_rsp_valid) + ((cycle % 8 == 0) ? 64'd2 : 64'd0);
       if (blk_pgw_alloc_rsp_valid && blk_pgw_alloc_rsp_ok) begin
         grant_stamp[longint'(blk_pgw_alloc_rsp_pfa)] = map_jrn_pos;
         grant_stamp_seen[map_jrn_pos] = 1;
@@ -2186,8 +2187,9 @@ module tb_iol_page_writer;
       fail($sformatf("%0d program failures logged, %0d injected", n_err_prog_fail, n_prog_fail));
     if (pgw_seq_next <= max_seq)
       fail($sformatf("next sequence %h not above the largest used %h", pgw_seq_next, max_seq));
-    if (pgw_stamp_min != '1)
-      fail($sformatf("stamp minimum %h with every page pair answered", pgw_stamp_min));
+    // Page pairs granted and never used keep their descriptors after pwr_stop
+    if (pgw_stamp_min != '1 && !grant_stamp_seen.exists(pgw_stamp_min))
+      fail($sformatf("stamp minimum %h is no page pair's stamp", pgw_stamp_min));
     $display("tb_iol_page_writer: %0d page stamps checked, %0d from an earlier grant of a moved pair",
              n_stamp_checks, n_stamps_moved);
     if (n_programs < 20 || n_prog_fail == 0 || n_reissue == 0 || n_stale == 0 || n_uncorr == 0 ||

@@ -711,6 +711,7 @@ int check_journal_after_flush(Env& env, const std::set<uint64_t>& lfns) {
   };
   std::map<uint64_t, JournalEntry> entries;
   std::map<uint64_t, uint64_t> pair_seq;
+  std::map<uint64_t, uint64_t> pair_mark;
   size_t frames = 0;
   size_t empty_slots = 0;
   for (uint32_t pfa : env.nand.frames_of_type(kPageJournal)) {
@@ -740,8 +741,7 @@ int check_journal_after_flush(Env& env, const std::set<uint64_t>& lfns) {
     uint64_t first = pkt[1].field(128, 64);
     uint64_t round = pkt[1].field(192, 32);
     if (count < 1 || count > 256) fault(strf("journal frame %08x: %llu entries", pfa, (unsigned long long)count));
-    if (mark > first) fault(strf("journal frame %08x: scan mark %llu above its first position %llu", pfa,
-                                 (unsigned long long)mark, (unsigned long long)first));
+    pair_mark[seq] = std::max(pair_mark[seq], mark);
     if (round != 0) fault(strf("journal frame %08x: round %llu without checkpoints", pfa, (unsigned long long)round));
     auto [it, fresh] = pair_seq.insert({uint64_t(pfa >> 3), seq});
     if (!fresh && it->second != seq) fault(strf("journal page pair %08x: two sequence numbers", pfa & ~7u));
@@ -774,6 +774,16 @@ int check_journal_after_flush(Env& env, const std::set<uint64_t>& lfns) {
       break;
     }
     ++expect;
+  }
+
+  // Scan marks never fall from one page pair to the next, and never pass the positions assigned
+  uint64_t last_mark = 0;
+  for (const auto& [seq, mark] : pair_mark) {
+    if (mark < last_mark || mark > expect)
+      fault(strf("journal page pair %llu: scan mark %llu after %llu, with %llu positions written",
+                 (unsigned long long)seq, (unsigned long long)mark, (unsigned long long)last_mark,
+                 (unsigned long long)expect));
+    last_mark = mark;
   }
 
   // Replay and compare with the reference data of each flushed LFN
