@@ -1509,13 +1509,21 @@ halves are arbitrated with a grant that holds while valid is high and ready is
 low. DRAM write data follow the owner of the pending write requests, and a
 half may issue a write request only while no write data of the other half are
 pending. Responses are routed by tag: bit 7 of DRAM and mapping tags and bit 4
-of NAND tags is 1 for the drain half. The table writer shares the page,
-program, data and result channels with the drain half. Its program tags have
-bit 4 clear, a program command from the writer goes first, and the data
-channel follows the source that answered the scheduler's pull. Program results
-of both arrive one per cycle, as the completions do, so they share the
-``pwr_pres`` port without a queue. The restore shares the scan's NAND read
-channel, which it uses only after the scan has ended.
+of NAND tags is 1 for the drain half, and DRAM tags with bit 7 clear and bit 6
+set go to the system page engine, which only reads. The table writer, the
+journal writer and the engine share the page, program, data and result
+channels with the drain half. Page requests have one answer outstanding at a
+time, the table writer first, then the journal writer, then the drain half,
+and a grant holds while its request waits. Program commands go in the order
+table writer, engine, drain half, with the same holding grant. A table
+command waits while the engine has a program on its die, because both use
+tag ``{NCLIENT_POWER, 0, die}``, and the wrapper keeps a bit per die of table
+programs in flight, which holds the engine's command in the same way.
+Completions with bit 4 clear go to the engine when it owns the die and to the
+table writer otherwise. The data channel follows the source that answered the
+scheduler's pull. Program results arrive one per cycle, as the completions do,
+so they share the ``pwr_pres`` port without a queue. The restore shares the
+scan's NAND read channel, which it uses only after the scan has ended.
 
 Die scheduler
 -------------
