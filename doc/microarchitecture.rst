@@ -1355,6 +1355,9 @@ in flight completes. The drain's tail request samples ``map_jrn_pos``, and the
 writer cuts and programs page pairs until the sample is covered. The drain
 issues its commit record only once the last of them has streamed, so both
 program together, and ``drain_done`` also waits for that program to complete.
+A page request refused after ``pwr_stop`` ends the tail at once, so the drain
+never waits for a free block. The entries it would have held are then missing
+from the journal in NAND.
 
 Block table copies
 ~~~~~~~~~~~~~~~~~~

@@ -695,7 +695,8 @@ void test_flush(Env& env) {
 }
 
 // Journal frames after a flush: their entries, replayed in position order, must give every
-// flushed LFN a home in NAND that holds the reference model's data
+// flushed LFN a home in NAND that holds the reference model's data. Returns the number of
+// frames whose first entry sits at an odd position.
 struct JournalEntry {
   uint32_t lfn;
   uint32_t word;
@@ -714,6 +715,7 @@ int check_journal_after_flush(Env& env, const std::set<uint64_t>& lfns) {
   std::map<uint64_t, uint64_t> pair_mark;
   size_t frames = 0;
   size_t empty_slots = 0;
+  size_t odd_starts = 0;
   for (uint32_t pfa : env.nand.frames_of_type(kPageJournal)) {
     const std::vector<Beat>* packet = env.nand.frame_packet(pfa);
     if (!packet || packet->size() != size_t(kPacketBeats)) {
@@ -740,6 +742,7 @@ int check_journal_after_flush(Env& env, const std::set<uint64_t>& lfns) {
     uint64_t mark = pkt[0].field(104, 64);
     uint64_t first = pkt[1].field(128, 64);
     uint64_t round = pkt[1].field(192, 32);
+    if (first & 1) ++odd_starts;
     if (count < 1 || count > 256) fault(strf("journal frame %08x: %llu entries", pfa, (unsigned long long)count));
     pair_mark[seq] = std::max(pair_mark[seq], mark);
     if (round != 0) fault(strf("journal frame %08x: round %llu without checkpoints", pfa, (unsigned long long)round));
@@ -815,26 +818,31 @@ int check_journal_after_flush(Env& env, const std::set<uint64_t>& lfns) {
       }
     }
   }
-  std::printf("journal in NAND: %zu frames in %zu page pairs with %zu empty slots, positions 0 to %llu; %zu flushed "
-              "frames checked at their journal homes, %zu beats against the reference\n",
-              frames, pair_seq.size(), empty_slots, (unsigned long long)expect, frames_checked, beats_checked);
+  std::printf("journal in NAND: %zu frames in %zu page pairs with %zu empty slots, %zu frames from an odd position, "
+              "positions 0 to %llu; %zu flushed frames checked at their journal homes, %zu beats against the "
+              "reference\n",
+              frames, pair_seq.size(), empty_slots, odd_starts, (unsigned long long)expect, frames_checked,
+              beats_checked);
   env.check(frames > 0, "no journal frame in NAND after the flush");
-  return faults;
+  return int(odd_starts);
 }
 
 void test_journal_flush(Env& env) {
   Ctx t(env);
   bring_up(env);
 
-  // Whole frames, some written twice, and single lines of other frames
+  // Whole frames, written again in the second round, and single lines of other frames. The odd
+  // count of the first round makes later page pairs start in the upper half of a ring beat.
+  int odd_starts = 0;
   for (int round = 0; round < 2; ++round) {
-    for (uint64_t i = 0; i < 700; ++i) t.write_frame(5000 + i * 3);
+    for (uint64_t i = 0; i < 701; ++i) t.write_frame(5000 + i * 3);
     for (uint64_t i = 0; i < 300; ++i) t.write_line(9000 + i * 7, int(i % 64));
     t.idle();
     uint64_t took = env.flush(50 * env.config.watchdog);
     std::printf("round %d: flush of %zu frames took %llu cycles\n", round, t.lfns.size(), (unsigned long long)took);
-    check_journal_after_flush(env, t.lfns);
+    odd_starts = check_journal_after_flush(env, t.lfns);
   }
+  env.check(odd_starts > 0, "no journal frame started at an odd position, so the realignment was not reached");
   t.verify("after two flushes");
 }
 

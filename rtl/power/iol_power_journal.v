@@ -156,12 +156,13 @@ module iol_power_journal (
   reg tail_seen_q;
   reg [POS_W-1:0] tail_pos_q;
   reg tail_streamed_q;
+  reg tail_given_up_q;
 
   wire has_entries = (waiting_q != {POS_W{1'b0}});
   wire age_full = (age_q == {AGE_W{1'b1}});
   wire want_normal = jrn_active && !pwr_stop &&
       ((waiting_q >= PAIR_ENTRIES) || (has_entries && (flush_wait_q || age_full)));
-  wire want_tail = tail_seen_q && (durable_q < tail_pos_q);
+  wire want_tail = tail_seen_q && (durable_q < tail_pos_q) && !tail_given_up_q;
   wire start_cut = (st_q == ST_IDLE) && (want_normal || want_tail) && !rec_jrn_load_valid;
 
   // The stamp minimum lags by up to four cycles, so the scan mark also takes the position of
@@ -237,7 +238,7 @@ module iol_power_journal (
               st_q  <= ST_REQ;
             end else begin
               die_q <= (die_q == LAST_DIE) ? {DIE_W{1'b0}} : die_q + 1'b1;
-              st_q  <= ST_ALLOC;
+              st_q  <= pwr_stop ? ST_IDLE : ST_ALLOC;
             end
           end
         end
@@ -278,7 +279,12 @@ module iol_power_journal (
       tail_seen_q <= 1'b0;
       tail_pos_q <= {POS_W{1'b0}};
       tail_streamed_q <= 1'b0;
+      tail_given_up_q <= 1'b0;
     end else begin
+      // A page refused after pwr_stop ends the tail, so that the drain never waits for a block
+      if ((st_q == ST_ALLOC_WAIT) && jrn_alloc_rsp_valid && !jrn_alloc_rsp_ok && pwr_stop) begin
+        tail_given_up_q <= 1'b1;
+      end
       if (start_cut || !has_entries) begin
         age_q <= {AGE_W{1'b0}};
       end else if (!age_full) begin
@@ -304,7 +310,7 @@ module iol_power_journal (
 
   // The drain's commit record waits until the last tail page pair has left; the drain ends
   // once it has completed
-  assign tail_done = tail_seen_q && (tail_streamed_q || (durable_q >= tail_pos_q));
+  assign tail_done = tail_seen_q && (tail_streamed_q || tail_given_up_q || (durable_q >= tail_pos_q));
   assign tail_idle = tail_done && ((st_q == ST_IDLE) || !tail_seen_q);
 
   // Frame fields: frame i holds the entries from first + 256 i
