@@ -207,7 +207,8 @@ module iol_power_journal (
           end
         end
 
-        // Sample the cut eight cycles after the early position
+        // Sample the cut eight cycles after the early position. The wait count lags the durable
+        // position by a cycle, so a cut can find nothing to write and is dropped.
         ST_SETTLE: begin
           settle_q <= settle_q + 1'b1;
           if (settle_q == {SETTLE_W{1'b1}}) begin
@@ -215,7 +216,7 @@ module iol_power_journal (
             count_q <= count_wide[COUNT_W:0];
             mark_q <= mark_pos;
             round_q <= ckpt_round;
-            st_q <= ST_WRITTEN;
+            st_q <= (cut_pos == first_q) ? ST_IDLE : ST_WRITTEN;
           end
         end
 
