@@ -61,7 +61,7 @@ include tools/tools.mk
 include dv/coverage.mk
 include formal/formal.mk
 
-.PHONY: all lint elab test test-long model synth pnr ci ci-step mutants sim-build sim-run
+.PHONY: all lint elab test test-long test-times model synth pnr ci ci-step mutants sim-build sim-run
 
 all: ci
 
@@ -100,6 +100,10 @@ test:
 test-long:
 	@$(PYTHON) scripts/run_tests.py --sim $(SIM) --jobs $(JOBS) --build-root $(BUILD_ROOT) \
 	  --list dv/tests_long.list --timeout 14400 $(if $(TESTS),--only $(TESTS))
+
+# Update the CPU seconds of each run, which order the list, from the results of the last make test
+test-times:
+	@$(PYTHON) scripts/run_tests.py --build-root $(BUILD_ROOT) --write-times
 
 # Build and run one test, called by the runner
 sim-build: sim-build-$(SIM)
