@@ -5,10 +5,11 @@ set -u
 cd "$(dirname "$0")/.."
 
 SBY=${SBY:-sby}
-# Each proof process may use this many CPU seconds, so that the limit holds on a loaded machine,
-# and the whole proof this many seconds of wall time
-CPU_LIMIT=${FORMAL_CPU_LIMIT:-1200}
-TIME_LIMIT=${FORMAL_TIME_LIMIT:-7200}
+# Each proof process may use this many CPU seconds, and the whole proof this many seconds of wall
+# time. The longest proof takes about 150 CPU s, so the CPU limit leaves four times that, and the
+# wall limit leaves room for a proof that shares two cores with the tests.
+CPU_LIMIT=${FORMAL_CPU_LIMIT:-600}
+TIME_LIMIT=${FORMAL_TIME_LIMIT:-1800}
 BUILD=build/formal
 
 # Proofs: name, script, task
@@ -33,6 +34,7 @@ if [ $# -gt 0 ]; then
 fi
 
 mkdir -p "$BUILD"
+echo "formal: each proof may use ${CPU_LIMIT} CPU s a process and ${TIME_LIMIT} s of wall time"
 passed=0
 failed=0
 
