@@ -15,6 +15,12 @@ ifeq ($(COVERAGE),1)
 VERILATOR_OPTIONS += --coverage-line --coverage-user lint/coverage.vlt
 override PLUSARGS += +verilator+coverage+file+$(BUILD_ROOT)/$(TEST_NAME)/coverage.dat
 
+# Unroll only loops of up to 8 passes. A branch in an unrolled loop stays a counted branch in every
+# pass, where without coverage the loop folds into logic. At the default limit of 64 the top level's
+# code took 9.6 MB and top_smoke ran at 4,400 cycles per CPU second, at 8 it took 7.7 MB and ran at
+# 7,300, with the same points hit.
+VERILATOR_OPTIONS += --unroll-count 8
+
 # Keep each generated file of a harness a compile unit of its own. With -j 1 Verilator joins them
 # into one, and with coverage that unit took the compiler longer than the runner's step limit.
 ifeq ($(HARNESS),1)
