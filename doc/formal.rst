@@ -18,8 +18,8 @@ Running the proofs
 ``make formal`` runs ``scripts/formal.sh``, and ``make ci`` runs it beside the
 tests, while the planted faults go on at a lower priority. The script runs
 every proof with ``sby -f`` in its own folder under ``build/formal/``. Each
-process of a proof may use 1,200 CPU seconds (``FORMAL_CPU_LIMIT``), and the
-whole proof 7,200 seconds of wall time (``FORMAL_TIME_LIMIT``). The limit is
+process of a proof may use 900 CPU seconds (``FORMAL_CPU_LIMIT``), and the
+whole proof 2,400 seconds of wall time (``FORMAL_TIME_LIMIT``). The limit is
 set in CPU time because the proofs share the cores with the tests, and on a
 loaded machine their wall time grows several times over while their work does
 not. The proofs run side by side with at most one proof per core, and the

@@ -967,16 +967,22 @@ end, so they take the cores that the other steps leave idle.
 and two planted faults at a time, each equivalence job on two processes. At
 the end ``make ci`` prints the CPU seconds of all steps and the time that two
 cores would need at least, which is that sum divided by two. The estimate
-holds when both cores stay busy. The longest top-level tests stand first in
-the list and start first, so that only a short tail runs on one core.
+holds when both cores stay busy. The longest runs start first, so that only a
+short tail runs on one core.
 
 The runner prints the wall and CPU seconds of every build and run, and their
 sums. It fails the list when a single build or run takes more than 75 % of the
-step limit of 3,600 seconds, and it warns above 50 %. Its workers take one test
-of each top-level build first, then the other top-level tests in list order,
-then the unit tests. A worker passes over a test whose build another worker is
-still making, so the unit tests fill the cores while the top level is built,
-and the long top-level runs start as soon as their build is done.
+step limit of 3,600 seconds, and it warns above 50 %. Its workers take the
+tests in the order of their run's CPU seconds in ``dv/test_times.tsv``, the
+longest first. A top-level test that the table does not name goes before all
+others, and a unit test that it does not name before the other unit tests, so
+without the table the top-level tests run first in list order. ``make
+test-times`` updates the table from the results of the last ``make test``. A
+worker passes over a test whose build another worker is still making, so the
+first test of each build in that order makes the build, the unit tests fill
+the cores while the top level is built, and the long top-level runs start as
+soon as their build is done. Tests that differ only in plusargs share one
+build, with or without coverage.
 
 Several CI rows are shortened versions of longer tests, with the same checks:
 
@@ -1119,7 +1125,24 @@ Unit testbench build with coverage         30 to 33 CPU s once the runtime libra
                                            without coverage)
 ========================================== ============================================ ========================================
 
-Coverage makes a top-level run about 60 % slower. A perf profile of the
+Coverage builds unroll only loops of up to 8 passes (``--unroll-count 8``). A
+branch inside an unrolled loop stays a counted branch in every pass, where the
+build without coverage folds the loop into word-wide logic, so at the default
+limit of 64 the top level's code took 9.6 MB against 5.2 MB without coverage.
+With the limit of 8 it takes 7.7 MB, and the runs take about half the CPU
+time. ``top_smoke`` hit the same coverage points and printed the same log. ``top_smoke`` took
+11.9 CPU seconds against 21.8 (8,076 cycles per CPU second against 4,415),
+``top_gc_small`` 116 against 227 (916,291 cycles), and the top-level coverage
+build about 115 CPU seconds against 166 to 220 (``make test COVERAGE=1``).
+Unroll limits of 4 and 16 ran ``top_smoke`` at 7,621 and 6,407 cycles per CPU
+second. The compiler's ``-O2`` for the generated code ran it slower and took
+the build 1,139 CPU seconds, and the simulator's fast X assignment and inlining
+of small functions changed the speed by less than 2 %. With the limit, perf
+puts about 1.5 % of ``top_wear_level`` in the harness's C++ (models, reference
+model and checks), so the harness is left as it is.
+
+The paragraphs below were measured before that limit. Coverage made a top-level
+run about 60 % slower. A perf profile of the
 coverage build (``top_smoke`` whole, and 90 seconds of
 ``top_power_cut_random``) put 14 % of the time in the assertion control query
 of the runtime library, against 5 % in the build without coverage. The

@@ -6,10 +6,10 @@ cd "$(dirname "$0")/.."
 
 SBY=${SBY:-sby}
 # Each proof process may use this many CPU seconds, and the whole proof this many seconds of wall
-# time. The longest proof takes about 150 CPU s, so the CPU limit leaves four times that, and the
-# wall limit leaves room for a proof that shares two cores with the tests.
-CPU_LIMIT=${FORMAL_CPU_LIMIT:-600}
-TIME_LIMIT=${FORMAL_TIME_LIMIT:-1800}
+# time. The longest proof took 154 CPU s in the last CI run and up to 459 on a machine loaded
+# twice over, so the CPU limit leaves twice the worst, and the wall limit a third of CI's time.
+CPU_LIMIT=${FORMAL_CPU_LIMIT:-900}
+TIME_LIMIT=${FORMAL_TIME_LIMIT:-2400}
 BUILD=build/formal
 
 # Proofs: name, script, task
