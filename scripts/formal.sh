@@ -6,8 +6,8 @@ cd "$(dirname "$0")/.."
 
 SBY=${SBY:-sby}
 # Each proof process may use this many CPU seconds, and the whole proof this many seconds of wall
-# time. The longest proof took 154 CPU s in the last CI run and up to 459 on a machine loaded
-# twice over, so the CPU limit leaves twice the worst, and the wall limit a third of CI's time.
+# time. The proofs take 63 to 158 CPU s on an idle machine and took up to 459 on a loaded one, so
+# the CPU limit leaves twice the worst, and the wall limit is a third of CI's time.
 CPU_LIMIT=${FORMAL_CPU_LIMIT:-900}
 TIME_LIMIT=${FORMAL_TIME_LIMIT:-2400}
 BUILD=build/formal
