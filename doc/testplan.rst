@@ -941,10 +941,11 @@ Cover points                 30 of 30  28, ``iol_miss_chk.c_orphan_replay`` and
                                        ``iol_power_chk.c_stop_before_open`` never hit
 ============================ ========= ==========================================================
 
-Both points are hit in CI now, where the list holds 36 points. ``miss_e8_late_wait``
-replays 37 orphans (``c_orphan_replay``) and fails if it replays none, and
-``top_power_fail_in_recovery_once`` holds the host stopped before the port opens for 22
-cycles (``c_stop_before_open``), both measured with ``make test COVERAGE=1``.
+Both points are hit in CI now, where the list holds 36 points.
+``miss_e8_late_wait`` replays 37 orphans (``c_orphan_replay``) and fails if it
+replays none, and ``top_power_fail_in_recovery_once`` holds the host stopped
+before the port opens for 22 cycles (``c_stop_before_open``), both measured
+with ``make test COVERAGE=1``.
 
 The units with the lowest figures in that run were:
 
