@@ -102,7 +102,8 @@ module iol_power_ckpt (
   localparam ST_PARITY = 2;
   localparam WORD_W = SEGS_PER_WORD * STATE_W;
   localparam WORDS = (SEGMENTS + SEGS_PER_WORD - 1) / SEGS_PER_WORD;
-  localparam WORD_INDEX_W = (WORDS > 1) ? $clog2(WORDS) : 1;
+  localparam RAM_DEPTH = (WORDS > 1) ? WORDS : 2;
+  localparam WORD_INDEX_W = $clog2(RAM_DEPTH);
   localparam [31:0] LAST_WORD_WIDE = WORDS - 1;
   localparam [WORD_INDEX_W-1:0] LAST_WORD = LAST_WORD_WIDE[WORD_INDEX_W-1:0];
   localparam [31:0] SEGMENTS_WIDE = SEGMENTS;
@@ -341,7 +342,7 @@ module iol_power_ckpt (
   wire [WORD_W-1:0] ram_wr_data = clearing ? {WORD_W{1'b0}} : m_new;
 
   iol_ram_1r1w #(
-      .DEPTH(WORDS),
+      .DEPTH(RAM_DEPTH),
       .WIDTH(WORD_W)
   ) u_state_ram (
       .clk(clk),
@@ -450,7 +451,7 @@ module iol_power_ckpt (
           end
         end
 
-        // Commit once every copy has passed, or visit again after a mark when nothing was copied
+        // Commit once every copy has passed, or start a pass after a mark when nothing was copied
         RS_SETTLE: begin
           if (pass_settled && copied_q) begin
             round_step_q <= RS_COMMIT;
@@ -464,20 +465,16 @@ module iol_power_ckpt (
           end
         end
 
-        // Round commit record, then the next round
+        // Round commit record. The next round waits for an update since this one started, so
+        // an idle mapping is not copied again and again.
         default: begin
           if (commit_pass) begin
-            round_step_q <= RS_PASS;
+            round_step_q <= RS_SETTLE;
             commit_pos_q <= round_pos_q;
             round_done_q <= round_q;
             round_q <= round_q + 1'b1;
             commit_valid_q <= 1'b1;
-            round_pos_q <= map_jrn_pos;
             copied_q <= 1'b0;
-            mark_seen_q <= 1'b0;
-            visit_word_q <= {WORD_INDEX_W{1'b0}};
-            visit_slot_q <= {SEG_SLOT_W{1'b0}};
-            pass_end_q <= 1'b0;
           end
         end
       endcase
@@ -700,6 +697,6 @@ module iol_power_ckpt (
   assign ckpt_commit_round = round_done_q;
   assign ckpt_commit_pos = commit_pos_q;
 
-  wire unused_inputs = ^{sys_ckpt_build_index};
+  wire unused_inputs = ^{sys_ckpt_build_index, mark_index_q};
 
 endmodule
