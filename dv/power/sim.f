@@ -6,3 +6,4 @@ rtl/power/iol_power_ckpt_copy.v
 rtl/power/iol_power_ckpt.v
 -f dv/macro_models/macro_models.f
 -f dv/sva/common_sva.f
+dv/sva/iol_power_ckpt_chk.sv

@@ -62,8 +62,8 @@ module iol_power_ckpt_copy (
   localparam [DLEN_W-1:0] LEN_BURST = 4'd15;
   localparam [3:0] LAST_BEAT = 4'd15;
 
-  // Tags: bit 6 marks the checkpoint writer, bit 0 the buffer half of a read
-  localparam [TAG_W-1:0] TAG_BASE = 8'h40;
+  // Tags: bits 6 and 5 mark the checkpoint writer, bit 0 the buffer half of a read
+  localparam [TAG_W-1:0] TAG_BASE = 8'h60;
 
   // Record strobes: L2P word and LFN in bytes 7:0, sequence number in bytes 15:8
   localparam [STRB_W-1:0] STRB_WORD = 32'h00FF_00FF;
@@ -281,12 +281,18 @@ module iol_power_ckpt_copy (
   wire sw_last = (sw_beat_q == LAST_BEAT);
   wire sw_done = sw_dmw_take && sw_last && sw_second_q;
 
-  // DRAM requests: line writes, then seq writes, then seq reads
+  // DRAM requests: line writes, then seq writes, then seq reads. A request that waits keeps its
+  // grant, because a seq write can become ready behind a waiting read.
+  reg lock_q;
+  reg [2:0] lock_sel_q;
   wire seq_read_want = bursts_left && read_half_free && (sw_state_q != SW_REQ);
-  wire req_line = lw_req_q;
-  wire req_seq_write = !req_line && (sw_state_q == SW_REQ);
-  wire req_seq_read = !req_line && !req_seq_write && seq_read_want && !burst_past_end;
-  wire zero_burst = !req_line && !req_seq_write && seq_read_want && burst_past_end;
+  wire pick_line = lw_req_q;
+  wire pick_seq_write = !pick_line && (sw_state_q == SW_REQ);
+  wire pick_seq_read = !pick_line && !pick_seq_write && seq_read_want && !burst_past_end;
+  wire req_line = lock_q ? lock_sel_q[0] : pick_line;
+  wire req_seq_write = lock_q ? lock_sel_q[1] : pick_seq_write;
+  wire req_seq_read = lock_q ? lock_sel_q[2] : pick_seq_read;
+  wire zero_burst = !lock_q && !pick_line && !pick_seq_write && seq_read_want && burst_past_end;
 
   reg [DRAM_ADDR_W-1:0] req_addr;
   reg [DLEN_W-1:0] req_len;
@@ -310,6 +316,16 @@ module iol_power_ckpt_copy (
   wire dmq_valid = req_line || req_seq_write || req_seq_read;
   wire dmq_take = dmq_valid && drm_cpy_dmq_ready;
   wire write_take = dmq_take && !req_seq_read;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_q <= 1'b0;
+      lock_sel_q <= 3'd0;
+    end else begin
+      lock_q <= dmq_valid && !drm_cpy_dmq_ready;
+      lock_sel_q <= {req_seq_read, req_seq_write, req_line};
+    end
+  end
 
   assign cpy_dmq_valid = dmq_valid;
   assign cpy_dmq_write = !req_seq_read;
