@@ -1475,18 +1475,16 @@ request, and it drops an allocation or engine request that has not been
 offered. A request already offered completes, and ``ckpt_sys_abort`` asks the
 engine to drop a request whose program command has not been offered.
 
-=================================== ====================================================
-Port                                Use
-=================================== ====================================================
-``ckpt_map_*``, ``map_ckpt_rsp_*``  line reads on the mapping port of the unit
-``ckpt_dmq``, ``ckpt_dmw``          staging writes and sequence table reads, tags
-                                    ``60h`` to ``67h``
-``ckpt_alloc``                      page pairs on ``STREAM_SYS``
-``ckpt_sys_*``, ``sys_ckpt_*``      requests to the system page engine, frame fields,
-                                    results by job
-``map_seg_valid``, ``map_seg_index`` segment marks
-``ckpt_commit_*``, ``ckpt_open_*``  committed rounds and checkpoint block openings
-=================================== ====================================================
+===================================== ================================================================
+Port                                  Use
+===================================== ================================================================
+``ckpt_map_*``, ``map_ckpt_rsp_*``    line reads on the mapping port of the unit
+``ckpt_dmq``, ``ckpt_dmw``            staging writes and sequence table reads, tags ``60h`` to ``67h``
+``ckpt_alloc``                        page pairs on ``STREAM_SYS``
+``ckpt_sys_*``, ``sys_ckpt_*``        requests to the system page engine, frame fields, results by job
+``map_seg_valid``, ``map_seg_index``  segment marks
+``ckpt_commit_*``, ``ckpt_open_*``    committed rounds and checkpoint block openings
+===================================== ================================================================
 
 The unit testbench (``make test TESTS=power_ckpt_seed1``, with the rows
 ``power_ckpt_all_live``, ``power_ckpt_partial`` and ``power_ckpt_sparse``)
