@@ -41,9 +41,9 @@ module iol_power_chk #(
     input logic dmq_take,
     input logic dmw_take_last,
     input logic dmq_hold_q,
-    input logic dmq_hold_img_q,
-    input logic dmq_hold_sys_q,
+    input logic [1:0] dmq_hold_src_q,
     input logic sys_dmq_valid,
+    input logic ckpt_dmq_valid,
     input logic img_dmq_valid,
     input logic apl_dmq_valid,
     input logic nrd_hold_q,
@@ -105,7 +105,8 @@ module iol_power_chk #(
   // A held grant still has its source's request behind it, so the fields above come from that request
   a_dmq_source_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dmq_hold_q |-> (dmq_hold_img_q ? img_dmq_valid : dmq_hold_sys_q ? sys_dmq_valid : apl_dmq_valid));
+      dmq_hold_q |-> (dmq_hold_src_q == 2'd0 ? img_dmq_valid : dmq_hold_src_q == 2'd1 ? apl_dmq_valid :
+      dmq_hold_src_q == 2'd2 ? sys_dmq_valid : ckpt_dmq_valid));
   a_nrd_source_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       nrd_hold_q |-> (nrd_hold_img_q ? img_nrd_valid : rec_nrd_valid));
