@@ -78,6 +78,7 @@ module iol_power_ckpt (
   parameter LOGICAL_FRAMES = 472446402;
 
   `include "iol_defs.vh"
+  `include "iol_nand.vh"
 
   localparam BASE_W = DRAM_ADDR_W - 12;
   localparam MLINE_W = 2 * DATA_W;
@@ -89,7 +90,6 @@ module iol_power_ckpt (
   localparam HALVES_W = 9;
   localparam STAGE_SLOT_W = 6;
   localparam [STAGE_SLOT_W-1:0] FIRST_STAGE_SLOT = 6'd48;
-  localparam [7:0] PAGE_TYPE_CKPT = 8'h04;
   localparam [HALVES_W-1:0] ALL_HALVES = 9'd256;
 
   // Segment state RAM: live, dirty and round parity of 16 segments a word
@@ -685,7 +685,7 @@ module iol_power_ckpt (
   wire [31:0] spare_lfn = prog_commit_q ? 32'hFFFF_FFFF : {{(32 - SEG_W) {1'b0}}, prog_seg_q};
   wire [63:0] spare_round = {{(64 - ROUND_W) {1'b0}}, round_q};
 
-  assign ckpt_sys_spare0 = {88'd0, spare_round, PAGE_TYPE_CKPT, prog_seq_q, spare_lfn};
+  assign ckpt_sys_spare0 = {88'd0, spare_round, PTYPE_SEGMENT, prog_seq_q, spare_lfn};
   assign ckpt_sys_spare1 = {64'd0, round_pos_q, 128'd0};
 
   // Block openings for retention, and the round results
