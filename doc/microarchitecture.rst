@@ -1636,6 +1636,19 @@ of both arrive one per cycle, as the completions do, so they share the
 ``pwr_pres`` port without a queue. The restore shares the scan's NAND read
 channel, which it uses only after the scan has ended.
 
+The checkpoint writer adds a fourth DRAM requester. The grant goes to the
+drain half, the apply engine, the system page engine and the checkpoint
+writer, in that order, and write data follow the owner of the pending writes
+among the three that write. DRAM tags with bit 7 clear and bit 6 set belong to
+the engine when bit 5 is clear and to the checkpoint writer when it is set.
+The mapping port belongs to the image reload until the port opens and to the
+checkpoint line reads from then on, and its responses are routed the same
+way. Page requests of the checkpoint writer go after those of the table writer
+and the journal writer. The engine takes the journal writer's request first,
+tags a checkpoint request ``{1, job}``, answers its frame fields from the
+requester that the current tag names, and takes an abort only for a
+checkpoint request.
+
 Die scheduler
 -------------
 
