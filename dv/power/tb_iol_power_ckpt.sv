@@ -466,12 +466,14 @@ module tb_iol_power_ckpt;
       fork
         automatic prog_t done = current;
         automatic bit job = sys_job;
+        automatic bit forced_fail = (programs == 2);
         begin
           repeat ($urandom_range(50, 400)) @(posedge clk);
           while (done_valid) @(posedge clk);
           done_valid <= 1'b1;
           done_job <= job;
-          done_pass <= ($urandom_range(0, 7) != 0);
+          // The second program always fails, so every run sends a copy again
+          done_pass <= !forced_fail && ($urandom_range(0, 7) != 0);
           @(posedge clk);
           done_valid <= 1'b0;
           if (!done_pass) program_fails++;

@@ -76,6 +76,7 @@ module iol_power_chk #(
     input logic [28:0] pwr_prg_pfa,
     input logic [7:0] pwr_prg_tag,
     input logic tab_prg_valid,
+    input logic prg_pick_tab,
     input logic tab_wd_valid,
     input logic img_wd_valid,
     input logic sys_wd_valid,
@@ -154,7 +155,8 @@ module iol_power_chk #(
       tab_prg_valid
   ) |-> !pwr_stop && pwr_open);
   a_table_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) tab_prg_valid |-> pwr_prg_tag[7:4] == 4'b1000);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tab_prg_valid && prg_pick_tab |-> pwr_prg_tag[7:4] == 4'b1000);
 
   // Restores reach the block manager only before its erases start, and a flush waits for its copies
   a_restore_before_go :

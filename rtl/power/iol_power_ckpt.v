@@ -106,7 +106,7 @@ module iol_power_ckpt (
   localparam WORD_INDEX_W = $clog2(RAM_DEPTH);
   localparam [31:0] LAST_WORD_WIDE = WORDS - 1;
   localparam [WORD_INDEX_W-1:0] LAST_WORD = LAST_WORD_WIDE[WORD_INDEX_W-1:0];
-  localparam [31:0] SEGMENTS_WIDE = SEGMENTS;
+  localparam LAST_WORD_SLOTS = SEGMENTS - (WORDS - 1) * SEGS_PER_WORD;
 
   // Staging jobs: two segment copies, the round commit record uses job 0 once both are free
   localparam JOBS = 2;
@@ -289,14 +289,13 @@ module iol_power_ckpt (
 
   wire [WORD_W-1:0] m_data = (last_wr_valid_q && (last_wr_word_q == m_word_q)) ? last_wr_data_q : ram_word;
 
-  // Segments of the visited word that this round copies, from the visit slot on
+  // Segments of the visited word that this round copies, from the visit slot on. Only the last
+  // word can hold slots past the last segment.
   reg [SEGS_PER_WORD-1:0] need;
-  reg [SEG_W:0] need_segment;
 
   always @(*) begin
     for (slot_index = 0; slot_index < SEGS_PER_WORD; slot_index = slot_index + 1) begin
-      need_segment = {1'b0, {(SEG_W - WORD_INDEX_W - SEG_SLOT_W) {1'b0}}, m_word_q, slot_index[SEG_SLOT_W-1:0]};
-      need[slot_index] = ({{(31 - SEG_W) {1'b0}}, need_segment} < SEGMENTS_WIDE) &&
+      need[slot_index] = ((m_word_q != LAST_WORD) || (slot_index < LAST_WORD_SLOTS)) &&
           (slot_index[SEG_SLOT_W-1:0] >= m_slot_q) &&
           (all_live_q || (m_data[slot_index*STATE_W+ST_LIVE] &&
           (m_data[slot_index*STATE_W+ST_DIRTY] ||

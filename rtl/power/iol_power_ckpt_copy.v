@@ -149,8 +149,15 @@ module iol_power_ckpt_copy (
   reg [BUF_W-1:0] map_entry_q;
   reg [LINE_INDEX_W-1:0] map_line_q;
 
+  // Line reads in flight, kept to half the mapping's registers for background clients so that
+  // the page writer and the collector still find some
+  localparam READS_W = 3;
+  localparam [READS_W-1:0] READS_LIMIT = 3'd4;
+  reg [READS_W-1:0] reads_q;
+  wire reads_room = (reads_q != READS_LIMIT);
+
   // A line read holds its entry and payload until the mapping takes it
-  wire line_issue = lines_left && !map_hold_q && (|buf_free_q) && !line_past_end;
+  wire line_issue = lines_left && !map_hold_q && (|buf_free_q) && !line_past_end && reads_room;
   wire zero_issue = lines_left && !map_hold_q && (|buf_free_q) && line_past_end && !map_cpy_rsp_valid;
   wire map_take = map_hold_q && map_cpy_ready;
 
@@ -161,6 +168,16 @@ module iol_power_ckpt_copy (
       map_hold_q <= 1'b1;
     end else if (map_take) begin
       map_hold_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_q <= {READS_W{1'b0}};
+    end else if (line_issue && !map_cpy_rsp_valid) begin
+      reads_q <= reads_q + 1'b1;
+    end else if (!line_issue && map_cpy_rsp_valid) begin
+      reads_q <= reads_q - 1'b1;
     end
   end
 
