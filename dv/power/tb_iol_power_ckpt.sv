@@ -40,6 +40,7 @@ module tb_iol_power_ckpt;
   logic pwr_stop = 1'b0;
   logic [SEQ_W-1:0] seq_base = 64'd5000;
   logic [63:0] jrn_pos = 64'd0;
+  logic [63:0] jrn_written = 64'd0;
   logic seg_valid = 1'b0;
   logic [LFN_W-12:0] seg_index = '0;
   logic [31:0] round_done;
@@ -108,6 +109,7 @@ module tb_iol_power_ckpt;
       .ckpt_round_first(32'd0),
       .seq_base(seq_base),
       .map_jrn_pos(jrn_pos),
+      .map_jrn_written(jrn_written),
       .map_seg_valid(seg_valid),
       .map_seg_index(seg_index),
       .ckpt_round_done(round_done),
@@ -165,6 +167,7 @@ module tb_iol_power_ckpt;
   // Reference mapping: L2P word and sequence number of every LFN, and the journal
   logic [31:0] l2p[LOGICAL_FRAMES];
   logic [63:0] seqt[LOGICAL_FRAMES];
+  longint last_pos[LOGICAL_FRAMES];
   typedef struct {
     int lfn;
     logic [31:0] word;
@@ -309,6 +312,28 @@ module tb_iol_power_ckpt;
   longint first_mark[SEGMENTS];
   longint dirty_since[SEGMENTS];
 
+  // Sequence table writes land late and in order, as the mapping's appends do, and the
+  // written position follows them
+  typedef struct {
+    int lfn;
+    logic [63:0] seq;
+    longint due;
+  } seq_write_t;
+  seq_write_t seq_pending[$];
+  longint seq_due = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      seq_due = cycle + (($urandom_range(0, 1) == 0) ? $urandom_range(1000, 4000) : $urandom_range(5, 400));
+      if (seq_pending.size() != 0 && seq_due < seq_pending[$].due) seq_due = seq_pending[$].due;
+      if (seq_pending.size() != 0 && seq_pending[0].due <= cycle) begin
+        seq_store(seq_pending[0].lfn, seq_pending[0].seq);
+        void'(seq_pending.pop_front());
+        jrn_written <= jrn_written + 1;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     seg_valid <= 1'b0;
     if (rst_n && updates_on && $urandom_range(0, update_gap) == 0) begin
@@ -320,7 +345,8 @@ module tb_iol_power_ckpt;
         word = ($urandom_range(0, 9) != 0) ? {1'b1, 2'b00, 29'($urandom())} : 32'd0;
         l2p[lfn] = word;
         seqt[lfn] = next_seq;
-        seq_store(lfn, next_seq);
+        seq_pending.push_back('{lfn, next_seq, seq_due});
+        last_pos[lfn] = journal.size();
         journal.push_back('{lfn, word, next_seq});
         next_seq = next_seq + 64'd1 + 64'($urandom_range(0, 3));
         jrn_pos <= jrn_pos + 1;
@@ -425,7 +451,11 @@ module tb_iol_power_ckpt;
       if (x >= LOGICAL_FRAMES) begin
         if (rec[63:32] != 0) fail($sformatf("record of LFN %0d past the end is mapped", x));
       end else if (rec[63:32] != l2p[x] || (l2p[x][31] && rec[127:64] != seqt[x])) begin
+        // Only an LFN updated at or after J_k may differ, because the replay from J_k covers it
         stale_records++;
+        if (last_pos[x] < longint'(p.pos))
+          fail($sformatf("segment %0d record of LFN %0d is %h seq %0d, updated last at %0d below J %0d to %h seq %0d",
+                         p.segment, x, rec[63:32], rec[127:64], last_pos[x], p.pos, l2p[x], seqt[x]));
       end
     end
   endfunction
@@ -602,6 +632,7 @@ module tb_iol_power_ckpt;
     for (int x = 0; x < LOGICAL_FRAMES; x++) begin
       l2p[x] = all_live && ($urandom_range(0, 3) == 0) ? {1'b1, 2'b00, 29'($urandom())} : 32'd0;
       seqt[x] = 64'(x);
+      last_pos[x] = -1;
       if (l2p[x][31]) seq_store(x, seqt[x]);
     end
     for (int s = 0; s < SEGMENTS; s++) begin
@@ -634,7 +665,7 @@ module tb_iol_power_ckpt;
     repeat (5000) @(posedge clk);
     if (line_reads_after_stop > 1) fail($sformatf("%0d line reads after pwr_stop", line_reads_after_stop));
     if (sys_after_stop > 1) fail($sformatf("%0d programs requested after pwr_stop", sys_after_stop));
-    $display("%0d copies, %0d programs (%0d failed), %0d line reads, %0d block openings, %0d stale records at request",
+    $display("%0d copies, %0d programs (%0d failed), %0d line reads, %0d block openings, %0d records that differ from the reference at the program request (updated at or after J)",
              copies, programs, program_fails, line_reads, opens, stale_records);
     if (program_fails == 0) fail("no program failed");
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);

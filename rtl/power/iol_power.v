@@ -958,6 +958,7 @@ module iol_power (
       .ckpt_round_first({ROUND_W{1'b0}}),
       .seq_base(pgw_seq_next),
       .map_jrn_pos(map_jrn_pos),
+      .map_jrn_written(map_jrn_written),
       .map_seg_valid(map_seg_valid),
       .map_seg_index(map_seg_index),
       .ckpt_round_done(ckpt_round_done),

@@ -14,6 +14,7 @@ module iol_power_ckpt (
     ckpt_round_first,
     seq_base,
     map_jrn_pos,
+    map_jrn_written,
     // segment marks
     map_seg_valid,
     map_seg_index,
@@ -146,6 +147,7 @@ module iol_power_ckpt (
   input [ROUND_W-1:0] ckpt_round_first;
   input [SEQ_W-1:0] seq_base;
   input [POS_W-1:0] map_jrn_pos;
+  input [POS_W-1:0] map_jrn_written;
 
   input map_seg_valid;
   input [SEG_W-1:0] map_seg_index;
@@ -256,7 +258,10 @@ module iol_power_ckpt (
   // Read stage: marks first, then the round visit
   wire clearing = (round_step_q == RS_CLEAR) && !started_q;
   wire r_mark = mark_valid_q && !clearing;
-  wire visit_want = (round_step_q == RS_PASS) && !pass_end_q && !visit_wait_q && start_ok;
+  // A pass reads nothing before every entry below J_k has its sequence table write answered
+  wire pos_written = (map_jrn_written >= round_pos_q);
+  wire visit_want = (round_step_q == RS_PASS) && !pass_end_q && !visit_wait_q && start_ok &&
+      pos_written;
   wire r_visit = !r_mark && visit_want;
   wire [WORD_INDEX_W-1:0] mark_word = mark_index_q[WORD_INDEX_W+SEG_SLOT_W-1:SEG_SLOT_W];
   wire [WORD_INDEX_W-1:0] r_word = r_mark ? mark_word : visit_word_q;
