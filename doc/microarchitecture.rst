@@ -569,8 +569,8 @@ current in normal operation.
 Signal              Dir   Meaning
 =================== ===== =====================================================================
 ``map_jrn_pos``     out   position that the next applied update will take
-``map_jrn_written`` out   every position below it has its ring write answered on the DRAM
-                          write response channel
+``map_jrn_written`` out   every position below it has its ring and sequence table writes
+                          answered on the DRAM write response channel
 ``pwr_jrn_room``    in    while low, no client update or CAS is accepted; lookups go on
 ``pwr_jrn_load_*``  in    load both counters and the ring pointer before the port opens
 =================== ===== =====================================================================
@@ -578,8 +578,12 @@ Signal              Dir   Meaning
 ``map_jrn_written`` follows the write responses rather than the accepted
 requests, because a read of the ring by another client is ordered only behind
 writes the DRAM port already holds. The mapping keeps one bit per write in
-flight, 256 in all, that marks a ring write, and advances the count as its
-response arrives.
+flight, 256 in all, that marks the sequence table write of an entry, and
+advances the count as its response arrives. That write follows the entry's
+ring write, and responses come back in request order, so the ring write has
+been answered too. The checkpoint writer relies on the sequence table part,
+because a copy that reads an L2P word from the mapping cache must not read an
+older sequence number from DRAM for an entry below ``J_k``.
 
 While ``pwr_jrn_room`` is low a client's update or CAS waits at its port
 with ``map_*_ready`` low, so only operations already accepted are applied:
