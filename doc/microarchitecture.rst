@@ -1543,8 +1543,10 @@ with 2,048 records of 16 bytes, record ``i`` of segment ``s`` at byte
    reads the finished records.
 
 The L2P word and the sequence number of a record are read at different times.
-An update that falls between them has a journal entry at or after ``J_k``,
-and recovery replays it over the record.
+A pass therefore reads nothing until ``map_jrn_written`` has reached ``J_k``,
+so every update below ``J_k`` has its sequence table write answered. An
+update that falls between the two reads has a journal entry at or after
+``J_k``, and recovery replays it over the record.
 
 Two staging slots (48 and 49) serve as jobs, so one copy fills while the
 other programs. A new copy starts at most once per CKPT_RATE cycles, and only
@@ -1595,8 +1597,10 @@ Port                                  Use
 
 The unit testbench (``make test TESTS=power_ckpt_seed1``, with the rows
 ``power_ckpt_all_live``, ``power_ckpt_partial`` and ``power_ckpt_sparse``)
-models the mapping's line read with answers out of order, DRAM, allocation
-and the system page engine with failed programs. At every commit it checks
+models the mapping's line read with answers out of order, DRAM with
+sequence table writes that land up to 4,000 cycles late, allocation and the
+system page engine with failed programs. Every record of an LFN last updated
+below ``J_k`` must equal the reference when the copy is sent. At every commit it checks
 the round rule, and it loads the passed copies of rounds ``k-1`` and ``k`` in
 round order, replays its own journal from ``J_{k-1}`` and compares every LFN
 with its reference mapping. It also checks the rate between copy starts, that
