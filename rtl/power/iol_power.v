@@ -1092,10 +1092,20 @@ module iol_power (
   reg alloc_hold_q;
   reg [OWNER_W-1:0] alloc_hold_owner_q;
   wire alloc_free = !tab_alloc_wait_q && !jrn_alloc_wait_q && !img_alloc_wait_q && !ckpt_alloc_wait_q;
+  // Pages of one block must be programmed in order, and the table writer and the engine program
+  // apart. So at most one of the table writer, the journal writer and the checkpoint writer holds
+  // a page pair of STREAM_SYS whose program command has not been given, and the table writer
+  // allocates only while the engine holds no request.
+  reg tab_page_owed_q;
+  reg jrn_page_owed_q;
+  reg ckpt_page_owed_q;
+  wire tab_may_alloc = !jrn_page_owed_q && !ckpt_page_owed_q && sys_req_ready;
+  wire jrn_may_alloc = !tab_page_owed_q && !ckpt_page_owed_q;
+  wire ckpt_may_alloc = !tab_page_owed_q && !jrn_page_owed_q;
   wire [OWNER_W-1:0] alloc_owner = alloc_hold_q ? alloc_hold_owner_q :
-      (tab_alloc_valid && !jrn_alloc_wait_q && !img_alloc_wait_q && !ckpt_alloc_wait_q) ? OWNER_TAB :
-      (jrn_alloc_valid && alloc_free) ? OWNER_SYS : (ckpt_alloc_valid && alloc_free) ? OWNER_CKPT :
-      OWNER_IMG;
+      (tab_alloc_valid && tab_may_alloc && !jrn_alloc_wait_q && !img_alloc_wait_q && !ckpt_alloc_wait_q) ?
+      OWNER_TAB : (jrn_alloc_valid && jrn_may_alloc && alloc_free) ? OWNER_SYS :
+      (ckpt_alloc_valid && ckpt_may_alloc && alloc_free) ? OWNER_CKPT : OWNER_IMG;
   assign alloc_pick_tab = (alloc_owner == OWNER_TAB) && tab_alloc_valid;
   wire alloc_pick_jrn = (alloc_owner == OWNER_SYS) && jrn_alloc_valid;
   wire alloc_pick_ckpt = (alloc_owner == OWNER_CKPT) && ckpt_alloc_valid;
@@ -1156,6 +1166,37 @@ module iol_power (
   // Table programs in flight per die, so that the engine and the table writer never share a tag
   wire [DIE_W-1:0] tab_prg_die = tab_prg_tag[DIE_W-1:0];
   wire tab_prg_take = tab_prg_valid && prg_pick_tab && sch_pwr_prg_ready;
+  wire alloc_refused = blk_pwr_alloc_rsp_valid && !blk_pwr_alloc_rsp_ok;
+
+  // A page pair is owed from its allocation to its program command, or to the engine's taking of
+  // the request, which commands in request order. A refused allocation owes nothing, and at a
+  // power failure the requests not yet offered are dropped.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tab_page_owed_q <= 1'b0;
+      jrn_page_owed_q <= 1'b0;
+      ckpt_page_owed_q <= 1'b0;
+    end else begin
+      if (tab_alloc_take) begin
+        tab_page_owed_q <= 1'b1;
+      end else if (tab_prg_take || (tab_alloc_wait_q && alloc_refused) ||
+                   (pwr_stop && !tab_prg_valid && !tab_alloc_wait_q)) begin
+        tab_page_owed_q <= 1'b0;
+      end
+      if (jrn_alloc_take) begin
+        jrn_page_owed_q <= 1'b1;
+      end else if ((jrn_req_valid && sys_req_ready) || (jrn_alloc_wait_q && alloc_refused)) begin
+        jrn_page_owed_q <= 1'b0;
+      end
+      if (ckpt_alloc_take) begin
+        ckpt_page_owed_q <= 1'b1;
+      end else if ((ckpt_sys_valid && sys_req_ready && !jrn_req_valid) ||
+                   (ckpt_alloc_wait_q && alloc_refused) ||
+                   (pwr_stop && !ckpt_sys_valid && !ckpt_alloc_wait_q)) begin
+        ckpt_page_owed_q <= 1'b0;
+      end
+    end
+  end
   wire tab_cpl = sch_pwr_cpl_valid && !sch_pwr_cpl_tag[NTAG_IMAGE_BIT] && !cpl_sys;
 
   always @(posedge clk or negedge rst_n) begin
