@@ -77,6 +77,7 @@ module iol_power_chk #(
     input logic [7:0] pwr_prg_tag,
     input logic tab_prg_valid,
     input logic prg_pick_tab,
+    input logic alloc_pick_tab,
     input logic tab_wd_valid,
     input logic img_wd_valid,
     input logic sys_wd_valid,
@@ -142,7 +143,7 @@ module iol_power_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       tab_alloc_wait_q |-> !tab_alloc_valid && !(pwr_alloc_valid && pwr_alloc_stream == 2'd3));
   a_table_on_system_stream :
-  assert property (@(posedge clk) disable iff (!rst_n) tab_alloc_valid |-> pwr_alloc_stream == 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_pick_tab |-> pwr_alloc_stream == 2'd2);
   a_one_data_source :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({tab_wd_valid, sys_wd_valid, img_wd_valid}));
   a_one_result :
