@@ -70,6 +70,7 @@ module tb_iol_power_ckpt;
   logic dmw_last;
   logic dmr_valid = 1'b0;
   logic [DATA_W-1:0] dmr_data;
+  logic [TAG_W-1:0] dmr_tag;
   logic dmb_valid = 1'b0;
   logic alloc_valid;
   logic alloc_ready = 1'b0;
@@ -139,6 +140,7 @@ module tb_iol_power_ckpt;
       .ckpt_dmw_last(dmw_last),
       .drm_ckpt_dmr_valid(dmr_valid),
       .drm_ckpt_dmr_data(dmr_data),
+      .drm_ckpt_dmr_tag(dmr_tag),
       .drm_ckpt_dmb_valid(dmb_valid),
       .ckpt_alloc_valid(alloc_valid),
       .blk_ckpt_alloc_ready(alloc_ready),
@@ -209,6 +211,8 @@ module tb_iol_power_ckpt;
     longint due;
     logic [DATA_W-1:0] data[16];
     int len;
+    int beat;
+    logic [TAG_W-1:0] tag;
   } rreq_t;
   rreq_t rreq_q[$];
   int rbeat = 0;
@@ -228,6 +232,8 @@ module tb_iol_power_ckpt;
           automatic rreq_t r;
           r.due = cycle + $urandom_range(10, 80);
           r.len = int'(dmq_len);
+          r.beat = 0;
+          r.tag = dmq_tag;
           for (int b = 0; b <= r.len; b++) begin
             if (writes_in_flight.exists(first + b)) fail("DRAM read of a beat with a write in flight");
             r.data[b] = mem_read(first + b);
@@ -249,14 +255,18 @@ module tb_iol_power_ckpt;
       end
       dmq_ready <= ($urandom_range(0, 3) != 0);
       dmw_ready <= ($urandom_range(0, 3) != 0);
+      // Reads return in any order, their beats interleaved
       dmr_valid <= 1'b0;
-      if (rreq_q.size() != 0 && rreq_q[0].due <= cycle) begin
-        dmr_valid <= 1'b1;
-        dmr_data  <= rreq_q[0].data[rbeat];
-        if (rbeat == rreq_q[0].len) begin
-          void'(rreq_q.pop_front());
-          rbeat = 0;
-        end else rbeat++;
+      begin
+        automatic int pick = -1;
+        foreach (rreq_q[k]) if (rreq_q[k].due <= cycle && (pick < 0 || $urandom_range(0, 1) == 0)) pick = k;
+        if (pick >= 0) begin
+          dmr_valid <= 1'b1;
+          dmr_data  <= rreq_q[pick].data[rreq_q[pick].beat];
+          dmr_tag   <= rreq_q[pick].tag;
+          if (rreq_q[pick].beat == rreq_q[pick].len) rreq_q.delete(pick);
+          else rreq_q[pick].beat++;
+        end
       end
       dmb_valid <= 1'b0;
       if (bresp_q.size() != 0 && bresp_q[0] <= cycle) begin

@@ -989,6 +989,7 @@ module iol_power (
       .drm_ckpt_dmr_valid(drm_pwr_dmr_valid && !drm_pwr_dmr_tag[TAG_IMAGE_BIT] &&
                           drm_pwr_dmr_tag[TAG_SYS_BIT] && drm_pwr_dmr_tag[TAG_CKPT_BIT]),
       .drm_ckpt_dmr_data(drm_pwr_dmr_data),
+      .drm_ckpt_dmr_tag(drm_pwr_dmr_tag),
       .drm_ckpt_dmb_valid(drm_pwr_dmb_valid && !drm_pwr_dmb_tag[TAG_IMAGE_BIT] &&
                           drm_pwr_dmb_tag[TAG_SYS_BIT]),
       .ckpt_alloc_valid(ckpt_alloc_valid),

@@ -48,6 +48,7 @@ module iol_power_ckpt (
     ckpt_dmw_last,
     drm_ckpt_dmr_valid,
     drm_ckpt_dmr_data,
+    drm_ckpt_dmr_tag,
     drm_ckpt_dmb_valid,
     // page pairs
     ckpt_alloc_valid,
@@ -181,6 +182,7 @@ module iol_power_ckpt (
   output ckpt_dmw_last;
   input drm_ckpt_dmr_valid;
   input [DATA_W-1:0] drm_ckpt_dmr_data;
+  input [TAG_W-1:0] drm_ckpt_dmr_tag;
   input drm_ckpt_dmb_valid;
 
   output ckpt_alloc_valid;
@@ -533,6 +535,7 @@ module iol_power_ckpt (
       .cpy_dmw_last(ckpt_dmw_last),
       .drm_cpy_dmr_valid(drm_ckpt_dmr_valid),
       .drm_cpy_dmr_data(drm_ckpt_dmr_data),
+      .drm_cpy_dmr_tag(drm_ckpt_dmr_tag),
       .drm_cpy_dmb_valid(drm_ckpt_dmb_valid)
   );
 

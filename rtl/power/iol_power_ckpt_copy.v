@@ -35,6 +35,7 @@ module iol_power_ckpt_copy (
     cpy_dmw_last,
     drm_cpy_dmr_valid,
     drm_cpy_dmr_data,
+    drm_cpy_dmr_tag,
     drm_cpy_dmb_valid
 );
 
@@ -113,6 +114,7 @@ module iol_power_ckpt_copy (
   output cpy_dmw_last;
   input drm_cpy_dmr_valid;
   input [DATA_W-1:0] drm_cpy_dmr_data;
+  input [TAG_W-1:0] drm_cpy_dmr_tag;
   input drm_cpy_dmb_valid;
 
   // Copy state
@@ -273,8 +275,7 @@ module iol_power_ckpt_copy (
   reg [BURST_W-1:0] half_burst_q[0:1];
   reg half_zero_q[0:1];
   reg [BURST_W:0] burst_next_q;
-  reg fill_half_q;
-  reg [3:0] fill_beat_q;
+  reg [3:0] fill_beat_q[0:1];
   reg next_read_half_q;
   reg drain_half_q;
 
@@ -383,7 +384,10 @@ module iol_power_ckpt_copy (
   // Seq buffer: two halves of 16 beats
   wire [4:0] sw_row_addr = {drain_half_q, sw_second_q, sw_beat_q[3:1]};
   wire [DATA_W-1:0] seq_row;
+  // DRAM may return the two bursts in any order, so the tag names the half and each half counts
+  // its own beats
   wire seq_fill = drm_cpy_dmr_valid;
+  wire fill_half = drm_cpy_dmr_tag[0];
 
   iol_ram_1r1w #(
       .DEPTH(2 * 16),
@@ -394,7 +398,7 @@ module iol_power_ckpt_copy (
       .rd_addr(sw_row_addr),
       .rd_data(seq_row),
       .wr_en(seq_fill),
-      .wr_addr({fill_half_q, fill_beat_q}),
+      .wr_addr({fill_half, fill_beat_q[fill_half]}),
       .wr_data(drm_cpy_dmr_data)
   );
 
@@ -408,7 +412,7 @@ module iol_power_ckpt_copy (
 
   // Buffer halves
   wire read_take = req_seq_read && drm_cpy_dmq_ready;
-  wire fill_last = seq_fill && (fill_beat_q == LAST_BEAT);
+  wire fill_last = seq_fill && (fill_beat_q[fill_half] == LAST_BEAT);
   integer half_index;
 
   always @(posedge clk or negedge rst_n) begin
@@ -419,8 +423,8 @@ module iol_power_ckpt_copy (
         half_zero_q[half_index]  <= 1'b0;
       end
       burst_next_q <= {(BURST_W + 1) {1'b0}};
-      fill_half_q <= 1'b0;
-      fill_beat_q <= 4'd0;
+      fill_beat_q[0] <= 4'd0;
+      fill_beat_q[1] <= 4'd0;
       next_read_half_q <= 1'b0;
       drain_half_q <= 1'b0;
       sw_state_q <= SW_IDLE;
@@ -430,7 +434,6 @@ module iol_power_ckpt_copy (
       // Every copy starts from the first half, as a partial last segment reads an odd count
       if (copy_start) begin
         burst_next_q <= {(BURST_W + 1) {1'b0}};
-        fill_half_q <= 1'b0;
         next_read_half_q <= 1'b0;
         drain_half_q <= 1'b0;
       end
@@ -444,12 +447,11 @@ module iol_power_ckpt_copy (
         burst_next_q <= burst_next_q + 1'b1;
       end
 
-      // Read data fill the halves in request order
+      // Read data fill the half their tag names
       if (seq_fill) begin
-        fill_beat_q <= fill_beat_q + 1'b1;
+        fill_beat_q[fill_half] <= fill_beat_q[fill_half] + 1'b1;
         if (fill_last) begin
-          half_state_q[fill_half_q] <= HS_FULL;
-          fill_half_q <= !fill_half_q;
+          half_state_q[fill_half] <= HS_FULL;
         end
       end
 
@@ -564,6 +566,8 @@ module iol_power_ckpt_copy (
   assign copy_busy = (phase_q != PH_IDLE);
   assign copy_done = done_q;
 
-  wire unused_inputs = ^{unused_queue_ready, unused_queue_count, map_cpy_rsp_tag[TAG_W-1:BUF_W]};
+  wire unused_inputs = ^{
+    unused_queue_ready, unused_queue_count, map_cpy_rsp_tag[TAG_W-1:BUF_W], drm_cpy_dmr_tag[TAG_W-1:1]
+  };
 
 endmodule
