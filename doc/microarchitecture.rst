@@ -1528,14 +1528,18 @@ A copy runs in ``iol_power_ckpt_copy`` and fills a staging slot of 32 KiB
 with 2,048 records of 16 bytes, record ``i`` of segment ``s`` at byte
 ``16i``. It has three steps.
 
-#. The 128 line reads go to the mapping with up to eight in flight, each
-   holding one of eight line buffer entries, tag ``60h`` plus the entry.
+#. The 128 line reads go to the mapping, each holding one of eight line
+   buffer entries until its line is written, tag ``60h`` plus the entry. At
+   most four are in flight, half of the mapping's miss registers for
+   background clients, so the page writer and the collector still find some.
    Answered lines queue for their write, and each line is written as eight
    beats with byte strobes ``00FF_00FFh``, the L2P word and the LFN of two
    records a beat. A line at or past LOGICAL_FRAMES is not read and its
    records carry a zero word.
 #. The sequence table of the segment (16 KiB at ``BASE_SEQ + 16 KiB x s``) is
-   read in 32 bursts of 16 beats into two halves of a 32-beat buffer. Each
+   read in 32 bursts of 16 beats into two halves of a 32-beat buffer. DRAM
+   may return the two bursts in flight in any order, so tag bit 0 names the
+   half and each half counts its own beats. Each
    half is written as two requests of 16 beats with strobes ``FF00_FF00h``,
    the sequence numbers of four records a buffer row. A burst past
    LOGICAL_FRAMES writes zero sequence numbers without a read.
@@ -1656,6 +1660,14 @@ and the journal writer. The engine takes the journal writer's request first,
 tags a checkpoint request ``{1, job}``, answers its frame fields from the
 requester that the current tag names, and takes an abort only for a
 checkpoint request.
+
+Pages of a block must be programmed in order, and the table writer commands
+its programs itself while the engine commands those of both its requesters in
+request order. So at most one of the three holds a page pair of
+``STREAM_SYS`` that is allocated but not yet commanded (for the engine's
+requesters, not yet taken by the engine), and the table writer allocates only
+while the engine holds no request. A refused allocation owes nothing, and a
+request dropped at ``pwr_stop`` releases the rule.
 
 Die scheduler
 -------------
