@@ -695,7 +695,8 @@ void test_flush(Env& env) {
 }
 
 // Journal frames after a flush: their entries, replayed in position order, must give every
-// flushed LFN a home in NAND that holds the reference model's data
+// flushed LFN a home in NAND that holds the reference model's data. Returns the number of
+// frames whose first entry sits at an odd position.
 struct JournalEntry {
   uint32_t lfn;
   uint32_t word;
@@ -711,8 +712,10 @@ int check_journal_after_flush(Env& env, const std::set<uint64_t>& lfns) {
   };
   std::map<uint64_t, JournalEntry> entries;
   std::map<uint64_t, uint64_t> pair_seq;
+  std::map<uint64_t, uint64_t> pair_mark;
   size_t frames = 0;
   size_t empty_slots = 0;
+  size_t odd_starts = 0;
   for (uint32_t pfa : env.nand.frames_of_type(kPageJournal)) {
     const std::vector<Beat>* packet = env.nand.frame_packet(pfa);
     if (!packet || packet->size() != size_t(kPacketBeats)) {
@@ -739,9 +742,9 @@ int check_journal_after_flush(Env& env, const std::set<uint64_t>& lfns) {
     uint64_t mark = pkt[0].field(104, 64);
     uint64_t first = pkt[1].field(128, 64);
     uint64_t round = pkt[1].field(192, 32);
+    if (first & 1) ++odd_starts;
     if (count < 1 || count > 256) fault(strf("journal frame %08x: %llu entries", pfa, (unsigned long long)count));
-    if (mark > first) fault(strf("journal frame %08x: scan mark %llu above its first position %llu", pfa,
-                                 (unsigned long long)mark, (unsigned long long)first));
+    pair_mark[seq] = std::max(pair_mark[seq], mark);
     // The round field names a committed checkpoint round, which ckpt_replay checks as the frames are programmed
     (void)round;
     auto [it, fresh] = pair_seq.insert({uint64_t(pfa >> 3), seq});
@@ -777,6 +780,16 @@ int check_journal_after_flush(Env& env, const std::set<uint64_t>& lfns) {
     ++expect;
   }
 
+  // Scan marks never fall from one page pair to the next, and never pass the positions assigned
+  uint64_t last_mark = 0;
+  for (const auto& [seq, mark] : pair_mark) {
+    if (mark < last_mark || mark > expect)
+      fault(strf("journal page pair %llu: scan mark %llu after %llu, with %llu positions written",
+                 (unsigned long long)seq, (unsigned long long)mark, (unsigned long long)last_mark,
+                 (unsigned long long)expect));
+    last_mark = mark;
+  }
+
   // Replay and compare with the reference data of each flushed LFN
   std::map<uint32_t, uint32_t> l2p;
   for (const auto& [pos, e] : entries) l2p[e.lfn] = e.word;
@@ -806,26 +819,31 @@ int check_journal_after_flush(Env& env, const std::set<uint64_t>& lfns) {
       }
     }
   }
-  std::printf("journal in NAND: %zu frames in %zu page pairs with %zu empty slots, positions 0 to %llu; %zu flushed "
-              "frames checked at their journal homes, %zu beats against the reference\n",
-              frames, pair_seq.size(), empty_slots, (unsigned long long)expect, frames_checked, beats_checked);
+  std::printf("journal in NAND: %zu frames in %zu page pairs with %zu empty slots, %zu frames from an odd position, "
+              "positions 0 to %llu; %zu flushed frames checked at their journal homes, %zu beats against the "
+              "reference\n",
+              frames, pair_seq.size(), empty_slots, odd_starts, (unsigned long long)expect, frames_checked,
+              beats_checked);
   env.check(frames > 0, "no journal frame in NAND after the flush");
-  return faults;
+  return int(odd_starts);
 }
 
 void test_journal_flush(Env& env) {
   Ctx t(env);
   bring_up(env);
 
-  // Whole frames, some written twice, and single lines of other frames
+  // Whole frames, written again in the second round, and single lines of other frames. The odd
+  // count of the first round makes later page pairs start in the upper half of a ring beat.
+  int odd_starts = 0;
   for (int round = 0; round < 2; ++round) {
-    for (uint64_t i = 0; i < 700; ++i) t.write_frame(5000 + i * 3);
+    for (uint64_t i = 0; i < 701; ++i) t.write_frame(5000 + i * 3);
     for (uint64_t i = 0; i < 300; ++i) t.write_line(9000 + i * 7, int(i % 64));
     t.idle();
     uint64_t took = env.flush(50 * env.config.watchdog);
     std::printf("round %d: flush of %zu frames took %llu cycles\n", round, t.lfns.size(), (unsigned long long)took);
-    check_journal_after_flush(env, t.lfns);
+    odd_starts = check_journal_after_flush(env, t.lfns);
   }
+  env.check(odd_starts > 0, "no journal frame started at an odd position, so the realignment was not reached");
   t.verify("after two flushes");
 }
 
