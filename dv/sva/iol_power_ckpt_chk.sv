@@ -92,7 +92,9 @@ module iol_power_ckpt_chk (
       !(job_state_q[0] == 2'd1 && job_state_q[1] == 2'd1));
   a_fill_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (job_state_q[0] == 2'd1 || job_state_q[1] == 2'd1) |-> copy_busy || $past(copy_busy));
+      (job_state_q[0] == 2'd1 || job_state_q[1] == 2'd1) |-> copy_busy || $past(
+      copy_busy
+  ));
 
   // The round commit record goes out only with every copy of the round passed
   a_commit_alone :

@@ -336,8 +336,8 @@ module iol_power_ckpt (
       m_new[m_slot_q*STATE_W+ST_LIVE]  = 1'b1;
       m_new[m_slot_q*STATE_W+ST_DIRTY] = 1'b1;
     end else begin
-      m_new[need_pick*STATE_W+ST_LIVE] = 1'b1;
-      m_new[need_pick*STATE_W+ST_DIRTY] = 1'b0;
+      m_new[need_pick*STATE_W+ST_LIVE]   = 1'b1;
+      m_new[need_pick*STATE_W+ST_DIRTY]  = 1'b0;
       m_new[need_pick*STATE_W+ST_PARITY] = round_q[0];
     end
   end
@@ -416,14 +416,14 @@ module iol_power_ckpt (
           visit_slot_q <= need_pick + 1'b1;
           if (visit_last_slot) begin
             visit_word_q <= visit_word_q + 1'b1;
-            pass_end_q <= word_last;
+            pass_end_q   <= word_last;
           end
         end else if (need_any) begin
           visit_slot_q <= need_pick;
         end else begin
           visit_slot_q <= {SEG_SLOT_W{1'b0}};
           visit_word_q <= visit_word_q + 1'b1;
-          pass_end_q <= word_last;
+          pass_end_q   <= word_last;
         end
       end
 
@@ -453,7 +453,7 @@ module iol_power_ckpt (
         RS_PASS: begin
           if (pass_end_q) begin
             round_step_q <= RS_SETTLE;
-            all_live_q <= 1'b0;
+            all_live_q   <= 1'b0;
           end
         end
 
@@ -463,11 +463,11 @@ module iol_power_ckpt (
             round_step_q <= RS_COMMIT;
           end else if (pass_settled && mark_seen_q && !pwr_stop) begin
             round_step_q <= RS_PASS;
-            round_pos_q <= map_jrn_pos;
-            mark_seen_q <= 1'b0;
+            round_pos_q  <= map_jrn_pos;
+            mark_seen_q  <= 1'b0;
             visit_word_q <= {WORD_INDEX_W{1'b0}};
             visit_slot_q <= {SEG_SLOT_W{1'b0}};
-            pass_end_q <= 1'b0;
+            pass_end_q   <= 1'b0;
           end
         end
 
@@ -500,7 +500,9 @@ module iol_power_ckpt (
 
   // Segment copy into the job's staging slot
   reg fill_job_q;
-  wire [SEG_W-1:0] start_segment = {{(SEG_W - WORD_INDEX_W - SEG_SLOT_W) {1'b0}}, m_word_q, need_pick};
+  wire [SEG_W-1:0] start_segment = {
+    {(SEG_W - WORD_INDEX_W - SEG_SLOT_W) {1'b0}}, m_word_q, need_pick
+  };
 
   iol_power_ckpt_copy #(
       .LOGICAL_FRAMES(LOGICAL_FRAMES)
@@ -588,7 +590,7 @@ module iol_power_ckpt (
       streamed_wait_q <= 1'b0;
     end else begin
       alloc_offered_q <= ckpt_alloc_valid && !blk_ckpt_alloc_ready;
-      sys_offered_q <= ckpt_sys_valid && !sys_ckpt_ready;
+      sys_offered_q   <= ckpt_sys_valid && !sys_ckpt_ready;
       if (commit_valid_q) begin
         commit_sent_q <= 1'b0;
       end

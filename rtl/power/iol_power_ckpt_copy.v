@@ -50,7 +50,7 @@ module iol_power_ckpt_copy (
   localparam STAGE_SLOT_W = 6;
 
   // Lines of a segment and their buffer
-  
+
   localparam LINE_INDEX_W = 7;
   localparam BUF_DEPTH = 8;
   localparam BUF_W = 3;
@@ -191,8 +191,8 @@ module iol_power_ckpt_copy (
   end
 
   assign cpy_map_valid = map_hold_q;
-  assign cpy_map_lfn = {segment_q, map_line_q, 4'd0};
-  assign cpy_map_tag = TAG_BASE | {{(TAG_W - BUF_W) {1'b0}}, map_entry_q};
+  assign cpy_map_lfn   = {segment_q, map_line_q, 4'd0};
+  assign cpy_map_tag   = TAG_BASE | {{(TAG_W - BUF_W) {1'b0}}, map_entry_q};
 
   // Answered lines and zero lines queue for their staging writes
   wire [BUF_W-1:0] rsp_entry = map_cpy_rsp_tag[BUF_W-1:0];
@@ -347,9 +347,9 @@ module iol_power_ckpt_copy (
 
   assign cpy_dmq_valid = dmq_valid;
   assign cpy_dmq_write = !req_seq_read;
-  assign cpy_dmq_addr = req_addr;
-  assign cpy_dmq_len = req_len;
-  assign cpy_dmq_tag = req_tag;
+  assign cpy_dmq_addr  = req_addr;
+  assign cpy_dmq_len   = req_len;
+  assign cpy_dmq_tag   = req_tag;
 
   // Line writer state
   always @(posedge clk or negedge rst_n) begin
@@ -492,9 +492,9 @@ module iol_power_ckpt_copy (
 
   // Write beats: the line writer and the seq writer never overlap their data
   assign cpy_dmw_valid = lw_data_q || (sw_state_q == SW_BEAT);
-  assign cpy_dmw_data = lw_data_q ? lw_beat_data : sw_beat_data;
-  assign cpy_dmw_strb = lw_data_q ? STRB_WORD : STRB_SEQ;
-  assign cpy_dmw_last = lw_data_q ? (lw_beat_q == LAST_LINE_BEAT) : sw_last;
+  assign cpy_dmw_data  = lw_data_q ? lw_beat_data : sw_beat_data;
+  assign cpy_dmw_strb  = lw_data_q ? STRB_WORD : STRB_SEQ;
+  assign cpy_dmw_last  = lw_data_q ? (lw_beat_q == LAST_LINE_BEAT) : sw_last;
 
   // Phases and buffer entries
   wire lines_written = line_next_q[LINE_INDEX_W] && (buf_free_q == {BUF_DEPTH{1'b1}}) && !queue_valid;
