@@ -367,31 +367,59 @@ then returns the value it had at some moment between the last completed
 persistence flush or drain and the reset. The first AR or AW accepted after
 recovery sees this state.
 
-Recovery runs after every reset. It reads the spare beats of every block that
-holds data, rebuilds the mapping, the valid counts and the block states,
-restores the erase counts and the retiring and bad blocks from the newest
-block table copy of each die, and then reloads the newest committed drain
-image. RECOVERY_STATUS and
-RECOVERY_CYCLES show its outcome and time. The scan reads whole frame
-packets, one beat per cycle over all channels together, so it takes about 130
-cycles per block plus 1,040 cycles per programmed page pair. Restoring the
-block table adds one frame read per die and two cycles per block. The table below
-gives measured times from reset release to the port opening, with the fast
-NAND timings of the test geometry.
+Recovery runs after every reset. It rebuilds the mapping from the newest
+checkpoint and the journal, scans the data pages written after the journal's
+scan mark, rebuilds the valid counts and the block states, restores the erase
+counts and the retiring and bad blocks from the newest block table copy of
+each die, and then reloads the newest committed drain image. RECOVERY_STATUS
+and RECOVERY_CYCLES show its outcome and time. A blank NAND is formatted and
+leaves every byte reading zero.
 
-============================== ================ ===========================================
-Case                           Cycles           Make target
-============================== ================ ===========================================
-blank NAND                     96,046           ``make test TESTS=top_flush`` (first reset)
-1,140 frames after a flush     322,701          ``make test TESTS=top_flush`` (second reset)
-============================== ================ ===========================================
+Recovery uses the L2P, P2L and sequence tables of the DRAM layout, so the
+DRAM behind the master port must decode their addresses.
 
-At the product size a full NAND holds 67,108,864 page pairs, so a recovery
-takes about 7 x 10^10 cycles (three minutes at 400 MHz).
+Journal and checkpoints
+~~~~~~~~~~~~~~~~~~~~~~~
 
-Recovery uses the sequence table of the DRAM layout, so the DRAM behind
-the master port must decode its addresses. A blank NAND leaves every byte
-reading zero.
+Every change of the mapping appends an entry to the journal ring in DRAM and
+takes the next journal position, a 64-bit count that continues across
+resets. The bridge writes the ring to NAND as journal page pairs on its own
+blocks: a page pair holds up to 2,048 entries in position order, 256 per
+frame. A journal page pair is written when 2,048 entries wait, when entries
+have waited 65,536 cycles, at every persistence flush before ``flush_ack``
+rises, and at a drain. So ``flush_ack`` also means that the mapping of every
+flushed frame survives a reset without a drain.
+
+In the background the bridge copies the mapping into checkpoint page pairs.
+Segment ``n`` is the 2,048 LFNs from ``2048 x n``, and its copy is one page
+pair of 2,048 records in LFN order, 256 per frame. A record has the journal
+entry's format, with the L2P word and the sequence number of the LFN at copy
+time. Copies are made in rounds. Round ``k`` starts at journal position
+``J(k)``, visits the segments in order and copies each segment that has been
+written since its previous copy, or whose newest copy is two rounds old, at
+most one copy every CKPT_RATE cycles. After every copy of the round is
+programmed, a commit record closes the round. Only segments that have held a
+mapped LFN are copied.
+
+Recovery takes ``K``, the newest round with a commit record, loads every
+copy of rounds ``K - 1`` and newer in round order, and replays every journal
+entry from ``J(K - 1)`` in position order. Checkpoint and journal blocks that
+recovery no longer needs are erased after the next commit, so NAND holds the
+two newest complete rounds and the journal since the older one.
+
+Every data page pair carries a stamp, the journal position when its page was
+allocated. Each journal frame carries a scan mark, at or below the stamp of
+every page pair whose mapping changes were not yet in the journal when the
+frame was cut. Recovery scans every data page pair whose stamp is at or above
+the scan mark of the newest journal frame. A scanned frame replaces the
+mapping of its LFN when the LFN is unmapped or its sequence number is at least
+the mapped one. A copy relocated by garbage collection keeps its source's
+sequence number, so of two copies of the same data the one found by the scan
+wins, and an erased source is never left mapped.
+
+A journal, checkpoint or data page that a reset cut short reads as
+uncorrectable and is ignored. A system page that cannot be read otherwise, or
+a gap in the journal positions that recovery needs, sets RECOVERY_STATUS to 4.
 
 Block table
 ~~~~~~~~~~~
@@ -555,16 +583,20 @@ Each frame carries two spare beats ahead of its 128 data beats.
 ====== ========= ===============================================================
 Beat   Bits      Field
 ====== ========= ===============================================================
-0      31:0      LFN, the segment number of a system page, or the die of a block
+0      31:0      LFN; the segment number of a checkpoint copy (all ones for a commit
+                 record); the number of entries of a journal frame; the die of a block
                  table copy; all ones if empty
 0      95:32     sequence number, 64 bits
 0      103:96    page type: 00h empty slot, 01h data, 02h drain image, 03h journal,
                  04h checkpoint segment, 05h block table, 06h commit record,
                  07h byte masks, FFh erased
-0      167:104   line mask: lines carried by a drain image frame
+0      167:104   line mask of a drain image frame; scan mark of a journal frame; round
+                 number of a checkpoint copy or commit record
 0      255:168   zero
 1      127:0     poison mask, one bit per data beat
-1      223:128   zero
+1      191:128   stamp of a data frame; position of the first entry of a journal frame;
+                 ``J(k)`` of a checkpoint copy or commit record of round ``k``
+1      223:192   zero
 1      255:224   CRC-32C
 ====== ========= ===============================================================
 
@@ -591,12 +623,14 @@ Staging          1_0800_0000h    64 page pairs of 32 KiB
 Journal ring     1_0820_0000h    64 KiB ring of 16-byte entries
 Poison map       1_0840_0000h    16 bytes per cache frame, one bit per beat
 Sequence table   2_0000_0000h    8 bytes per LFN (3.5 GiB at the product size), the sequence
-                                 number of each mapped frame's home, used only by recovery
+                                 number of each mapped frame's home
 ================ =============== =============================================================
 
 Every mapping update appends a journal entry: the LFN in bytes 3:0, the new
-L2P word in bytes 7:4 and the sequence number of the new copy in bytes 15:8.
-Entries are written in update order and the ring wraps. Updates of one mapping
+L2P word in bytes 7:4 and the sequence number of the new copy in bytes 15:8,
+and writes that sequence number to the LFN's sequence table entry. The entry
+of journal position ``p`` sits in slot ``p mod 4096`` of the ring, and an
+update waits while the ring holds 4,032 entries not yet programmed to NAND. Updates of one mapping
 line (16 consecutive LFNs) are journaled in the order they were issued inside
 the bridge. Updates of different lines can be journaled in another order,
 because an update whose line misses the mapping cache waits for its line while
