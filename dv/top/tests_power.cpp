@@ -18,6 +18,9 @@ class Traffic {
   std::vector<uint32_t> ids = {0, 1, 2, 3, 6, 9, 64, 200};
   uint64_t cursor = 0;
 
+  // Lines written in each frame, one bit a line
+  std::map<uint64_t, uint64_t> written_lines;
+
   static uint64_t addr(uint64_t lfn, int line, int half = 0) {
     return (lfn << 12) | (uint64_t(line) << 6) | (uint64_t(half) << 5);
   }
@@ -30,14 +33,19 @@ class Traffic {
   }
   void idle() { env.wait_host_idle(50 * env.config.watchdog); }
 
+  void note_lines(uint64_t lfn, int first_beat, int beats) {
+    lfns.insert(lfn);
+    uint64_t& mask = written_lines[lfn];
+    for (int line = first_beat / 2; line <= (first_beat + beats - 1) / 2 && line < 64; ++line) mask |= 1ull << line;
+  }
   void write_line(uint64_t lfn, int line, bool partial = false) {
     room();
-    lfns.insert(lfn);
+    note_lines(lfn, line * 2, 2);
     env.host.write_random(id(), addr(lfn, line), 2, rng(), partial);
   }
   void write_frame(uint64_t lfn) {
     room();
-    lfns.insert(lfn);
+    note_lines(lfn, 0, kBeatsPerFrame);
     env.host.write_random(id(), addr(lfn, 0), kBeatsPerFrame, rng(), false);
   }
   void read_line(uint64_t lfn, int line) {
@@ -58,6 +66,34 @@ class Traffic {
     idle();
     std::printf("cycle %llu: %llu beats checked\n", (unsigned long long)env.now(),
                 (unsigned long long)(env.ref.checked_beats - beats));
+  }
+
+  // Read back every written line, in one burst for each run of written lines
+  void verify_written(const char* what) {
+    uint64_t lines = 0;
+    for (const auto& [lfn, mask] : written_lines) lines += uint64_t(__builtin_popcountll(mask));
+    std::printf("cycle %llu: reading back the %llu written lines of %zu frames (%s)\n", (unsigned long long)env.now(),
+                (unsigned long long)lines, written_lines.size(), what);
+    uint64_t beats = env.ref.checked_beats;
+    for (const auto& [lfn, mask] : written_lines) {
+      int line = 0;
+      while (line < 64) {
+        if (!((mask >> line) & 1)) {
+          ++line;
+          continue;
+        }
+        int run = 0;
+        while (line + run < 64 && ((mask >> (line + run)) & 1)) ++run;
+        room();
+        env.host.read(id(), addr(lfn, line), 2 * run);
+        line += run;
+      }
+    }
+    idle();
+    uint64_t checked = env.ref.checked_beats - beats;
+    std::printf("cycle %llu: %llu beats checked\n", (unsigned long long)env.now(), (unsigned long long)checked);
+    env.check(checked == 2 * lines, strf("%llu beats checked %s, expected %llu", (unsigned long long)checked, what,
+                                         (unsigned long long)(2 * lines)));
   }
 
   // Read whole frames of a sample and one line of every other frame
@@ -100,9 +136,9 @@ class Traffic {
     int line = int(rng().below(64));
     if (rng().chance(write_share)) {
       room();
-      lfns.insert(lfn);
       int beats = int(rng().range(1, 8));
       if (line * 2 + beats > kBeatsPerFrame * 2) beats = 2;
+      note_lines(lfn, line * 2, beats);
       env.host.write_random(id(), addr(lfn, line), beats, rng(), kind < 45);
     } else {
       room();
@@ -129,8 +165,10 @@ void restart(Env& env, Traffic& t) {
     if (t.lfns.empty()) return;
     std::vector<uint64_t> all(t.lfns.begin(), t.lfns.end());
     env.host.read(t.id(), Traffic::addr(all[t.rng().below(all.size())], int(t.rng().below(64))), 2);
-    env.host.write_random(t.id(), Traffic::addr(all[t.rng().below(all.size())], int(t.rng().below(64))), 2, t.rng(),
-                          false);
+    uint64_t lfn = all[t.rng().below(all.size())];
+    int line = int(t.rng().below(64));
+    t.note_lines(lfn, line * 2, 2);
+    env.host.write_random(t.id(), Traffic::addr(lfn, line), 2, t.rng(), false);
   });
   env.wait_port_open();
   env.apply_timing_registers();
@@ -655,30 +693,63 @@ void test_accept_power(Env& env) {
   bool full = env.config.plusargs.count("full") != 0;
   bring_up(env);
   uint64_t capacity = env.config.logical_frames;
-  uint64_t span = full ? capacity : plusarg_number(env, "span", 1024);
-  uint64_t fill = span * 9 / 10;
-  int cuts = full ? 4 : 2;
-  std::printf("acceptance run (%s): %llu of %llu frames filled, %d power cuts\n", full ? "full" : "short",
-              (unsigned long long)fill, (unsigned long long)capacity, cuts);
-  if (!full)
+  uint64_t percent = plusarg_number(env, "fill_percent", 0);
+  bool line_fill = plusarg_flag(env, "line_fill");
+  uint64_t span = full || percent ? capacity : plusarg_number(env, "span", 1024);
+  uint64_t fill = percent ? capacity * percent / 100 : span * 9 / 10;
+  int cuts = int(plusarg_number(env, "cuts", full ? 4 : 2));
+  std::printf("acceptance run (%s): %llu of %llu frames filled (%s), %d power cuts\n", full ? "full" : "short",
+              (unsigned long long)fill, (unsigned long long)capacity, line_fill ? "one line each" : "whole frames",
+              cuts);
+  if (!full && !percent)
     std::printf("note: the short run fills 90 %% of a %llu-frame range, not of the logical capacity\n",
                 (unsigned long long)span);
-  env.set_drain_budget(1024);
+  env.set_drain_budget(plusarg_number(env, "budget", 1024));
+
+  // Collection thresholds for a small spare area, written again after every recovery
+  auto collection = [&] {
+    if (plusarg_flag(env, "gc_low")) {
+      env.apb_write(kRegGcReserve, uint32_t(plusarg_number(env, "gc_reserve", 1)));
+      env.apb_write(kRegGcLow, uint32_t(plusarg_number(env, "gc_low", 3)));
+      env.apb_write(kRegGcHigh, uint32_t(plusarg_number(env, "gc_high", 5)));
+    }
+  };
+  collection();
 
   // Fill sequentially and check every byte
   for (uint64_t lfn = 0; lfn < fill; ++lfn) {
-    t.write_frame(lfn);
+    if (line_fill)
+      t.write_line(lfn, int(lfn % 64));
+    else
+      t.write_frame(lfn);
     if (lfn % 8192 == 8191)
       std::printf("cycle %llu: filled %llu frames\n", (unsigned long long)env.now(), (unsigned long long)(lfn + 1));
   }
   t.idle();
-  t.verify("after the fill, before the first power cut");
+  auto check_all = [&](const char* what) {
+    if (line_fill)
+      t.verify_written(what);
+    else
+      t.verify(what);
+  };
+  check_all("after the fill, before the first power cut");
 
-  // Mix random and sequential traffic, cut power at a random cycle, and check every byte again
+  // Mix random and sequential traffic, cut power at a random cycle, and check every byte again.
+  // A run with a fill percentage checks every byte right before each cut too, then
+  // writes for a random number of cycles so that the cut still finds dirty frames.
   for (int cut = 0; cut < cuts; ++cut) {
     traffic_until(t, env.now() + env.rng.range(20000, full ? 400000 : 60000), 0, fill, 0.6);
+    if (percent) {
+      t.idle();
+      check_all("before the power cut");
+      traffic_until(t, env.now() + env.rng.range(1000, 20000), 0, fill, 0.6);
+    }
+    uint32_t dirty = env.apb_read(kRegDirtyFrames);
+    std::printf("cycle %llu: power cut %d with %u dirty frames, GC_FRAMES %u, FREE_BLOCKS %u\n",
+                (unsigned long long)env.now(), cut, dirty, env.apb_read(kRegGcFrames), env.apb_read(kRegFreeBlocks));
     power_cut(env, t, "acceptance");
-    t.verify("after recovery");
+    collection();
+    check_all("after recovery");
   }
   report_recovery(env);
   finish(env);
