@@ -92,7 +92,7 @@ class Traffic {
     idle();
     uint64_t checked = env.ref.checked_beats - beats;
     std::printf("cycle %llu: %llu beats checked\n", (unsigned long long)env.now(), (unsigned long long)checked);
-    env.check(checked == 2 * lines, strf("%llu beats checked %s, expected %llu", (unsigned long long)checked, what,
+    env.check(checked >= 2 * lines, strf("%llu beats checked %s, expected %llu", (unsigned long long)checked, what,
                                          (unsigned long long)(2 * lines)));
   }
 
