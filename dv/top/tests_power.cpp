@@ -732,11 +732,11 @@ void test_accept_power(Env& env) {
     else
       t.verify(what);
   };
-  check_all("after the fill, before the first power cut");
+  if (!percent) check_all("after the fill, before the first power cut");
 
   // Mix random and sequential traffic, cut power at a random cycle, and check every byte again.
-  // A run with a fill percentage checks every byte right before each cut too, then
-  // writes for a random number of cycles so that the cut still finds dirty frames.
+  // A run with a fill percentage checks every byte right before each cut instead of after
+  // the fill, then writes for a random number of cycles so that the cut still finds dirty frames.
   for (int cut = 0; cut < cuts; ++cut) {
     traffic_until(t, env.now() + env.rng.range(20000, full ? 400000 : 60000), 0, fill, 0.6);
     if (percent) {
