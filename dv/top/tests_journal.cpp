@@ -227,6 +227,7 @@ void restart(Env& env, Load& t, const char* what, uint32_t expected = kRecoveryF
   std::printf("cycle %llu: reset (%s), with an AR and an AW waiting from the first cycle\n",
               (unsigned long long)env.now(), what);
   env.reset([&] {
+    note_frames_at_reset(env);
     if (at_release) at_release();
     if (t.lfns.empty()) return;
     std::vector<uint64_t> all(t.lfns.begin(), t.lfns.end());
@@ -278,6 +279,21 @@ uint64_t dram_dword(Env& env, uint64_t addr) {
   return b.field(int(addr & 31) * 8, 64);
 }
 
+// Data frames in NAND at the last reset release, to tell the faults of a home apart
+std::unordered_map<uint32_t, FrameInfo> frames_at_reset;
+
+void note_frames_at_reset(const Env& env) {
+  frames_at_reset.clear();
+  for (uint32_t pfa : env.nand.frames_of_type(kPageData)) frames_at_reset[pfa] = *env.nand.frame_info(pfa);
+}
+
+std::string history(uint32_t pfa) {
+  auto it = frames_at_reset.find(pfa);
+  if (it == frames_at_reset.end()) return "no data frame there at the last reset";
+  return strf("at the last reset it held LFN %u, sequence number %llu, programmed at cycle %llu", it->second.lfn,
+              (unsigned long long)it->second.seq, (unsigned long long)it->second.program_cycle);
+}
+
 struct PoolView {
   uint32_t free_blocks = 0;
   int by_state[8] = {0};
@@ -298,11 +314,11 @@ std::vector<std::string> mapping_faults(Env& env, PoolView* pool, uint64_t* mapp
       faults.push_back(strf("LFN %llu and %u share home %s", (unsigned long long)lfn, owner[pfa], Pfa::str(pfa).c_str()));
     const FrameInfo* info = env.nand.frame_info(pfa);
     if (!info) {
-      faults.push_back(strf("LFN %llu maps to %s, which holds no programmed frame", (unsigned long long)lfn,
-                            Pfa::str(pfa).c_str()));
+      faults.push_back(strf("LFN %llu maps to %s, which holds no programmed frame (%s)", (unsigned long long)lfn,
+                            Pfa::str(pfa).c_str(), history(pfa).c_str()));
     } else if (info->type != kPageData || info->lfn != lfn) {
-      faults.push_back(strf("LFN %llu maps to %s, which holds type %02x for LFN %u", (unsigned long long)lfn,
-                            Pfa::str(pfa).c_str(), info->type, info->lfn));
+      faults.push_back(strf("LFN %llu maps to %s, which holds type %02x for LFN %u (%s)", (unsigned long long)lfn,
+                            Pfa::str(pfa).c_str(), info->type, info->lfn, history(pfa).c_str()));
     } else {
       uint64_t seq = dram_dword(env, kDramSeqBase + 8 * lfn);
       if (seq != info->seq)
