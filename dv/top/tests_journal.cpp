@@ -220,6 +220,21 @@ void bring_up(Env& env) {
   if (configure) configure(env);
 }
 
+// Data frames in NAND at the last reset release, to tell the faults of a home apart
+std::unordered_map<uint32_t, FrameInfo> frames_at_reset;
+
+void note_frames_at_reset(const Env& env) {
+  frames_at_reset.clear();
+  for (uint32_t pfa : env.nand.frames_of_type(kPageData)) frames_at_reset[pfa] = *env.nand.frame_info(pfa);
+}
+
+std::string history(uint32_t pfa) {
+  auto it = frames_at_reset.find(pfa);
+  if (it == frames_at_reset.end()) return "no data frame there at the last reset";
+  return strf("at the last reset it held LFN %u, sequence number %llu, programmed at cycle %llu", it->second.lfn,
+              (unsigned long long)it->second.seq, (unsigned long long)it->second.program_cycle);
+}
+
 // Reset with one read and one write waiting at the port from the first cycle.
 // The hook runs at reset release, before recovery has taken a cycle.
 void restart(Env& env, Load& t, const char* what, uint32_t expected = kRecoveryFromNand,
@@ -277,21 +292,6 @@ uint32_t dram_word(Env& env, uint64_t addr) {
 uint64_t dram_dword(Env& env, uint64_t addr) {
   Beat b = env.dram.peek(addr & ~uint64_t(31));
   return b.field(int(addr & 31) * 8, 64);
-}
-
-// Data frames in NAND at the last reset release, to tell the faults of a home apart
-std::unordered_map<uint32_t, FrameInfo> frames_at_reset;
-
-void note_frames_at_reset(const Env& env) {
-  frames_at_reset.clear();
-  for (uint32_t pfa : env.nand.frames_of_type(kPageData)) frames_at_reset[pfa] = *env.nand.frame_info(pfa);
-}
-
-std::string history(uint32_t pfa) {
-  auto it = frames_at_reset.find(pfa);
-  if (it == frames_at_reset.end()) return "no data frame there at the last reset";
-  return strf("at the last reset it held LFN %u, sequence number %llu, programmed at cycle %llu", it->second.lfn,
-              (unsigned long long)it->second.seq, (unsigned long long)it->second.program_cycle);
 }
 
 struct PoolView {
