@@ -235,6 +235,17 @@ std::string history(uint32_t pfa) {
               (unsigned long long)it->second.seq, (unsigned long long)it->second.program_cycle);
 }
 
+// Homes of the mapping rebuilt from NAND at the last reset release
+std::unordered_map<uint32_t, uint32_t> homes_at_reset;
+
+void note_homes_at_reset(const Env& env);
+
+std::string rebuilt_home(uint64_t lfn) {
+  auto it = homes_at_reset.find(uint32_t(lfn));
+  if (it == homes_at_reset.end()) return "unmapped by the rule of recovery at the last reset";
+  return "mapped to " + Pfa::str(it->second) + " by the rule of recovery at the last reset";
+}
+
 // Reset with one read and one write waiting at the port from the first cycle.
 // The hook runs at reset release, before recovery has taken a cycle.
 void restart(Env& env, Load& t, const char* what, uint32_t expected = kRecoveryFromNand,
@@ -243,6 +254,7 @@ void restart(Env& env, Load& t, const char* what, uint32_t expected = kRecoveryF
               (unsigned long long)env.now(), what);
   env.reset([&] {
     note_frames_at_reset(env);
+    note_homes_at_reset(env);
     if (at_release) at_release();
     if (t.lfns.empty()) return;
     std::vector<uint64_t> all(t.lfns.begin(), t.lfns.end());
@@ -314,11 +326,12 @@ std::vector<std::string> mapping_faults(Env& env, PoolView* pool, uint64_t* mapp
       faults.push_back(strf("LFN %llu and %u share home %s", (unsigned long long)lfn, owner[pfa], Pfa::str(pfa).c_str()));
     const FrameInfo* info = env.nand.frame_info(pfa);
     if (!info) {
-      faults.push_back(strf("LFN %llu maps to %s, which holds no programmed frame (%s)", (unsigned long long)lfn,
-                            Pfa::str(pfa).c_str(), history(pfa).c_str()));
+      faults.push_back(strf("LFN %llu maps to %s, which holds no programmed frame (%s; %s)", (unsigned long long)lfn,
+                            Pfa::str(pfa).c_str(), history(pfa).c_str(), rebuilt_home(lfn).c_str()));
     } else if (info->type != kPageData || info->lfn != lfn) {
-      faults.push_back(strf("LFN %llu maps to %s, which holds type %02x for LFN %u (%s)", (unsigned long long)lfn,
-                            Pfa::str(pfa).c_str(), info->type, info->lfn, history(pfa).c_str()));
+      faults.push_back(strf("LFN %llu maps to %s, which holds type %02x for LFN %u (%s; %s)", (unsigned long long)lfn,
+                            Pfa::str(pfa).c_str(), info->type, info->lfn, history(pfa).c_str(),
+                            rebuilt_home(lfn).c_str()));
     } else {
       uint64_t seq = dram_dword(env, kDramSeqBase + 8 * lfn);
       if (seq != info->seq)
@@ -606,6 +619,11 @@ Rebuilt rebuild(const Env& env, const SystemView& v, bool scan) {
     }
   }
   return r;
+}
+
+void note_homes_at_reset(const Env& env) {
+  homes_at_reset.clear();
+  for (const auto& [lfn, home] : rebuild(env, read_system(env), true).map) homes_at_reset[lfn] = home.pfa;
 }
 
 void print_system(const Env& env, const SystemView& v) {
