@@ -1219,10 +1219,16 @@ void test_recovery_fill(Env& env) {
   };
   configure(env);
   RoundWatch watch(env, 20000);
-  uint64_t stride = std::max<uint64_t>(1, env.config.logical_frames / std::max<uint64_t>(1, frames));
+  // Spread the frames over the first segments given, or over every segment
+  uint64_t segments = plusarg_number(env, "segments", 0);
+  uint64_t range = segments ? std::min(env.config.logical_frames, segments * kSegmentFrames) : env.config.logical_frames;
+  frames = std::min(frames, range);
+  uint64_t stride = std::max<uint64_t>(1, range / std::max<uint64_t>(1, frames));
+  std::printf("the frames are spread over %llu frames from LFN 0, one in %llu\n", (unsigned long long)range,
+              (unsigned long long)stride);
   std::vector<uint64_t> filled;
   for (uint64_t i = 0; i < frames; ++i) {
-    uint64_t lfn = (i * stride) % env.config.logical_frames;
+    uint64_t lfn = (i * stride) % range;
     filled.push_back(lfn);
     t.write_line(lfn, int(lfn % 64));
     if (i % 10000 == 9999)
