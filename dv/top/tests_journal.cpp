@@ -934,7 +934,7 @@ std::vector<uint64_t> number_list(const Env& env, const char* name, const char* 
   return out;
 }
 
-// Checkpoint rounds under traffic at several CKPT_RATE values, each phase ended by a reset at a random point
+// Checkpoint rounds under traffic at several CKPT_RATE values, then a reset at a random point, in each pass
 void test_ckpt_cycle(Env& env) {
   Load t(env);
   std::vector<uint64_t> rates = number_list(env, "rates", "1024,128");
@@ -949,7 +949,8 @@ void test_ckpt_cycle(Env& env) {
   std::vector<uint32_t> free_blocks;
   std::vector<std::string> rows;
   int faults = 0;
-  for (int pass = 0; pass < resets; ++pass)
+  for (int pass = 0; pass < resets; ++pass) {
+    uint64_t flush_start = 0;
     for (uint64_t rate : rates) {
       ckpt_rate = uint32_t(rate);
       ckpt_configure(env);
@@ -962,7 +963,7 @@ void test_ckpt_cycle(Env& env) {
       uint64_t flush_at = env.rng.range(start, end - phase / 4);
       t.until(flush_at, 0.6);
       t.idle();
-      uint64_t flush_start = env.now();
+      flush_start = env.now();
       flush_in_traffic(t, 0.6);
       t.until(end, 0.6);
       watch.poll();
@@ -971,35 +972,36 @@ void test_ckpt_cycle(Env& env) {
       rows.push_back(strf("CKPT_RATE %llu: %zu rounds committed in %llu cycles, %.1f rounds per million cycles",
                           (unsigned long long)rate, rounds, (unsigned long long)(env.now() - start), per_million));
       std::printf("%s\n", rows.back().c_str());
-      env.check(rounds >= 2, strf("only %zu rounds committed in %llu cycles at CKPT_RATE %llu", rounds,
-                                  (unsigned long long)(env.now() - start), (unsigned long long)rate));
-
-      // Reset at a random point of the traffic and rebuild the mapping from NAND
-      t.until(env.now() + env.rng.range(100, 10000), 0.6);
-      uint64_t end_before = 0;
-      restart(env, t, "at a random point of the traffic", kRecoveryFromNand, [&] {
-        SystemView v = read_system(env);
-        print_system(env, v);
-        end_before = v.journal_end;
-        faults += check_rebuilt(env, t, rebuild(env, v, true), flush_start, "at reset, the rule of recovery", false);
-      });
-      t.verify("after the reset");
-      settle(t);
-      PoolView pool = check_mapping(env, "after the read-back");
-      free_blocks.push_back(pool.free_blocks);
-
-      // Journal positions continue across the reset
-      t.until(env.now() + 80000, 0.6);
-      env.flush(long_wait(env));
-      SystemView after = read_system(env);
-      uint64_t lowest = ~0ull;
-      for (const auto& [position, e] : after.entries)
-        if (position >= end_before) lowest = std::min(lowest, position);
-      std::printf("journal ended at position %llu before the reset and continues at %llu\n",
-                  (unsigned long long)end_before, (unsigned long long)lowest);
-      env.check(lowest != ~0ull && after.journal_end > end_before,
-                strf("no journal entry at or above position %llu after the reset and a flush", (unsigned long long)end_before));
+      defer_check(rounds >= 2, strf("only %zu rounds committed in %llu cycles at CKPT_RATE %llu", rounds,
+                                    (unsigned long long)(env.now() - start), (unsigned long long)rate));
     }
+
+    // Reset at a random point of the traffic and rebuild the mapping from NAND
+    t.until(env.now() + env.rng.range(100, 10000), 0.6);
+    uint64_t end_before = 0;
+    restart(env, t, "at a random point of the traffic", kRecoveryFromNand, [&] {
+      SystemView v = read_system(env);
+      print_system(env, v);
+      end_before = v.journal_end;
+      faults += check_rebuilt(env, t, rebuild(env, v, true), flush_start, "at reset, the rule of recovery", false);
+    });
+    t.verify("after the reset");
+    settle(t);
+    PoolView pool = check_mapping(env, "after the read-back");
+    free_blocks.push_back(pool.free_blocks);
+
+    // Journal positions continue across the reset
+    t.until(env.now() + 80000, 0.6);
+    env.flush(long_wait(env));
+    SystemView after = read_system(env);
+    uint64_t lowest = ~0ull;
+    for (const auto& [position, e] : after.entries)
+      if (position >= end_before) lowest = std::min(lowest, position);
+    std::printf("journal ended at position %llu before the reset and continues at %llu\n",
+                (unsigned long long)end_before, (unsigned long long)lowest);
+    env.check(lowest != ~0ull && after.journal_end > end_before,
+              strf("no journal entry at or above position %llu after the reset and a flush", (unsigned long long)end_before));
+  }
 
   // Summary of the journal and checkpoint activity
   watch.poll();
@@ -1019,6 +1021,7 @@ void test_ckpt_cycle(Env& env) {
               strf("FREE_BLOCKS fell from %u after the first reset to %u after reset %zu", free_blocks[0],
                    free_blocks[r], r + 1));
   env.check(faults == 0, strf("%d faults of the mapping rebuilt from NAND", faults));
+  finish(env);
 }
 
 // Power failure with dirty data after several rounds, then a reset without drain
