@@ -589,8 +589,8 @@ current in normal operation.
 Signal              Dir   Meaning
 =================== ===== =====================================================================
 ``map_jrn_pos``     out   position that the next applied update will take
-``map_jrn_written`` out   every position below it has its ring and sequence table writes
-                          answered on the DRAM write response channel
+``map_jrn_written`` out   every position below it has its ring write answered on the DRAM
+                          write response channel
 ``pwr_jrn_room``    in    while low, no client update or CAS is accepted; lookups go on
 ``pwr_jrn_load_*``  in    load both counters and the ring pointer before the port opens
 =================== ===== =====================================================================
@@ -598,12 +598,8 @@ Signal              Dir   Meaning
 ``map_jrn_written`` follows the write responses rather than the accepted
 requests, because a read of the ring by another client is ordered only behind
 writes the DRAM port already holds. The mapping keeps one bit per write in
-flight, 256 in all, that marks the sequence table write of an entry, and
-advances the count as its response arrives. That write follows the entry's
-ring write, and responses come back in request order, so the ring write has
-been answered too. The checkpoint writer relies on the sequence table part,
-because a copy that reads an L2P word from the mapping cache must not read an
-older sequence number from DRAM for an entry below ``J_k``.
+flight, 256 in all, that marks a ring write, and advances the count as its
+response arrives.
 
 While ``pwr_jrn_room`` is low a client's update or CAS waits at its port
 with ``map_*_ready`` low, so only operations already accepted are applied:
@@ -675,22 +671,9 @@ With a DRAM round trip of 100 cycles, 64 lookups of distinct lines that all
 miss finish in 463 cycles, with 24 line reads in flight (``make test
 TESTS=map_rate``). The target is about 64 x 120 / 16 = 480 cycles.
 
-Note that an operation that meets a pending write-back waits for the write
-response instead of taking the line from the buffer.
-
-The power-loss unit reads whole mapping lines with ``MOP_READ_LINE`` (code 5).
-The LFN names the line and its low four bits must be zero. The operation runs
-through the pipeline like a lookup, so it misses, allocates and parks like
-one, and it sees every update accepted before it, whether the line sits in the
-cache, in the write-back buffer or only in DRAM. It changes no entry and no
-count. The response carries the 16 L2P words on ``map_pwr_rsp_line``, word
-``i`` in bits ``32i+31:32i``, from a 512-bit register that only a line read
-of the power-loss unit loads.
-
-Every applied update and every successful compare-and-swap pulses
-``map_seg_valid`` one cycle after it executes, in the cycle of its response,
-with ``map_seg_index`` = LFN bits 28:11, the checkpoint segment of 2,048 LFNs.
-The pulse has no ready and comes at most once per cycle.
+The checkpoint writer does not yet read L2P lines through the mapping. Note
+that an operation that meets a pending write-back waits for the write response
+instead of taking the line from the buffer.
 
 Count events are a valid and ready handshake. The block manager lowers
 ``blk_map_vc_ready`` while its 16-entry count queue is full, and the event then
@@ -1542,130 +1525,6 @@ set in ``sys_die_busy``. Completions with tag bit 4 clear go to the engine
 when it owns the die. Program results go to the block manager on the shared
 ``pwr_pres`` port.
 
-Checkpoint writer
-~~~~~~~~~~~~~~~~~
-
-``iol_power_ckpt`` copies the mapping to NAND one segment of 2,048 LFNs at a
-time while the port is open, so that recovery can start from the copies and
-replay only the journal written since. Copies are taken in rounds. Round ``k``
-takes ``J_k`` = ``map_jrn_pos`` when it starts, visits the segments in order
-and copies every segment that is live and either dirty or last copied two
-rounds back. A live segment is therefore copied at least every other round,
-and a segment changed before the round started is copied in that round.
-
-Each segment has three bits in a state RAM (``iol_ram_1r1w``), 16 segments a
-word: live, dirty, and the parity of the round of its newest copy. A segment
-mark sets live and dirty. A copy clears dirty and takes the round's parity
-when it starts reading, so an update during the copy marks the segment again.
-The RAM is read in one cycle and written in the next, and the word written in
-the previous cycle is forwarded to the modify stage. Marks take the read port
-first, and the round visit reads a word only when a copy could start at once.
-The visit picks the first segment of the word that needs a copy, at or after
-its position, so a pass takes two cycles per word and a copy.
-
-The RAM is cleared after reset, which takes one cycle per word, long before
-the mapping is ready. When the port opens after a recovery that found data
-(``ckpt_all_live``), the first round copies every segment, because recovery
-rebuilds L2P without segment marks. After a format only marked segments are
-live.
-
-A copy runs in ``iol_power_ckpt_copy`` and fills a staging slot of 32 KiB
-with 2,048 records of 16 bytes, record ``i`` of segment ``s`` at byte
-``16i``. It has three steps.
-
-#. The 128 line reads go to the mapping, each holding one of eight line
-   buffer entries until its line is written, tag ``60h`` plus the entry. At
-   most four are in flight, half of the mapping's miss registers for
-   background clients, so the page writer and the collector still find some.
-   Answered lines queue for their write, and each line is written as eight
-   beats with byte strobes ``00FF_00FFh``, the L2P word and the LFN of two
-   records a beat. A line at or past LOGICAL_FRAMES is not read and its
-   records carry a zero word.
-#. The sequence table of the segment (16 KiB at ``BASE_SEQ + 16 KiB x s``) is
-   read in 32 bursts of 16 beats into two halves of a 32-beat buffer. DRAM
-   may return the two bursts in flight in any order, so tag bit 0 names the
-   half and each half counts its own beats. Each
-   half is written as two requests of 16 beats with strobes ``FF00_FF00h``,
-   the sequence numbers of four records a buffer row. A burst past
-   LOGICAL_FRAMES writes zero sequence numbers without a read.
-#. The copy ends when every write has its response, so the system page engine
-   reads the finished records.
-
-The L2P word and the sequence number of a record are read at different times.
-A pass therefore reads nothing until ``map_jrn_written`` has reached ``J_k``,
-so every update below ``J_k`` has its sequence table write answered. An
-update that falls between the two reads has a journal entry at or after
-``J_k``, and recovery replays it over the record.
-
-Two staging slots (48 and 49) serve as jobs, so one copy fills while the
-other programs. A new copy starts at most once per CKPT_RATE cycles, and only
-while the copy unit is idle and a job is free. A filled job allocates a page
-pair on ``STREAM_SYS`` (dies in turn) and goes to the system page engine with
-its job number as tag. The engine asks for the frame fields, and the writer
-answers from registers that hold until the packets have left. A failed
-program sends the job again on a new page pair, and a failed allocation is
-asked again on the next die.
-
-======= ========= ==============================================================
-Beat    Bits      Field of a checkpoint frame (page type 04h, all 8 frames)
-======= ========= ==============================================================
-0       31:0      segment number, FFFF_FFFFh in the round commit record
-0       95:32     system sequence number, the larger of the page writer's next
-                  number and one above the writer's previous system page
-0       167:104   round number ``k``
-1       191:128   ``J_k``
-======= ========= ==============================================================
-
-Frame ``f`` of a copy holds records ``256f`` to ``256f + 255``. Once the pass
-has ended and every copy of the round has passed its program, the round
-commit record follows with zero data. When it passes, ``ckpt_commit_valid``
-pulses with the round and ``J_k``, and ``ckpt_round_done`` holds the round for
-the journal frames. The next round starts after a segment mark that arrived
-since this round started, so an idle mapping is not copied again and again. A
-pass that copied nothing commits nothing and runs again after the next mark.
-The first round after a reset takes ``ckpt_round_first`` (1 when it is zero).
-
-Every page pair the writer gets on the first page of a block pulses
-``ckpt_open_valid`` with its PFA and the round, for block retention.
-
-At ``pwr_stop`` the writer starts no copy, line read, staging read or write
-request, and it drops an allocation or engine request that has not been
-offered. A request already offered completes, and ``ckpt_sys_abort`` asks the
-engine to drop a request whose program command has not been offered.
-
-===================================== ================================================================
-Port                                  Use
-===================================== ================================================================
-``ckpt_map_*``, ``map_ckpt_rsp_*``    line reads on the mapping port of the unit
-``ckpt_dmq``, ``ckpt_dmw``            staging writes and sequence table reads, tags ``60h`` to ``67h``
-``ckpt_alloc``                        page pairs on ``STREAM_SYS``
-``ckpt_sys_*``, ``sys_ckpt_*``        requests to the system page engine, frame fields, results by job
-``map_seg_valid``, ``map_seg_index``  segment marks
-``ckpt_commit_*``, ``ckpt_open_*``    committed rounds and checkpoint block openings
-===================================== ================================================================
-
-The unit testbench (``make test TESTS=power_ckpt_seed1``, with the rows
-``power_ckpt_all_live``, ``power_ckpt_partial`` and ``power_ckpt_sparse``)
-models the mapping's line read with answers out of order, DRAM with reads
-answered in any order and sequence table writes that land up to 4,000 cycles
-late, allocation and the
-system page engine with failed programs. Every record of an LFN last updated
-below ``J_k`` must equal the reference when the copy is sent. At every commit it checks
-the round rule, and it loads the passed copies of rounds ``k-1`` and ``k`` in
-round order, replays its own journal from ``J_{k-1}`` and compares every LFN
-with its reference mapping. It also checks the rate between copy starts, that
-the commit record follows only passed copies, and that nothing starts after
-``pwr_stop``.
-
-At the top level ``make test TESTS=top_ckpt_replay`` writes over 15 of the 57
-segments of the test geometry with CKPT_RATE 256 until round 3 has committed,
-records every checkpoint and journal frame as its program passes, and
-flushes. It then loads the copies of rounds ``K-1`` and ``K``, replays the
-journal from ``J_{K-1}``, and compares the result with L2P and the sequence
-table in DRAM for every LFN and with the reference data at the home of every
-written frame. In the last run round 4 committed at cycle 610,002, and 30
-copies and 956 journal entries gave all 1,380 written frames.
-
 Table restore
 ~~~~~~~~~~~~~
 
@@ -1710,27 +1569,6 @@ table writer otherwise. The data channel follows the source that answered the
 scheduler's pull. Program results arrive one per cycle, as the completions do,
 so they share the ``pwr_pres`` port without a queue. The restore shares the
 scan's NAND read channel, which it uses only after the scan has ended.
-
-The checkpoint writer adds a fourth DRAM requester. The grant goes to the
-drain half, the apply engine, the system page engine and the checkpoint
-writer, in that order, and write data follow the owner of the pending writes
-among the three that write. DRAM tags with bit 7 clear and bit 6 set belong to
-the engine when bit 5 is clear and to the checkpoint writer when it is set.
-The mapping port belongs to the image reload until the port opens and to the
-checkpoint line reads from then on, and its responses are routed the same
-way. Page requests of the checkpoint writer go after those of the table writer
-and the journal writer. The engine takes the journal writer's request first,
-tags a checkpoint request ``{1, job}``, answers its frame fields from the
-requester that the current tag names, and takes an abort only for a
-checkpoint request.
-
-Pages of a block must be programmed in order, and the table writer commands
-its programs itself while the engine commands those of both its requesters in
-request order. So at most one of the three holds a page pair of
-``STREAM_SYS`` that is allocated but not yet commanded (for the engine's
-requesters, not yet taken by the engine), and the table writer allocates only
-while the engine holds no request. A refused allocation owes nothing, and a
-request dropped at ``pwr_stop`` releases the rule.
 
 Die scheduler
 -------------

@@ -672,10 +672,6 @@ module iol_top (
   wire map_pwr_rsp_mapped;
   wire [PFA_W-1:0] map_pwr_rsp_pfa;
   wire map_pwr_rsp_ok;
-  wire [2*DATA_W-1:0] map_pwr_rsp_line;
-  wire map_seg_valid;
-  wire [LFN_W-12:0] map_seg_index;
-  wire [15:0] reg_ckpt_rate;
   wire blk_pwr_alloc_ready;
   wire blk_pwr_alloc_rsp_valid;
   wire blk_pwr_alloc_rsp_ok;
@@ -788,8 +784,7 @@ module iol_top (
       .NUM_DIES(NUM_DIES),
       .NUM_SETS(NUM_SETS),
       .BLOCKS(BLOCKS),
-      .PAGES(PAGES),
-      .LOGICAL_FRAMES(LOGICAL_FRAMES)
+      .PAGES(PAGES)
   ) u_power (
       .clk(clk),
       .rst_n(core_rst_n),
@@ -799,8 +794,6 @@ module iol_top (
       .reg_base_poison(reg_base_poison),
       .reg_base_seq(reg_base_seq),
       .reg_base_journal(reg_base_journal),
-      .reg_base_staging(reg_base_staging),
-      .reg_ckpt_rate(reg_ckpt_rate),
       .pwr_stop(pwr_stop),
       .evc_flush_ack(evc_flush_ack),
       .flush_ack(flush_ack),
@@ -822,8 +815,6 @@ module iol_top (
       .pwr_jrn_room(pwr_jrn_room),
       .pwr_jrn_load_valid(pwr_jrn_load_valid),
       .pwr_jrn_load_pos(pwr_jrn_load_pos),
-      .map_seg_valid(map_seg_valid),
-      .map_seg_index(map_seg_index),
       .pwr_blk_go(pwr_blk_go),
       .pwr_mark_valid(pwr_mark_valid),
       .blk_pwr_mark_ready(blk_pwr_mark_ready),
@@ -883,7 +874,6 @@ module iol_top (
       .map_pwr_rsp_mapped(map_pwr_rsp_mapped),
       .map_pwr_rsp_pfa(map_pwr_rsp_pfa),
       .map_pwr_rsp_ok(map_pwr_rsp_ok),
-      .map_pwr_rsp_line(map_pwr_rsp_line),
       .pwr_cnt_valid(pwr_cnt_valid),
       .map_pwr_cnt_ready(map_pwr_cnt_ready),
       .pwr_cnt_old_valid(pwr_cnt_old_valid),
@@ -960,7 +950,7 @@ module iol_top (
       .reg_gc_policy(reg_gc_policy),
       .reg_min_run(reg_min_run),
       .reg_retry_limit(reg_retry_limit),
-      .reg_ckpt_rate(reg_ckpt_rate),
+      .reg_ckpt_rate(),
       .reg_base_l2p(reg_base_l2p),
       .reg_base_p2l(reg_base_p2l),
       .reg_base_cache(reg_base_cache),
@@ -1691,9 +1681,6 @@ module iol_top (
       .map_pwr_rsp_mapped(map_pwr_rsp_mapped),
       .map_pwr_rsp_pfa(map_pwr_rsp_pfa),
       .map_pwr_rsp_ok(map_pwr_rsp_ok),
-      .map_pwr_rsp_line(map_pwr_rsp_line),
-      .map_seg_valid(map_seg_valid),
-      .map_seg_index(map_seg_index),
       .pwr_cnt_valid(pwr_cnt_valid),
       .map_pwr_cnt_ready(map_pwr_cnt_ready),
       .pwr_cnt_old_valid(pwr_cnt_old_valid),

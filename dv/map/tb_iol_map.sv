@@ -42,9 +42,6 @@ module tb_iol_map;
   logic rsp_mapped[NCLIENT];
   logic [PFA_W-1:0] rsp_pfa[NCLIENT];
   logic rsp_ok[NCLIENT];
-  logic [2*DATA_W-1:0] rsp_line;
-  logic seg_valid;
-  logic [LFN_W-12:0] seg_index;
 
   // DRAM port
   logic dmq_valid;
@@ -152,9 +149,6 @@ module tb_iol_map;
       .map_pwr_rsp_mapped(rsp_mapped[3]),
       .map_pwr_rsp_pfa(rsp_pfa[3]),
       .map_pwr_rsp_ok(rsp_ok[3]),
-      .map_pwr_rsp_line(rsp_line),
-      .map_seg_valid(seg_valid),
-      .map_seg_index(seg_index),
       .pwr_cnt_valid(1'b0),
       .map_pwr_cnt_ready(),
       .pwr_cnt_old_valid(1'b0),
@@ -205,7 +199,6 @@ module tb_iol_map;
   int hits_during_fill = 0;
   int out_of_order = 0;
   int wb_waits = 0;
-  int line_reads = 0;
   bit traffic_on = 0;
   bit backpressure = 1;
   bit debug = $test$plusargs("debug");
@@ -412,7 +405,6 @@ module tb_iol_map;
     logic [TAG_W-1:0] tag;
     entry_t prior;
     int accepted;
-    logic [2*DATA_W-1:0] line;
   } op_t;
   op_t outstanding[NCLIENT][$];
   logic [TAG_W-1:0] next_tag[NCLIENT];
@@ -488,10 +480,6 @@ module tb_iol_map;
       end
       1, 3: begin
         if (pick < 70) op.code = MOP_UPDATE;
-        if (client == 3 && pick >= 85) begin
-          op.code = MOP_READ_LINE;
-          op.lfn[3:0] = 4'd0;
-        end
       end
       default: begin
         if (pick < 60) begin
@@ -502,7 +490,7 @@ module tb_iol_map;
     endcase
     // Dense traffic: every background request changes two valid counts
     if (dense && client == 1) op.code = MOP_UPDATE;
-    if (dense && client == 3 && op.code != MOP_READ_LINE) op.code = MOP_UPDATE;
+    if (dense && client == 3) op.code = MOP_UPDATE;
     return op;
   endfunction
 
@@ -510,11 +498,6 @@ module tb_iol_map;
   function automatic void accept(int c, op_t op);
     op.prior = l2p[op.lfn];
     op.accepted = cycle;
-    for (int w = 0; w < 16; w++) begin
-      automatic int x = int'(op.lfn) + w;
-      automatic entry_t e = (x < LOGICAL_FRAMES) ? l2p[x] : '0;
-      op.line[w*32+:32] = {e.mapped, 2'b00, e.pfa};
-    end
     if ((op.code == MOP_UPDATE || op.code == MOP_CAS) && cas_ok(op)) begin
       entry_t new_entry;
       new_entry.mapped = op.mapped;
@@ -559,7 +542,7 @@ module tb_iol_map;
                 req_tag[c]
             );
           accept(c, '{req_code[c], req_lfn[c], req_pfa[c], req_old[c], req_mapped[c], req_seq[c],
-                      req_tag[c], '0, 0, '0});
+                      req_tag[c], '0, 0});
           issued++;
           if (c == 0 && sweep_lfn >= 0) sweep_lfn++;
           if (sweep_lfn >= LOGICAL_FRAMES) sweep_lfn = -1;
@@ -632,15 +615,6 @@ module tb_iol_map;
                  op.prior.pfa
                  ));
           ok = cas_ok(op);
-          if (op.code == MOP_READ_LINE) begin
-            line_reads++;
-            if (rsp_line !== op.line)
-              fail($sformatf("line read of lfn %0d is %h, expected %h", op.lfn, rsp_line, op.line));
-          end
-          if (seg_valid != ((op.code == MOP_UPDATE || op.code == MOP_CAS) && ok))
-            fail($sformatf("segment mark %0b with a response of code %0d", seg_valid, op.code));
-          if (seg_valid && int'(seg_index) != int'(op.lfn) / 2048)
-            fail($sformatf("segment mark %0d for lfn %0d", seg_index, op.lfn));
           if (rsp_ok[c] != ok)
             fail($sformatf("client %0d CAS result %0b, expected %0b", c, rsp_ok[c], ok));
           case (op.code)
@@ -671,7 +645,6 @@ module tb_iol_map;
         end
       end
       if (seen > 1) fail("two responses in one cycle");
-      if (seen == 0 && seg_valid) fail("segment mark without a response");
       if (dut.s2_evict && dut.wb_look_match) wb_waits++;
     end
   end
@@ -934,8 +907,6 @@ module tb_iol_map;
     $display("%0d line fills waited for the write-back of their line, %0d line reads at most in flight",
              wb_waits, most_reads_in_flight);
     if (wb_hold && wb_waits == 0) fail("no line fill met its own pending write-back");
-    $display("%0d line reads matched the model", line_reads);
-    if (line_reads == 0) fail("no line read");
     $display("%0d queries checked under traffic", queries_under_traffic);
     $display("journal room dropped %0d times, %0d updates and %0d lookups answered while it was low",
              room_drops, room_updates, room_lookups);

@@ -41,9 +41,9 @@ module iol_power_chk #(
     input logic dmq_take,
     input logic dmw_take_last,
     input logic dmq_hold_q,
-    input logic [1:0] dmq_hold_src_q,
+    input logic dmq_hold_img_q,
+    input logic dmq_hold_sys_q,
     input logic sys_dmq_valid,
-    input logic ckpt_dmq_valid,
     input logic img_dmq_valid,
     input logic apl_dmq_valid,
     input logic nrd_hold_q,
@@ -77,7 +77,6 @@ module iol_power_chk #(
     input logic [7:0] pwr_prg_tag,
     input logic tab_prg_valid,
     input logic prg_pick_tab,
-    input logic alloc_pick_tab,
     input logic tab_wd_valid,
     input logic img_wd_valid,
     input logic sys_wd_valid,
@@ -107,8 +106,7 @@ module iol_power_chk #(
   // A held grant still has its source's request behind it, so the fields above come from that request
   a_dmq_source_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dmq_hold_q |-> (dmq_hold_src_q == 2'd0 ? img_dmq_valid : dmq_hold_src_q == 2'd1 ? apl_dmq_valid :
-      dmq_hold_src_q == 2'd2 ? sys_dmq_valid : ckpt_dmq_valid));
+      dmq_hold_q |-> (dmq_hold_img_q ? img_dmq_valid : dmq_hold_sys_q ? sys_dmq_valid : apl_dmq_valid));
   a_nrd_source_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       nrd_hold_q |-> (nrd_hold_img_q ? img_nrd_valid : rec_nrd_valid));
@@ -143,7 +141,7 @@ module iol_power_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       tab_alloc_wait_q |-> !tab_alloc_valid && !(pwr_alloc_valid && pwr_alloc_stream == 2'd3));
   a_table_on_system_stream :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_pick_tab |-> pwr_alloc_stream == 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n) tab_alloc_valid |-> pwr_alloc_stream == 2'd2);
   a_one_data_source :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({tab_wd_valid, sys_wd_valid, img_wd_valid}));
   a_one_result :

@@ -21,4 +21,3 @@ dv/sva/iol_power_drain_send_chk.sv
 dv/sva/iol_power_image_reload_chk.sv
 dv/sva/iol_gc_chk.sv
 dv/sva/iol_release_chk.sv
-dv/sva/iol_power_ckpt_chk.sv

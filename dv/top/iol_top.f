@@ -16,5 +16,4 @@ dv/top/tests_power.cpp
 dv/top/tests_path.cpp
 dv/top/tests_wear.cpp
 dv/top/tests_journal.cpp
-dv/top/tests_ckpt.cpp
 dv/top/main.cpp

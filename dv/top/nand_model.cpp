@@ -343,7 +343,6 @@ void NandModel::finish_active(int die, uint64_t now) {
       info_[pfa] = info;
       garbage_.erase(pfa);
       read_fault_.erase(pfa);
-      if (on_program_frame) on_program_frame(pfa, *packet, now);
 
       // Attach an armed fault to the new copy
       if (info.type == kPageData) {

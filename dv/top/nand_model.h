@@ -86,8 +86,6 @@ class NandModel {
   // Called when a host-class read command is accepted or completes
   std::function<void(int die, int tag, uint64_t now)> on_host_read_issue;
   std::function<void(int die, int tag, uint64_t now)> on_read_complete;
-  // Called for every frame of a page pair whose program passed, with its packet
-  std::function<void(uint32_t pfa, const std::vector<Beat>& packet, uint64_t now)> on_program_frame;
 
  private:
   struct ProgramBuffer {

@@ -762,8 +762,7 @@ int check_journal_after_flush(Env& env, const std::set<uint64_t>& lfns) {
     if (first & 1) ++odd_starts;
     if (count < 1 || count > 256) fault(strf("journal frame %08x: %llu entries", pfa, (unsigned long long)count));
     pair_mark[seq] = std::max(pair_mark[seq], mark);
-    // The round field names a committed checkpoint round, which ckpt_replay checks as the frames are programmed
-    (void)round;
+    if (round != 0) fault(strf("journal frame %08x: round %llu without checkpoints", pfa, (unsigned long long)round));
     auto [it, fresh] = pair_seq.insert({uint64_t(pfa >> 3), seq});
     if (!fresh && it->second != seq) fault(strf("journal page pair %08x: two sequence numbers", pfa & ~7u));
     for (uint64_t i = 0; i < 256; ++i) {

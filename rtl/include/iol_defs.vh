@@ -114,7 +114,6 @@ localparam [MOP_W-1:0] MOP_LOOKUP_READ = 3'd1;
 localparam [MOP_W-1:0] MOP_UPDATE = 3'd2;
 localparam [MOP_W-1:0] MOP_CAS = 3'd3;
 localparam [MOP_W-1:0] MOP_RELEASE = 3'd4;
-localparam [MOP_W-1:0] MOP_READ_LINE = 3'd5;
 
 // Write streams
 localparam STREAM_W = 2;

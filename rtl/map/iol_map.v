@@ -68,10 +68,6 @@ module iol_map (
     map_pwr_rsp_mapped,
     map_pwr_rsp_pfa,
     map_pwr_rsp_ok,
-    map_pwr_rsp_line,
-    // segment marks
-    map_seg_valid,
-    map_seg_index,
     // recovery count changes
     pwr_cnt_valid,
     map_pwr_cnt_ready,
@@ -131,9 +127,6 @@ module iol_map (
   `include "iol_defs.vh"
 
   localparam BASE_W = DRAM_ADDR_W - 12;
-  localparam MLINE_W = 2 * DATA_W;
-  localparam SEG_LSB = 11;
-  localparam SEG_W = LFN_W - SEG_LSB;
 
   input clk;
   input rst_n;
@@ -202,10 +195,6 @@ module iol_map (
   output map_pwr_rsp_mapped;
   output [PFA_W-1:0] map_pwr_rsp_pfa;
   output map_pwr_rsp_ok;
-  output [MLINE_W-1:0] map_pwr_rsp_line;
-
-  output map_seg_valid;
-  output [SEG_W-1:0] map_seg_index;
 
   input pwr_cnt_valid;
   output map_pwr_cnt_ready;
@@ -276,6 +265,7 @@ module iol_map (
   localparam LINE_ADDR_W = LFN_W - SLOT_BITS;
   localparam INDEX_W = $clog2(MAP_LINES);
   localparam MTAG_W = LINE_ADDR_W - INDEX_W;
+  localparam MLINE_W = 2 * DATA_W;
   localparam TWORD_W = MTAG_W + 2;
 
   // Pipeline operation kinds
@@ -893,35 +883,6 @@ module iol_map (
     rsp_pfa_q <= s2_old_pfa;
   end
 
-  // Line reads answer the power-loss unit with the whole line as executed
-  reg [MLINE_W-1:0] rsp_line_q;
-  wire s2_line_read = s2_do && (s2_client_q == CLIENT_PWR) && (s2_code == MOP_READ_LINE);
-
-  always @(posedge clk) begin
-    if (s2_line_read) begin
-      rsp_line_q <= s2_line_data;
-    end
-  end
-
-  // Segment marks, one per applied update
-  reg seg_valid_q;
-  reg [SEG_W-1:0] seg_index_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seg_valid_q <= 1'b0;
-    end else begin
-      seg_valid_q <= s2_write;
-    end
-  end
-
-  always @(posedge clk) begin
-    seg_index_q <= s2_lfn[LFN_W-1:SEG_LSB];
-  end
-
-  assign map_seg_valid = seg_valid_q;
-  assign map_seg_index = seg_index_q;
-
   assign map_mis_rsp_valid  = rsp_valid_q[CLIENT_MIS];
   assign map_mis_rsp_tag    = rsp_tag_q;
   assign map_mis_rsp_mapped = rsp_mapped_q;
@@ -942,7 +903,6 @@ module iol_map (
   assign map_pwr_rsp_mapped = rsp_mapped_q;
   assign map_pwr_rsp_pfa    = rsp_pfa_q;
   assign map_pwr_rsp_ok     = rsp_ok_q;
-  assign map_pwr_rsp_line   = rsp_line_q;
 
   // DRAM traffic
   iol_map_dram #(

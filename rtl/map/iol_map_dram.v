@@ -323,16 +323,14 @@ module iol_map_dram (
     end
   end
 
-  // Journal positions: assigned as updates are applied, written once the sequence table write,
-  // which follows the ring write of the same entry, is answered. Checkpoint copies read the
-  // sequence table after that, so they never pair a new L2P word with an old number.
+  // Journal positions: assigned as updates are applied, written once the ring write is answered
   reg [SEQ_W-1:0] jrn_pos_q;
   reg [SEQ_W-1:0] jrn_written_q;
   reg [OUTSTANDING-1:0] write_journal_q;
   reg [OUTSTANDING_W-1:0] write_head_q;
   reg [OUTSTANDING_W-1:0] write_tail_q;
   wire append_push = append_valid && append_ready;
-  wire seq_fire = append_step && (append_phase_q == PHASE_SEQ);
+  wire journal_fire = append_step && (append_phase_q == PHASE_JOURNAL);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -354,7 +352,7 @@ module iol_map_dram (
         end
       end
       if (write_fire) begin
-        write_journal_q[write_tail_q] <= seq_fire;
+        write_journal_q[write_tail_q] <= journal_fire;
         write_tail_q <= write_tail_q + 1'b1;
       end
       if (drm_map_dmb_valid) begin

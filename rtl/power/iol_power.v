@@ -10,8 +10,6 @@ module iol_power (
     reg_base_poison,
     reg_base_seq,
     reg_base_journal,
-    reg_base_staging,
-    reg_ckpt_rate,
     // power, flush and recovery
     pwr_stop,
     evc_flush_ack,
@@ -35,9 +33,6 @@ module iol_power (
     pwr_jrn_room,
     pwr_jrn_load_valid,
     pwr_jrn_load_pos,
-    // segment marks
-    map_seg_valid,
-    map_seg_index,
     // block states
     pwr_blk_go,
     pwr_mark_valid,
@@ -102,7 +97,6 @@ module iol_power (
     map_pwr_rsp_mapped,
     map_pwr_rsp_pfa,
     map_pwr_rsp_ok,
-    map_pwr_rsp_line,
     pwr_cnt_valid,
     map_pwr_cnt_ready,
     pwr_cnt_old_valid,
@@ -152,16 +146,12 @@ module iol_power (
   parameter NUM_SETS = 2048;
   parameter BLOCKS = 2048;
   parameter PAGES = 2048;
-  parameter LOGICAL_FRAMES = 472446402;
 
   `include "iol_defs.vh"
   `include "iol_nand.vh"
   `include "iol_regmap.vh"
 
   localparam BASE_W = DRAM_ADDR_W - 12;
-  localparam RATE_W = 16;
-  localparam SEG_W = LFN_W - 11;
-  localparam MLINE_W = 2 * DATA_W;
 
   input clk;
   input rst_n;
@@ -172,8 +162,6 @@ module iol_power (
   input [BASE_W-1:0] reg_base_poison;
   input [BASE_W-1:0] reg_base_seq;
   input [BASE_W-1:0] reg_base_journal;
-  input [BASE_W-1:0] reg_base_staging;
-  input [RATE_W-1:0] reg_ckpt_rate;
 
   input pwr_stop;
   input evc_flush_ack;
@@ -197,9 +185,6 @@ module iol_power (
   output pwr_jrn_room;
   output pwr_jrn_load_valid;
   output [SEQ_W-1:0] pwr_jrn_load_pos;
-
-  input map_seg_valid;
-  input [SEG_W-1:0] map_seg_index;
 
   output pwr_blk_go;
   output pwr_mark_valid;
@@ -264,7 +249,6 @@ module iol_power (
   input map_pwr_rsp_mapped;
   input [PFA_W-1:0] map_pwr_rsp_pfa;
   input map_pwr_rsp_ok;
-  input [MLINE_W-1:0] map_pwr_rsp_line;
   output pwr_cnt_valid;
   input map_pwr_cnt_ready;
   output pwr_cnt_old_valid;
@@ -324,15 +308,9 @@ module iol_power (
   localparam NTAG_IMAGE_BIT = 4;
   localparam TAG_IMAGE_BIT = TAG_W - 1;
   localparam TAG_SYS_BIT = TAG_W - 2;
-  localparam TAG_CKPT_BIT = TAG_W - 3;
 
   // Image half
-  reg open_q;
   wire img_stop;
-  wire img_map_valid;
-  wire [MOP_W-1:0] img_map_code;
-  wire [LFN_W-1:0] img_map_lfn;
-  wire [TAG_W-1:0] img_map_tag;
   wire img_tail_req;
   wire jrn_tail_done;
   wire jrn_tail_idle;
@@ -391,7 +369,6 @@ module iol_power (
   wire img_wd_last;
   reg tab_alloc_wait_q;
   reg jrn_alloc_wait_q;
-  reg ckpt_alloc_wait_q;
   wire tab_prg_valid;
   wire prg_pick_tab;
   wire prg_pick_sys;
@@ -455,16 +432,16 @@ module iol_power (
       .pwr_img_dmr_tag(drm_pwr_dmr_tag),
       .pwr_img_dmb_valid(drm_pwr_dmb_valid && drm_pwr_dmb_tag[TAG_IMAGE_BIT]),
       .pwr_img_dmb_tag(drm_pwr_dmb_tag),
-      .img_map_valid(img_map_valid),
-      .pwr_img_map_ready(map_pwr_ready && !open_q),
-      .img_map_code(img_map_code),
-      .img_map_lfn(img_map_lfn),
+      .img_map_valid(pwr_map_valid),
+      .pwr_img_map_ready(map_pwr_ready),
+      .img_map_code(pwr_map_code),
+      .img_map_lfn(pwr_map_lfn),
       .img_map_pfa(pwr_map_pfa),
       .img_map_old(pwr_map_old),
       .img_map_mapped(pwr_map_mapped),
       .img_map_seq(pwr_map_seq),
-      .img_map_tag(img_map_tag),
-      .pwr_img_map_rsp_valid(map_pwr_rsp_valid && !open_q),
+      .img_map_tag(pwr_map_tag),
+      .pwr_img_map_rsp_valid(map_pwr_rsp_valid),
       .pwr_img_map_rsp_tag(map_pwr_rsp_tag),
       .pwr_img_map_rsp_mapped(map_pwr_rsp_mapped),
       .pwr_img_map_rsp_pfa(map_pwr_rsp_pfa),
@@ -473,8 +450,7 @@ module iol_power (
       .pwr_img_alloc_ready(pwr_img_alloc_ready),
       .img_alloc_stream(img_alloc_stream),
       .img_alloc_die(img_alloc_die),
-      .pwr_img_alloc_rsp_valid(blk_pwr_alloc_rsp_valid && !tab_alloc_wait_q && !jrn_alloc_wait_q &&
-                               !ckpt_alloc_wait_q),
+      .pwr_img_alloc_rsp_valid(blk_pwr_alloc_rsp_valid && !tab_alloc_wait_q && !jrn_alloc_wait_q),
       .pwr_img_alloc_rsp_ok(blk_pwr_alloc_rsp_ok),
       .pwr_img_alloc_rsp_pfa(blk_pwr_alloc_rsp_pfa),
       .img_pres_valid(img_pres_valid),
@@ -512,6 +488,7 @@ module iol_power (
   wire restore_busy = (rec_step_q == RS_RESTORE);
   reg [SETTLE_W-1:0] settle_q;
   reg blk_go_q;
+  reg open_q;
   reg early_stop_q;
   reg seq_valid_q;
   reg [SEQ_W-1:0] seq_value_q;
@@ -810,7 +787,6 @@ module iol_power (
   );
 
   // Journal writer and the system page engine
-  localparam ROUND_W = 32;
   localparam SYS_TAG_W = 2;
   localparam HALVES_W = 9;
   localparam [SYS_TAG_W-1:0] SYS_TAG_JOURNAL = 2'd0;
@@ -826,7 +802,6 @@ module iol_power (
   wire [DATA_W-1:0] jrn_build_spare1;
   wire [HALVES_W-1:0] jrn_build_halves;
   wire [SEQ_W-1:0] unused_jrn_durable;
-  wire [ROUND_W-1:0] ckpt_round_done;
 
   wire sys_req_ready;
   wire [SYS_TAG_W-1:0] sys_cur_tag;
@@ -876,7 +851,7 @@ module iol_power (
       .tail_done(jrn_tail_done),
       .tail_idle(jrn_tail_idle),
       .seq_base(pgw_seq_next),
-      .ckpt_round(ckpt_round_done),
+      .ckpt_round(32'd0),
       .scan_floor({SEQ_W{1'b1}}),
       .map_jrn_pos(map_jrn_pos),
       .map_jrn_written(map_jrn_written),
@@ -906,142 +881,26 @@ module iol_power (
       .jrn_done_pass(sys_done_pass)
   );
 
-  // Checkpoint writer, the engine's second requester behind the journal writer
-  wire ckpt_commit_valid;
-  wire [ROUND_W-1:0] ckpt_commit_round;
-  wire [SEQ_W-1:0] ckpt_commit_pos;
-  wire ckpt_open_valid;
-  wire [PFA_W-1:0] ckpt_open_pfa;
-  wire [ROUND_W-1:0] ckpt_open_round;
-  wire ckpt_map_valid;
-  wire [LFN_W-1:0] ckpt_map_lfn;
-  wire [TAG_W-1:0] ckpt_map_tag;
-  wire ckpt_dmq_valid;
-  wire drm_ckpt_dmq_ready;
-  wire ckpt_dmq_write;
-  wire [DRAM_ADDR_W-1:0] ckpt_dmq_addr;
-  wire [DLEN_W-1:0] ckpt_dmq_len;
-  wire [TAG_W-1:0] ckpt_dmq_tag;
-  wire ckpt_dmw_valid;
-  wire drm_ckpt_dmw_ready;
-  wire [DATA_W-1:0] ckpt_dmw_data;
-  wire [STRB_W-1:0] ckpt_dmw_strb;
-  wire ckpt_dmw_last;
-  wire ckpt_alloc_valid;
-  wire ckpt_alloc_ready;
-  wire [DIE_W-1:0] ckpt_alloc_die;
-  wire ckpt_sys_valid;
-  wire [PFA_W-1:0] ckpt_sys_pfa;
-  wire ckpt_sys_job;
-  wire ckpt_sys_abort;
-  wire [DRAM_ADDR_W-1:0] ckpt_fetch_addr;
-  wire ckpt_fetch_zero;
-  wire [DATA_W-1:0] ckpt_build_spare0;
-  wire [DATA_W-1:0] ckpt_build_spare1;
-  wire [HALVES_W-1:0] ckpt_build_halves;
-  wire sys_cur_ckpt = sys_cur_tag[1];
-  wire sys_dmr_valid = drm_pwr_dmr_valid && !drm_pwr_dmr_tag[TAG_IMAGE_BIT] &&
-      drm_pwr_dmr_tag[TAG_SYS_BIT] && !drm_pwr_dmr_tag[TAG_CKPT_BIT];
-
-  iol_power_ckpt #(
-      .NUM_DIES(NUM_DIES),
-      .LOGICAL_FRAMES(LOGICAL_FRAMES)
-  ) u_ckpt (
-      .clk(clk),
-      .rst_n(rst_n),
-      .reg_base_seq(reg_base_seq),
-      .reg_base_staging(reg_base_staging),
-      .reg_ckpt_rate(reg_ckpt_rate),
-      .ckpt_active(open_q),
-      .pwr_stop(pwr_stop),
-      .ckpt_all_live(scan_used),
-      .ckpt_round_first({ROUND_W{1'b0}}),
-      .seq_base(pgw_seq_next),
-      .map_jrn_pos(map_jrn_pos),
-      .map_jrn_written(map_jrn_written),
-      .map_seg_valid(map_seg_valid),
-      .map_seg_index(map_seg_index),
-      .ckpt_round_done(ckpt_round_done),
-      .ckpt_commit_valid(ckpt_commit_valid),
-      .ckpt_commit_round(ckpt_commit_round),
-      .ckpt_commit_pos(ckpt_commit_pos),
-      .ckpt_open_valid(ckpt_open_valid),
-      .ckpt_open_pfa(ckpt_open_pfa),
-      .ckpt_open_round(ckpt_open_round),
-      .ckpt_map_valid(ckpt_map_valid),
-      .map_ckpt_ready(map_pwr_ready && open_q),
-      .ckpt_map_lfn(ckpt_map_lfn),
-      .ckpt_map_tag(ckpt_map_tag),
-      .map_ckpt_rsp_valid(map_pwr_rsp_valid && open_q),
-      .map_ckpt_rsp_tag(map_pwr_rsp_tag),
-      .map_ckpt_rsp_line(map_pwr_rsp_line),
-      .ckpt_dmq_valid(ckpt_dmq_valid),
-      .drm_ckpt_dmq_ready(drm_ckpt_dmq_ready),
-      .ckpt_dmq_write(ckpt_dmq_write),
-      .ckpt_dmq_addr(ckpt_dmq_addr),
-      .ckpt_dmq_len(ckpt_dmq_len),
-      .ckpt_dmq_tag(ckpt_dmq_tag),
-      .ckpt_dmw_valid(ckpt_dmw_valid),
-      .drm_ckpt_dmw_ready(drm_ckpt_dmw_ready),
-      .ckpt_dmw_data(ckpt_dmw_data),
-      .ckpt_dmw_strb(ckpt_dmw_strb),
-      .ckpt_dmw_last(ckpt_dmw_last),
-      .drm_ckpt_dmr_valid(drm_pwr_dmr_valid && !drm_pwr_dmr_tag[TAG_IMAGE_BIT] &&
-                          drm_pwr_dmr_tag[TAG_SYS_BIT] && drm_pwr_dmr_tag[TAG_CKPT_BIT]),
-      .drm_ckpt_dmr_data(drm_pwr_dmr_data),
-      .drm_ckpt_dmr_tag(drm_pwr_dmr_tag),
-      .drm_ckpt_dmb_valid(drm_pwr_dmb_valid && !drm_pwr_dmb_tag[TAG_IMAGE_BIT] &&
-                          drm_pwr_dmb_tag[TAG_SYS_BIT]),
-      .ckpt_alloc_valid(ckpt_alloc_valid),
-      .blk_ckpt_alloc_ready(ckpt_alloc_ready),
-      .ckpt_alloc_die(ckpt_alloc_die),
-      .blk_ckpt_alloc_rsp_valid(blk_pwr_alloc_rsp_valid && ckpt_alloc_wait_q),
-      .blk_ckpt_alloc_rsp_ok(blk_pwr_alloc_rsp_ok),
-      .blk_ckpt_alloc_rsp_pfa(blk_pwr_alloc_rsp_pfa),
-      .ckpt_sys_valid(ckpt_sys_valid),
-      .sys_ckpt_ready(sys_req_ready && !jrn_req_valid),
-      .ckpt_sys_pfa(ckpt_sys_pfa),
-      .ckpt_sys_job(ckpt_sys_job),
-      .ckpt_sys_abort(ckpt_sys_abort),
-      .sys_ckpt_fetch_index(sys_fetch_index),
-      .ckpt_sys_fetch_addr(ckpt_fetch_addr),
-      .ckpt_sys_fetch_zero(ckpt_fetch_zero),
-      .sys_ckpt_build_index(sys_build_index),
-      .ckpt_sys_spare0(ckpt_build_spare0),
-      .ckpt_sys_spare1(ckpt_build_spare1),
-      .ckpt_sys_halves(ckpt_build_halves),
-      .sys_ckpt_streamed_valid(sys_streamed_valid && sys_streamed_tag[1]),
-      .sys_ckpt_done_valid(sys_done_valid && sys_done_tag[1]),
-      .sys_ckpt_done_job(sys_done_tag[0]),
-      .sys_ckpt_done_pass(sys_done_pass)
-  );
-
-  // Mapping port: the image reload before the port opens, then the checkpoint line reads
-  assign pwr_map_valid = open_q ? ckpt_map_valid : img_map_valid;
-  assign pwr_map_code = open_q ? MOP_READ_LINE : img_map_code;
-  assign pwr_map_lfn = open_q ? ckpt_map_lfn : img_map_lfn;
-  assign pwr_map_tag = open_q ? ckpt_map_tag : img_map_tag;
-
   // The journal ring is a 64 KiB window, so a frame's reads wrap at its end
   iol_power_sys_write #(
       .NUM_DIES(NUM_DIES)
   ) u_sys_write (
       .clk(clk),
       .rst_n(rst_n),
-      .sys_req_valid(jrn_req_valid || ckpt_sys_valid),
+      .sys_req_valid(jrn_req_valid),
       .sys_req_ready(sys_req_ready),
-      .sys_req_pfa(jrn_req_valid ? jrn_req_pfa : ckpt_sys_pfa),
-      .sys_req_tag(jrn_req_valid ? SYS_TAG_JOURNAL : {1'b1, ckpt_sys_job}),
-      .sys_req_wrap(jrn_req_valid ? {{(DRAM_ADDR_W - 16) {1'b0}}, 16'hFFFF} : {DRAM_ADDR_W{1'b1}}),
-      .sys_abort(ckpt_sys_abort && sys_cur_ckpt),
+      .sys_req_pfa(jrn_req_pfa),
+      .sys_req_tag(SYS_TAG_JOURNAL),
+      .sys_req_wrap({{(DRAM_ADDR_W - 16) {1'b0}}, 16'hFFFF}),
+      .sys_abort(1'b0),
       .sys_cur_tag(sys_cur_tag),
       .sys_fetch_index(sys_fetch_index),
-      .sys_fetch_addr(sys_cur_ckpt ? ckpt_fetch_addr : jrn_fetch_addr),
-      .sys_fetch_zero(sys_cur_ckpt ? ckpt_fetch_zero : jrn_fetch_zero),
+      .sys_fetch_addr(jrn_fetch_addr),
+      .sys_fetch_zero(jrn_fetch_zero),
       .sys_build_index(sys_build_index),
-      .sys_build_spare0(sys_cur_ckpt ? ckpt_build_spare0 : jrn_build_spare0),
-      .sys_build_spare1(sys_cur_ckpt ? ckpt_build_spare1 : jrn_build_spare1),
-      .sys_build_halves(sys_cur_ckpt ? ckpt_build_halves : jrn_build_halves),
+      .sys_build_spare0(jrn_build_spare0),
+      .sys_build_spare1(jrn_build_spare1),
+      .sys_build_halves(jrn_build_halves),
       .sys_streamed_valid(sys_streamed_valid),
       .sys_streamed_tag(sys_streamed_tag),
       .sys_done_valid(sys_done_valid),
@@ -1054,7 +913,7 @@ module iol_power (
       .sys_dmq_addr(sys_dmq_addr),
       .sys_dmq_len(sys_dmq_len),
       .sys_dmq_tag(sys_dmq_tag),
-      .sys_dmr_valid(sys_dmr_valid),
+      .sys_dmr_valid(drm_pwr_dmr_valid && !drm_pwr_dmr_tag[TAG_IMAGE_BIT] && drm_pwr_dmr_tag[TAG_SYS_BIT]),
       .sys_dmr_data(drm_pwr_dmr_data),
       .sys_dmr_tag(drm_pwr_dmr_tag),
       .sys_prg_valid(sys_prg_valid),
@@ -1087,30 +946,16 @@ module iol_power (
   localparam [OWNER_W-1:0] OWNER_TAB = 2'd0;
   localparam [OWNER_W-1:0] OWNER_SYS = 2'd1;
   localparam [OWNER_W-1:0] OWNER_IMG = 2'd2;
-  localparam [OWNER_W-1:0] OWNER_CKPT = 2'd3;
 
   reg img_alloc_wait_q;
   reg alloc_hold_q;
   reg [OWNER_W-1:0] alloc_hold_owner_q;
-  wire alloc_free = !tab_alloc_wait_q && !jrn_alloc_wait_q && !img_alloc_wait_q && !ckpt_alloc_wait_q;
-  // Pages of one block must be programmed in order, and the table writer and the engine program
-  // apart. So at most one of the table writer, the journal writer and the checkpoint writer holds
-  // a page pair of STREAM_SYS whose program command has not been given, and the table writer
-  // allocates only while the engine holds no request.
-  reg tab_page_owed_q;
-  reg jrn_page_owed_q;
-  reg ckpt_page_owed_q;
-  wire tab_may_alloc = !jrn_page_owed_q && !ckpt_page_owed_q && sys_req_ready;
-  wire jrn_may_alloc = !tab_page_owed_q && !ckpt_page_owed_q;
-  wire ckpt_may_alloc = !tab_page_owed_q && !jrn_page_owed_q;
+  wire alloc_free = !tab_alloc_wait_q && !jrn_alloc_wait_q && !img_alloc_wait_q;
   wire [OWNER_W-1:0] alloc_owner = alloc_hold_q ? alloc_hold_owner_q :
-      (tab_alloc_valid && tab_may_alloc && !jrn_alloc_wait_q && !img_alloc_wait_q && !ckpt_alloc_wait_q) ?
-      OWNER_TAB : (jrn_alloc_valid && jrn_may_alloc && alloc_free) ? OWNER_SYS :
-      (ckpt_alloc_valid && ckpt_may_alloc && alloc_free) ? OWNER_CKPT : OWNER_IMG;
+      (tab_alloc_valid && !jrn_alloc_wait_q && !img_alloc_wait_q) ? OWNER_TAB :
+      (jrn_alloc_valid && alloc_free) ? OWNER_SYS : OWNER_IMG;
   assign alloc_pick_tab = (alloc_owner == OWNER_TAB) && tab_alloc_valid;
   wire alloc_pick_jrn = (alloc_owner == OWNER_SYS) && jrn_alloc_valid;
-  wire alloc_pick_ckpt = (alloc_owner == OWNER_CKPT) && ckpt_alloc_valid;
-  wire ckpt_alloc_take = alloc_pick_ckpt && blk_pwr_alloc_ready;
   wire img_alloc_open = (alloc_owner == OWNER_IMG) && img_alloc_valid && alloc_free;
   wire tab_alloc_take = alloc_pick_tab && blk_pwr_alloc_ready;
   wire jrn_alloc_take = alloc_pick_jrn && blk_pwr_alloc_ready;
@@ -1121,7 +966,6 @@ module iol_power (
       tab_alloc_wait_q <= 1'b0;
       jrn_alloc_wait_q <= 1'b0;
       img_alloc_wait_q <= 1'b0;
-      ckpt_alloc_wait_q <= 1'b0;
       alloc_hold_q <= 1'b0;
       alloc_hold_owner_q <= OWNER_TAB;
     end else begin
@@ -1142,21 +986,13 @@ module iol_power (
       end else if (blk_pwr_alloc_rsp_valid) begin
         img_alloc_wait_q <= 1'b0;
       end
-      if (ckpt_alloc_take) begin
-        ckpt_alloc_wait_q <= 1'b1;
-      end else if (blk_pwr_alloc_rsp_valid) begin
-        ckpt_alloc_wait_q <= 1'b0;
-      end
     end
   end
 
   assign jrn_alloc_ready = blk_pwr_alloc_ready && alloc_pick_jrn;
-  assign ckpt_alloc_ready = blk_pwr_alloc_ready && alloc_pick_ckpt;
-  assign pwr_alloc_valid = alloc_pick_tab || alloc_pick_jrn || alloc_pick_ckpt || img_alloc_open;
-  assign pwr_alloc_stream = (alloc_pick_tab || alloc_pick_jrn || alloc_pick_ckpt) ? STREAM_SYS :
-      img_alloc_stream;
-  assign pwr_alloc_die = alloc_pick_tab ? tab_alloc_die : alloc_pick_jrn ? jrn_alloc_die :
-      alloc_pick_ckpt ? ckpt_alloc_die : img_alloc_die;
+  assign pwr_alloc_valid = alloc_pick_tab || alloc_pick_jrn || img_alloc_open;
+  assign pwr_alloc_stream = (alloc_pick_tab || alloc_pick_jrn) ? STREAM_SYS : img_alloc_stream;
+  assign pwr_alloc_die = alloc_pick_tab ? tab_alloc_die : alloc_pick_jrn ? jrn_alloc_die : img_alloc_die;
   assign pwr_img_alloc_ready = blk_pwr_alloc_ready && img_alloc_open;
 
   // Program results arrive one per cycle, as their completions do
@@ -1167,37 +1003,6 @@ module iol_power (
   // Table programs in flight per die, so that the engine and the table writer never share a tag
   wire [DIE_W-1:0] tab_prg_die = tab_prg_tag[DIE_W-1:0];
   wire tab_prg_take = tab_prg_valid && prg_pick_tab && sch_pwr_prg_ready;
-  wire alloc_refused = blk_pwr_alloc_rsp_valid && !blk_pwr_alloc_rsp_ok;
-
-  // A page pair is owed from its allocation to its program command, or to the engine's taking of
-  // the request, which commands in request order. A refused allocation owes nothing, and at a
-  // power failure the requests not yet offered are dropped.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tab_page_owed_q <= 1'b0;
-      jrn_page_owed_q <= 1'b0;
-      ckpt_page_owed_q <= 1'b0;
-    end else begin
-      if (tab_alloc_take) begin
-        tab_page_owed_q <= 1'b1;
-      end else if (tab_prg_take || (tab_alloc_wait_q && alloc_refused) ||
-                   (pwr_stop && !tab_prg_valid && !tab_alloc_wait_q)) begin
-        tab_page_owed_q <= 1'b0;
-      end
-      if (jrn_alloc_take) begin
-        jrn_page_owed_q <= 1'b1;
-      end else if ((jrn_req_valid && sys_req_ready) || (jrn_alloc_wait_q && alloc_refused)) begin
-        jrn_page_owed_q <= 1'b0;
-      end
-      if (ckpt_alloc_take) begin
-        ckpt_page_owed_q <= 1'b1;
-      end else if ((ckpt_sys_valid && sys_req_ready && !jrn_req_valid) ||
-                   (ckpt_alloc_wait_q && alloc_refused) ||
-                   (pwr_stop && !ckpt_sys_valid && !ckpt_alloc_wait_q)) begin
-        ckpt_page_owed_q <= 1'b0;
-      end
-    end
-  end
   wire tab_cpl = sch_pwr_cpl_valid && !sch_pwr_cpl_tag[NTAG_IMAGE_BIT] && !cpl_sys;
 
   always @(posedge clk or negedge rst_n) begin
@@ -1287,7 +1092,7 @@ module iol_power (
       .drm_apl_dmr_valid(drm_pwr_dmr_valid && !drm_pwr_dmr_tag[TAG_IMAGE_BIT] && !drm_pwr_dmr_tag[TAG_SYS_BIT]),
       .drm_apl_dmr_data(drm_pwr_dmr_data),
       .drm_apl_dmr_tag(drm_pwr_dmr_tag),
-      .drm_apl_dmb_valid(drm_pwr_dmb_valid && !drm_pwr_dmb_tag[TAG_IMAGE_BIT] && !drm_pwr_dmb_tag[TAG_SYS_BIT])
+      .drm_apl_dmb_valid(drm_pwr_dmb_valid && !drm_pwr_dmb_tag[TAG_IMAGE_BIT])
   );
 
   // Block states: scan results first, then image releases
@@ -1360,42 +1165,29 @@ module iol_power (
   assign release_ready = !scn_mark_valid && !tab_mark_valid && release_valid && blk_pwr_mark_ready;
 
   // DRAM requests: a grant holds until taken, and write data follow their request's owner. The
-  // image half goes first, then the apply engine, the engine's reads and the checkpoint copies.
+  // engine only reads, behind the other two.
   localparam PEND_W = 4;
-  localparam SRC_W = 2;
-  localparam [SRC_W-1:0] SRC_IMG = 2'd0;
-  localparam [SRC_W-1:0] SRC_APL = 2'd1;
-  localparam [SRC_W-1:0] SRC_SYS = 2'd2;
-  localparam [SRC_W-1:0] SRC_CKPT = 2'd3;
   reg dmq_hold_q;
-  reg [SRC_W-1:0] dmq_hold_src_q;
-  reg [SRC_W-1:0] wr_owner_q;
+  reg dmq_hold_img_q;
+  reg dmq_hold_sys_q;
+  reg wr_owner_img_q;
   reg [PEND_W-1:0] wr_pending_q;
 
   wire wr_free = (wr_pending_q == {PEND_W{1'b0}});
-  wire img_dmq_ok = img_dmq_valid && (!img_dmq_write || wr_free || (wr_owner_q == SRC_IMG));
-  wire apl_dmq_ok = apl_dmq_valid && (!apl_dmq_write || wr_free || (wr_owner_q == SRC_APL));
-  wire ckpt_dmq_ok = ckpt_dmq_valid && (!ckpt_dmq_write || wr_free || (wr_owner_q == SRC_CKPT));
-  wire [SRC_W-1:0] dmq_src = dmq_hold_q ? dmq_hold_src_q : img_dmq_ok ? SRC_IMG : apl_dmq_ok ? SRC_APL :
-      sys_dmq_valid ? SRC_SYS : SRC_CKPT;
-  wire dmq_img = (dmq_src == SRC_IMG);
-  wire dmq_apl = (dmq_src == SRC_APL);
-  wire dmq_sys = (dmq_src == SRC_SYS);
-  wire dmq_ckpt = (dmq_src == SRC_CKPT);
+  wire img_dmq_ok = img_dmq_valid && (!img_dmq_write || wr_free || wr_owner_img_q);
+  wire apl_dmq_ok = apl_dmq_valid && (!apl_dmq_write || wr_free || !wr_owner_img_q);
+  wire dmq_img = dmq_hold_q ? dmq_hold_img_q : img_dmq_ok;
+  wire dmq_sys = dmq_hold_q ? dmq_hold_sys_q : (!img_dmq_ok && !apl_dmq_ok && sys_dmq_valid);
 
-  assign pwr_dmq_valid = dmq_hold_q || img_dmq_ok || apl_dmq_ok || sys_dmq_valid || ckpt_dmq_ok;
-  assign pwr_dmq_write = dmq_img ? img_dmq_write : dmq_apl ? apl_dmq_write : dmq_ckpt && ckpt_dmq_write;
-  assign pwr_dmq_addr = dmq_img ? img_dmq_addr : dmq_apl ? apl_dmq_addr : dmq_sys ? sys_dmq_addr :
-      ckpt_dmq_addr;
-  assign pwr_dmq_len = dmq_img ? img_dmq_len : dmq_apl ? apl_dmq_len : dmq_sys ? sys_dmq_len :
-      ckpt_dmq_len;
+  assign pwr_dmq_valid = dmq_hold_q || img_dmq_ok || apl_dmq_ok || sys_dmq_valid;
+  assign pwr_dmq_write = dmq_img ? img_dmq_write : !dmq_sys && apl_dmq_write;
+  assign pwr_dmq_addr = dmq_img ? img_dmq_addr : dmq_sys ? sys_dmq_addr : apl_dmq_addr;
+  assign pwr_dmq_len = dmq_img ? img_dmq_len : dmq_sys ? sys_dmq_len : apl_dmq_len;
   assign pwr_dmq_tag = dmq_img ? {1'b1, img_dmq_tag[TAG_W-2:0]} :
-      dmq_apl ? {2'b00, apl_dmq_tag[TAG_W-3:0]} : dmq_sys ? {3'b010, sys_dmq_tag[TAG_W-4:0]} :
-      {3'b011, ckpt_dmq_tag[TAG_W-4:0]};
+      dmq_sys ? {2'b01, sys_dmq_tag[TAG_W-3:0]} : {2'b00, apl_dmq_tag[TAG_W-3:0]};
   assign pwr_img_dmq_ready = dmq_img && drm_pwr_dmq_ready;
-  assign drm_apl_dmq_ready = dmq_apl && drm_pwr_dmq_ready;
+  assign drm_apl_dmq_ready = !dmq_img && !dmq_sys && drm_pwr_dmq_ready;
   assign sys_dmq_ready = dmq_sys && drm_pwr_dmq_ready;
-  assign drm_ckpt_dmq_ready = dmq_ckpt && drm_pwr_dmq_ready;
 
   wire dmq_take = pwr_dmq_valid && drm_pwr_dmq_ready;
   wire dmw_take_last = pwr_dmw_valid && drm_pwr_dmw_ready && pwr_dmw_last;
@@ -1403,14 +1195,16 @@ module iol_power (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dmq_hold_q <= 1'b0;
-      dmq_hold_src_q <= SRC_IMG;
-      wr_owner_q <= SRC_IMG;
+      dmq_hold_img_q <= 1'b0;
+      dmq_hold_sys_q <= 1'b0;
+      wr_owner_img_q <= 1'b0;
       wr_pending_q <= {PEND_W{1'b0}};
     end else begin
       dmq_hold_q <= pwr_dmq_valid && !drm_pwr_dmq_ready;
-      dmq_hold_src_q <= dmq_src;
+      dmq_hold_img_q <= dmq_img;
+      dmq_hold_sys_q <= dmq_sys;
       if (dmq_take && pwr_dmq_write) begin
-        wr_owner_q <= dmq_src;
+        wr_owner_img_q <= dmq_img;
       end
       if ((dmq_take && pwr_dmq_write) && !dmw_take_last) begin
         wr_pending_q <= wr_pending_q + 1'b1;
@@ -1420,16 +1214,12 @@ module iol_power (
     end
   end
 
-  wire wr_img = (wr_owner_q == SRC_IMG);
-  wire wr_ckpt = (wr_owner_q == SRC_CKPT);
-
-  assign pwr_dmw_valid = !wr_free && (wr_img ? img_dmw_valid : wr_ckpt ? ckpt_dmw_valid : apl_dmw_valid);
-  assign pwr_dmw_data = wr_img ? img_dmw_data : wr_ckpt ? ckpt_dmw_data : apl_dmw_data;
-  assign pwr_dmw_strb = wr_img ? img_dmw_strb : wr_ckpt ? ckpt_dmw_strb : apl_dmw_strb;
-  assign pwr_dmw_last = wr_img ? img_dmw_last : wr_ckpt ? ckpt_dmw_last : apl_dmw_last;
-  assign pwr_img_dmw_ready = !wr_free && wr_img && drm_pwr_dmw_ready;
-  assign drm_ckpt_dmw_ready = !wr_free && wr_ckpt && drm_pwr_dmw_ready;
-  assign drm_apl_dmw_ready = !wr_free && (wr_owner_q == SRC_APL) && drm_pwr_dmw_ready;
+  assign pwr_dmw_valid = !wr_free && (wr_owner_img_q ? img_dmw_valid : apl_dmw_valid);
+  assign pwr_dmw_data = wr_owner_img_q ? img_dmw_data : apl_dmw_data;
+  assign pwr_dmw_strb = wr_owner_img_q ? img_dmw_strb : apl_dmw_strb;
+  assign pwr_dmw_last = wr_owner_img_q ? img_dmw_last : apl_dmw_last;
+  assign pwr_img_dmw_ready = !wr_free && wr_owner_img_q && drm_pwr_dmw_ready;
+  assign drm_apl_dmw_ready = !wr_free && !wr_owner_img_q && drm_pwr_dmw_ready;
 
   // NAND reads, with read data routed by the image bit of the tag
   reg nrd_hold_q;
@@ -1469,16 +1259,9 @@ module iol_power (
   wire unused_inputs = ^{
     img_dmq_tag[TAG_W-1],
     apl_dmq_tag[TAG_W-1:TAG_W-2],
-    sys_dmq_tag[TAG_W-1:TAG_W-3],
-    ckpt_dmq_tag[TAG_W-1:TAG_W-3],
-    sys_cur_tag[0],
+    sys_dmq_tag[TAG_W-1:TAG_W-2],
+    sys_cur_tag,
     unused_jrn_durable,
-    ckpt_commit_valid,
-    ckpt_commit_round,
-    ckpt_commit_pos,
-    ckpt_open_valid,
-    ckpt_open_pfa,
-    ckpt_open_round,
     img_nrd_tag[NTAG_W-1:NTAG_IMAGE_BIT],
     rec_nrd_tag[NTAG_W-1:NTAG_IMAGE_BIT],
     unused_release_count
