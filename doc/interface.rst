@@ -367,59 +367,55 @@ then returns the value it had at some moment between the last completed
 persistence flush or drain and the reset. The first AR or AW accepted after
 recovery sees this state.
 
-Recovery runs after every reset. It rebuilds the mapping from the newest
-checkpoint and the journal, scans the data pages written after the journal's
-scan mark, rebuilds the valid counts and the block states, restores the erase
-counts and the retiring and bad blocks from the newest block table copy of
-each die, and then reloads the newest committed drain image. RECOVERY_STATUS
-and RECOVERY_CYCLES show its outcome and time. A blank NAND is formatted and
-leaves every byte reading zero.
+Recovery runs after every reset. It reads the spare beats of every block that
+holds data, rebuilds the mapping, the valid counts and the block states,
+restores the erase counts and the retiring and bad blocks from the newest
+block table copy of each die, and then reloads the newest committed drain
+image. RECOVERY_STATUS and
+RECOVERY_CYCLES show its outcome and time. The scan reads whole frame
+packets, one beat per cycle over all channels together, so it takes about 130
+cycles per block plus 1,040 cycles per programmed page pair. Restoring the
+block table adds one frame read per die and two cycles per block. The table below
+gives measured times from reset release to the port opening, with the fast
+NAND timings of the test geometry.
 
-Recovery uses the L2P, P2L and sequence tables of the DRAM layout, so the
-DRAM behind the master port must decode their addresses.
+============================== ================ ===========================================
+Case                           Cycles           Make target
+============================== ================ ===========================================
+blank NAND                     96,046           ``make test TESTS=top_flush`` (first reset)
+1,140 frames after a flush     322,701          ``make test TESTS=top_flush`` (second reset)
+============================== ================ ===========================================
 
-Journal and checkpoints
-~~~~~~~~~~~~~~~~~~~~~~~
+At the product size a full NAND holds 67,108,864 page pairs, so a recovery
+takes about 7 x 10^10 cycles (three minutes at 400 MHz).
+
+Recovery uses the sequence table of the DRAM layout, so the DRAM behind
+the master port must decode its addresses. A blank NAND leaves every byte
+reading zero.
+
+Journal
+~~~~~~~
 
 Every change of the mapping appends an entry to the journal ring in DRAM and
-takes the next journal position, a 64-bit count that continues across
-resets. The bridge writes the ring to NAND as journal page pairs on its own
-blocks: a page pair holds up to 2,048 entries in position order, 256 per
+takes the next journal position, a 64-bit count. The bridge writes the ring to
+NAND as journal page pairs on its own blocks: a page pair holds up to 2,048 entries in position order, 256 per
 frame. A journal page pair is written when 2,048 entries wait, when entries
 have waited 65,536 cycles, at every persistence flush before ``flush_ack``
 rises, and at a drain. So ``flush_ack`` also means that the mapping of every
 flushed frame survives a reset without a drain.
 
-In the background the bridge copies the mapping into checkpoint page pairs.
-Segment ``n`` is the 2,048 LFNs from ``2048 x n``, and its copy is one page
-pair of 2,048 records in LFN order, 256 per frame. A record has the journal
-entry's format, with the L2P word and the sequence number of the LFN at copy
-time. Copies are made in rounds. Round ``k`` starts at journal position
-``J(k)``, visits the segments in order and copies each segment that has been
-written since its previous copy, or whose newest copy is two rounds old, at
-most one copy every CKPT_RATE cycles. After every copy of the round is
-programmed, a commit record closes the round. Only segments that have held a
-mapped LFN are copied.
-
-Recovery takes ``K``, the newest round with a commit record, loads every
-copy of rounds ``K - 1`` and newer in round order, and replays every journal
-entry from ``J(K - 1)`` in position order. Checkpoint and journal blocks that
-recovery no longer needs are erased after the next commit, so NAND holds the
-two newest complete rounds and the journal since the older one.
-
 Every data page pair carries a stamp, the journal position when its page was
 allocated. Each journal frame carries a scan mark, at or below the stamp of
 every page pair whose mapping changes were not yet in the journal when the
-frame was cut. Recovery scans every data page pair whose stamp is at or above
-the scan mark of the newest journal frame. A scanned frame replaces the
-mapping of its LFN when the LFN is unmapped or its sequence number is at least
-the mapped one. A copy relocated by garbage collection keeps its source's
-sequence number, so of two copies of the same data the one found by the scan
-wins, and an erased source is never left mapped.
+frame was cut.
 
-A journal, checkpoint or data page that a reset cut short reads as
-uncorrectable and is ignored. A system page that cannot be read otherwise, or
-a gap in the journal positions that recovery needs, sets RECOVERY_STATUS to 4.
+Recovery in this version reads none of these pages. It rebuilds the mapping
+from the spare beats of every used block as described under Reset, so the
+journal, the stamps and the scan marks are written for a recovery from
+checkpoints and the journal that limits its scan, which is not built yet, and
+checkpoint copies of the mapping are not written. Journal positions start again
+from zero at every reset. Journal blocks are erased like any other block
+without valid frames once they close.
 
 Block table
 ~~~~~~~~~~~
@@ -630,7 +626,9 @@ Every mapping update appends a journal entry: the LFN in bytes 3:0, the new
 L2P word in bytes 7:4 and the sequence number of the new copy in bytes 15:8,
 and writes that sequence number to the LFN's sequence table entry. The entry
 of journal position ``p`` sits in slot ``p mod 4096`` of the ring, and an
-update waits while the ring holds 4,032 entries not yet programmed to NAND. Updates of one mapping
+update waits while the ring holds 4,032 entries not yet programmed to NAND.
+BASE_JOURNAL must be a multiple of 64 KiB, because the ring's slots wrap by
+their address bits. Updates of one mapping
 line (16 consecutive LFNs) are journaled in the order they were issued inside
 the bridge. Updates of different lines can be journaled in another order,
 because an update whose line misses the mapping cache waits for its line while
@@ -676,7 +674,8 @@ GC_RESERVE         048h    RW     4            free blocks per die kept for GC a
 WEAR_DELTA         04Ch    RW     256          erase count spread that starts static wear leveling
 MIN_RUN            050h    RW     3000         minimum resumed run of a program or erase, cycles
 RETRY_LIMIT        054h    RW     7            highest read-retry level, 0 to 7
-CKPT_RATE          058h    RW     1024         cycles between checkpoint segment copies
+CKPT_RATE          058h    RW     1024         cycles between checkpoint segment copies (no
+                                               effect, the checkpoint writer is not built)
 BASE_L2P           060h    RW     00000000h    L2P base, 4 KiB units (bits 21:0)
 BASE_P2L           064h    RW     00080000h    P2L base
 BASE_CACHE         068h    RW     00100000h    cache frames base
