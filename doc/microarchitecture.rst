@@ -457,16 +457,6 @@ kept page pair whose program fails is released and not programmed again, so
 order with no gap, because the page pairs of one die are commanded in grant
 order and only page pairs behind the last commanded one are released.
 
-Each page pair carries a stamp in spare beat 1 bits 191:128 of all eight
-frames, inside the CRC. The stamp is ``map_jrn_pos`` at the page pair's first
-grant. A page pair moved to a new page keeps its stamp. The stream latches the
-stamp with each frame's record, so a prefetched frame and its CRC agree.
-``pgw_stamp_min`` is the smallest stamp of the descriptors that are not free,
-which covers a page pair from its grant until the mapping has answered every
-frame's update or CAS, or until it was released. It is all ones when every
-descriptor is free. A tree of four register levels over the 16 descriptors
-computes it, so it lags the descriptors by four cycles.
-
 Page allocations are served one at a time. A GC page pair that must be
 reprogrammed goes first, then a new GC page pair, then a host page pair that
 must be reprogrammed, then a new host page pair. A host page pair is refused
@@ -567,45 +557,10 @@ Mapping and block manager
 count of the mapped block, and ``MOP_RELEASE`` lowers it. ``MOP_UPDATE`` writes
 the entry unconditionally. ``MOP_CAS`` writes it only if it still holds
 ``old``, and answers ``ok`` accordingly. An update moves one unit of valid count
-from the old block to the new one in the same step, appends a journal entry,
-writes the LFN's entry in the sequence table and writes the frame's P2L entry.
-Every valid-count or reader-count change is sent
+from the old block to the new one in the same step, appends a journal entry and
+writes the frame's P2L entry. Every valid-count or reader-count change is sent
 to the block manager on ``map_blk_vc`` with the block's new valid count and
 whether both counts are zero.
-
-Journal positions
-~~~~~~~~~~~~~~~~~
-
-Every applied update and successful CAS takes the next journal position, a
-64-bit count of journal entries, in the execute stage where it is applied, so
-positions follow the apply order and a client's answer always comes after its
-position was taken. Entry ``p`` goes to slot ``p mod 4096`` of the journal ring.
-The append queue then writes three beats per entry with byte strobes: the
-16-byte journal entry, the 8-byte sequence table entry at ``BASE_SEQ + 8 x LFN``
-and, for a mapped entry, the P2L entry. The sequence table is therefore
-current in normal operation.
-
-=================== ===== =====================================================================
-Signal              Dir   Meaning
-=================== ===== =====================================================================
-``map_jrn_pos``     out   position that the next applied update will take
-``map_jrn_written`` out   every position below it has its ring write answered on the DRAM
-                          write response channel
-``pwr_jrn_room``    in    while low, no client update or CAS is accepted; lookups go on
-``pwr_jrn_load_*``  in    load both counters and the ring pointer before the port opens
-=================== ===== =====================================================================
-
-``map_jrn_written`` follows the write responses rather than the accepted
-requests, because a read of the ring by another client is ordered only behind
-writes the DRAM port already holds. The mapping keeps one bit per write in
-flight, 256 in all, that marks a ring write, and advances the count as its
-response arrives.
-
-While ``pwr_jrn_room`` is low a client's update or CAS waits at its port
-with ``map_*_ready`` low, so only operations already accepted are applied:
-at most the four of the input queue, the 32 parked operations and the three
-in the pipeline, which is within the 64 positions of margin that the
-power-loss unit keeps.
 
 Mapping cache
 ~~~~~~~~~~~~~
@@ -1335,71 +1290,10 @@ to the drain half, and raises ``drain_done`` at once. Nothing has been
 programmed, and only blocks without data have been erased, so the next
 recovery starts from the same state.
 
-The recovery half reads no journal and no checkpoint yet. It scans every
-used block, takes only frames of page type 01h as data, and treats a block
-whose first frame is a journal frame (03h) like a block table block, as a
-block without data. Recovery time grows with the number of programmed pages.
-
-Journal writer
-~~~~~~~~~~~~~~
-
-``iol_power_journal`` moves the journal ring into NAND, one page pair at a
-time on ``STREAM_SYS``, through the system page engine. Entries from its
-durable position up to ``map_jrn_pos`` wait in the ring. The writer cuts a
-page pair when 2,048 entries wait, and a partial one when a flush asks for
-it, when the drain asks for its tail, or when entries have waited 65,536
-cycles.
-
-A cut goes through these steps:
-
-#. The writer notes ``map_jrn_pos`` and waits eight cycles. It then takes the
-   cut position ``C`` (``map_jrn_pos``, at most 2,048 entries past the durable
-   position ``P0``) and the scan mark ``S``, the smallest of
-   ``pgw_stamp_min``, the position noted eight cycles earlier and the scan
-   floor. The noted position covers a page pair granted while
-   ``pgw_stamp_min`` still lags.
-#. It waits until ``map_jrn_written`` reaches ``C``, so the ring holds every
-   entry of the cut.
-#. It asks for a page pair on ``STREAM_SYS`` of its die. A refused allocation
-   moves it to the next die.
-#. The system sequence number is the larger of the page writer's next number
-   and one above the writer's previous page pair.
-#. The engine reads the entries from the ring and programs the page pair.
-   Frame ``i`` holds the entries from ``P0 + 256 i``, two per beat.
-#. When the program passes, the durable position becomes ``C`` and the ring
-   slots are free. A failed program is written again on a new page with the
-   same entries, and the die moves on after every program.
-
-==================== ===================================================================
-Field                Journal frame with ``n`` entries (``n`` from 1 to 256)
-==================== ===================================================================
-beat 0, 31:0         ``n``
-beat 0, 95:32        system sequence number, the same in all eight frames
-beat 0, 103:96       page type 03h
-beat 0, 167:104      scan mark ``S``
-beat 1, 191:128      position of the frame's first entry
-beat 1, 223:192      round of the newest committed checkpoint when the pair was cut
-data                 entries in position order, halves after the last one all ones
-==================== ===================================================================
-
-A frame with no entry is an empty slot (page type 00h, LFN field all ones,
-data zero). ``pwr_jrn_room`` is high while fewer than 4,032 entries wait, so
-the ring never overwrites an entry that is not yet durable.
-
-A flush samples ``map_jrn_pos`` on the rising edge of ``evc_flush_ack``.
-Every update of the flushed frames was answered by then, so each has a
-position below the sample. The writer cuts until the durable position reaches
-the sample, and ``flush_ack`` waits for that as well as for the block table
-copies.
-
-At ``pwr_stop`` the writer cuts no new page pair on its own, and a page pair
-in flight completes. The drain's tail request samples ``map_jrn_pos``, and the
-writer cuts and programs page pairs until the sample is covered. The drain
-issues its commit record only once the last of them has streamed, so both
-program together, and ``drain_done`` also waits for that program to complete.
-A page request refused after ``pwr_stop`` ends the tail at once, so the drain
-never waits for a free block. The entries it would have held are then missing
-from the journal in NAND.
+The recovery half reads no journal and no checkpoint. A flush therefore ends
+with the evictor's sweep and the block table copies, and the tail request of
+the drain half is answered at once. Recovery time grows with the
+number of programmed pages.
 
 Block table copies
 ~~~~~~~~~~~~~~~~~~
@@ -1457,74 +1351,6 @@ commanded is streamed and completes inside the drain bound, as the program in
 the array when power fails. The image half starts its page requests only
 after a table request in flight has been answered.
 
-System page engine
-~~~~~~~~~~~~~~~~~~
-
-``iol_power_sys_write`` programs system page pairs whose frames are read from
-DRAM. The journal writer and the checkpoint writer are its requesters. It
-takes one request at a time and is free again once the eight packets have
-left, while the program completes in the background. Each request runs two
-passes over the same DRAM data, which the requester must keep unchanged until
-the packets have left:
-
-#. The first pass reads the eight frames into two frame buffers and computes
-   each packet's CRC-32C over spare beat 0, spare beat 1 with a zero CRC field
-   and the 128 data beats.
-#. The program command then goes to the scheduler, and the second pass reads
-   the frames again and streams the packets, with the CRC in spare beat 1, as
-   the scheduler pulls them.
-
-A request names the page pair and the requester's tag. The frame fields are
-not carried by the request. The engine asks for them by frame index while the
-request is held, and the requester answers in the same cycle from state that
-it keeps from the request to ``sys_streamed_valid``.
-
-====================== ===== ==========================================================
-Signal                 Dir   Meaning
-====================== ===== ==========================================================
-``sys_req_valid``      in    request, held until ``sys_req_ready``
-``sys_req_ready``      out   the engine holds no request
-``sys_req_pfa``        in    page pair (slot 0), allocated on ``STREAM_SYS``
-``sys_req_tag``        in    2-bit requester tag, returned with the results
-``sys_req_wrap``       in    address bits that a frame's reads may carry into, a ring
-                             of 64 KiB is 0FFFFh, a linear area is all ones
-``sys_abort``          in    drop the request, honored only before its program command
-                             has been offered, answered with ``sys_done_pass`` low
-``sys_cur_tag``        out   tag of the request held, to select the requester's fields
-``sys_fetch_index``    out   frame whose DRAM source is asked for
-``sys_fetch_addr``     in    byte address of the frame's first 16-byte half
-``sys_fetch_zero``     in    the frame's data beats are zero and nothing is read
-``sys_build_index``    out   frame whose spare beats are asked for
-``sys_build_spare0``   in    spare beat 0 as sent
-``sys_build_spare1``   in    spare beat 1 as sent, the CRC field is replaced
-``sys_build_halves``   in    valid 16-byte halves of the data, 0 to 256. Halves from this
-                             one on are sent as all ones
-``sys_streamed_valid`` out   the last beat of the request has left, fields may change
-``sys_done_valid``     out   program result (or abort answer) of the request of
-                             ``sys_done_tag``, pass in ``sys_done_pass``
-``sys_die_hold``       in    dies with another program of the power-loss unit in flight
-``sys_die_busy``       out   dies with a program of the engine in flight
-====================== ===== ==========================================================
-
-The frame data are the 256 halves of 16 bytes from ``sys_fetch_addr`` on,
-two per beat with the lower address in bits 127:0. The address may start in
-the upper half of a 32-byte beat. The engine then reads 129 aligned beats and
-moves every half down by one as the beats land, writing the two halves of a
-buffer word separately. Reads are bursts of 16 beats at 512-byte boundaries,
-eight or nine per frame, and a burst address carries only into the bits set in
-``sys_req_wrap``, so a frame read from the journal ring wraps at its end. DRAM
-may return the bursts in any order, and each burst has its own beat counter.
-DRAM tags have bit 7 clear, bit 6 set, the buffer in bit 4 and the burst in
-bits 3:0.
-
-The program tag is ``{NCLIENT_POWER, 0, die}``, the same as the table
-writer's, so a die carries at most one program of the two. The engine waits
-with its command while its die is set in ``sys_die_hold`` or in its own
-busy dies, and the wrapper holds the table writer's command while the die is
-set in ``sys_die_busy``. Completions with tag bit 4 clear go to the engine
-when it owns the die. Program results go to the block manager on the shared
-``pwr_pres`` port.
-
 Table restore
 ~~~~~~~~~~~~~
 
@@ -1554,21 +1380,13 @@ halves are arbitrated with a grant that holds while valid is high and ready is
 low. DRAM write data follow the owner of the pending write requests, and a
 half may issue a write request only while no write data of the other half are
 pending. Responses are routed by tag: bit 7 of DRAM and mapping tags and bit 4
-of NAND tags is 1 for the drain half, and DRAM tags with bit 7 clear and bit 6
-set go to the system page engine, which only reads. The table writer, the
-journal writer and the engine share the page, program, data and result
-channels with the drain half. Page requests have one answer outstanding at a
-time, the table writer first, then the journal writer, then the drain half,
-and a grant holds while its request waits. Program commands go in the order
-table writer, engine, drain half, with the same holding grant. A table
-command waits while the engine has a program on its die, because both use
-tag ``{NCLIENT_POWER, 0, die}``, and the wrapper keeps a bit per die of table
-programs in flight, which holds the engine's command in the same way.
-Completions with bit 4 clear go to the engine when it owns the die and to the
-table writer otherwise. The data channel follows the source that answered the
-scheduler's pull. Program results arrive one per cycle, as the completions do,
-so they share the ``pwr_pres`` port without a queue. The restore shares the
-scan's NAND read channel, which it uses only after the scan has ended.
+of NAND tags is 1 for the drain half. The table writer shares the page,
+program, data and result channels with the drain half. Its program tags have
+bit 4 clear, a program command from the writer goes first, and the data
+channel follows the source that answered the scheduler's pull. Program results
+of both arrive one per cycle, as the completions do, so they share the
+``pwr_pres`` port without a queue. The restore shares the scan's NAND read
+channel, which it uses only after the scan has ended.
 
 Die scheduler
 -------------

@@ -690,14 +690,6 @@ module iol_top (
   wire sch_pwr_cpl_pass;
   wire [SEQ_W-1:0] pgw_seq_next;
   wire map_count_idle;
-
-  // Journal positions and page stamps
-  wire [SEQ_W-1:0] map_jrn_pos;
-  wire [SEQ_W-1:0] map_jrn_written;
-  wire [SEQ_W-1:0] pgw_stamp_min;
-  wire pwr_jrn_room;
-  wire pwr_jrn_load_valid;
-  wire [SEQ_W-1:0] pwr_jrn_load_pos;
   wire pwr_cnt_valid;
   wire map_pwr_cnt_ready;
   wire pwr_cnt_old_valid;
@@ -793,7 +785,6 @@ module iol_top (
       .reg_base_cache(reg_base_cache),
       .reg_base_poison(reg_base_poison),
       .reg_base_seq(reg_base_seq),
-      .reg_base_journal(reg_base_journal),
       .pwr_stop(pwr_stop),
       .evc_flush_ack(evc_flush_ack),
       .flush_ack(flush_ack),
@@ -809,12 +800,6 @@ module iol_top (
       .pwr_drain_done(pwr_drain_done),
       .pwr_drain_error(pwr_drain_error),
       .pwr_rec_state(pwr_rec_state),
-      .map_jrn_pos(map_jrn_pos),
-      .map_jrn_written(map_jrn_written),
-      .pgw_stamp_min(pgw_stamp_min),
-      .pwr_jrn_room(pwr_jrn_room),
-      .pwr_jrn_load_valid(pwr_jrn_load_valid),
-      .pwr_jrn_load_pos(pwr_jrn_load_pos),
       .pwr_blk_go(pwr_blk_go),
       .pwr_mark_valid(pwr_mark_valid),
       .blk_pwr_mark_ready(blk_pwr_mark_ready),
@@ -1605,8 +1590,6 @@ module iol_top (
       .pwr_seq_limit({SEQ_W{1'b1}}),
       .pgw_seq_next(pgw_seq_next),
       .pwr_stop(pwr_stop),
-      .map_jrn_pos(map_jrn_pos),
-      .pgw_stamp_min(pgw_stamp_min),
       .pgw_err_valid(pgw_err_valid),
       .pgw_err_code(pgw_err_code),
       .pgw_err_info(pgw_err_info)
@@ -1624,7 +1607,6 @@ module iol_top (
       .reg_base_l2p(reg_base_l2p),
       .reg_base_p2l(reg_base_p2l),
       .reg_base_journal(reg_base_journal),
-      .reg_base_seq(reg_base_seq),
       .mis_map_valid(mis_map_valid),
       .map_mis_ready(map_mis_ready),
       .mis_map_code(mis_map_code),
@@ -1710,11 +1692,6 @@ module iol_top (
       .blk_map_vc_ready(blk_map_vc_ready),
       .map_ready(map_ready),
       .map_count_idle(map_count_idle),
-      .pwr_jrn_room(pwr_jrn_room),
-      .pwr_jrn_load_valid(pwr_jrn_load_valid),
-      .pwr_jrn_load_pos(pwr_jrn_load_pos),
-      .map_jrn_pos(map_jrn_pos),
-      .map_jrn_written(map_jrn_written),
       .map_err_valid(map_err_valid),
       .map_err_code(map_err_code),
       .map_err_info(map_err_info),

@@ -19,8 +19,6 @@ module tb_iol_map;
   localparam int BASE_L2P = 'h100;
   localparam int BASE_P2L = 'h800;
   localparam int BASE_JOURNAL = 'h400;
-  localparam int BASE_SEQ = 'h1000;
-  localparam int ROOM_MARGIN = 64;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -73,13 +71,6 @@ module tb_iol_map;
   logic [ERR_CODE_W-1:0] err_code;
   logic [ERR_INFO_W-1:0] err_info;
 
-  // Journal positions
-  logic jrn_room = 1'b1;
-  logic jrn_load_valid = 1'b0;
-  logic [SEQ_W-1:0] jrn_load_pos = '0;
-  logic [SEQ_W-1:0] jrn_pos;
-  logic [SEQ_W-1:0] jrn_written;
-
   iol_map #(
       .NUM_DIES(NUM_DIES),
       .BLOCKS(BLOCKS),
@@ -92,7 +83,6 @@ module tb_iol_map;
       .reg_base_l2p(BASE_W'(BASE_L2P)),
       .reg_base_p2l(BASE_W'(BASE_P2L)),
       .reg_base_journal(BASE_W'(BASE_JOURNAL)),
-      .reg_base_seq(BASE_W'(BASE_SEQ)),
       .mis_map_valid(req_valid[0]),
       .map_mis_ready(req_ready[0]),
       .mis_map_code(req_code[0]),
@@ -178,11 +168,6 @@ module tb_iol_map;
       .blk_map_vc_ready(1'b1),
       .map_ready(map_ready),
       .map_count_idle(),
-      .pwr_jrn_room(jrn_room),
-      .pwr_jrn_load_valid(jrn_load_valid),
-      .pwr_jrn_load_pos(jrn_load_pos),
-      .map_jrn_pos(jrn_pos),
-      .map_jrn_written(jrn_written),
       .reg_query_block(query_block),
       .map_query_vcount(query_vcount),
       .map_err_valid(err_valid),
@@ -390,8 +375,6 @@ module tb_iol_map;
     logic [SEQ_W-1:0] seq;
   } jentry_t;
   jentry_t journal[$];
-  logic [SEQ_W-1:0] journal_base = '0;
-  logic [SEQ_W-1:0] seq_table[longint];
   logic [LFN_W-1:0] p2l[longint];
   logic [PFA_W-1:0] release_q[$];
 
@@ -441,8 +424,6 @@ module tb_iol_map;
     rcount.delete();
     vc_expect.delete();
     journal.delete();
-    journal_base = '0;
-    seq_table.delete();
     p2l.delete();
     release_q.delete();
     for (int c = 0; c < NCLIENT; c++) outstanding[c].delete();
@@ -631,13 +612,7 @@ module tb_iol_map;
                 if (op.mapped) count_change(block_of(op.pfa), 1, 0);
                 journal.push_back('{op.lfn, {op.mapped, 2'b00, op.mapped ? op.pfa : PFA_W'(0)},
                                     op.seq});
-                seq_table[longint'(op.lfn)] = op.seq;
                 if (op.mapped) p2l[longint'(op.pfa)] = op.lfn;
-                // The position is assigned before the answer
-                if (jrn_pos < journal_base + SEQ_W'(journal.size()))
-                  fail($sformatf("update answered at journal position %0d before its position %0d",
-                                 jrn_pos, journal_base + SEQ_W'(journal.size()) - 1));
-                if (!jrn_room) room_updates++;
               end
             end
             default: ;
@@ -684,13 +659,8 @@ module tb_iol_map;
   // Check DRAM contents once traffic has drained
   task automatic check_dram();
     int first = (journal.size() > JOURNAL_ENTRIES) ? journal.size() - JOURNAL_ENTRIES : 0;
-    automatic logic [SEQ_W-1:0] end_pos = journal_base + SEQ_W'(journal.size());
-    if (jrn_pos !== end_pos || jrn_written !== end_pos)
-      fail($sformatf("journal positions %0d assigned and %0d written, expected %0d", jrn_pos,
-                     jrn_written, end_pos));
     for (int i = first; i < journal.size(); i++) begin
-      automatic longint slot = longint'((journal_base + SEQ_W'(i)) % JOURNAL_ENTRIES);
-      automatic longint addr = longint'(BASE_JOURNAL) * 4096 + slot * 16;
+      automatic longint addr = longint'(BASE_JOURNAL) * 4096 + longint'(i % JOURNAL_ENTRIES) * 16;
       automatic logic [DATA_W-1:0] beat = mem_read(addr >> 5);
       automatic logic [127:0] got = addr[4] ? beat[255:128] : beat[127:0];
       automatic logic [127:0] exp = {journal[i].seq, journal[i].word, 3'b000, journal[i].lfn};
@@ -703,15 +673,7 @@ module tb_iol_map;
       if (got !== {3'b000, p2l[pfa]})
         fail($sformatf("P2L of %h is %h, expected %h", pfa, got, p2l[pfa]));
     end
-    foreach (seq_table[lfn]) begin
-      automatic longint addr = longint'(BASE_SEQ) * 4096 + lfn * 8;
-      automatic logic [DATA_W-1:0] beat = mem_read(addr >> 5);
-      automatic logic [SEQ_W-1:0] got = beat[(addr[4:3])*64+:64];
-      if (got !== seq_table[lfn])
-        fail($sformatf("sequence table entry of %0d is %h, expected %h", lfn, got, seq_table[lfn]));
-    end
-    $display("  journal %0d entries from position %0d, %0d sequence and %0d P2L entries match",
-             journal.size() - first, journal_base, seq_table.size(), p2l.size());
+    $display("  journal %0d entries and %0d P2L entries match", journal.size() - first, p2l.size());
   endtask
 
   task automatic check_format();
@@ -774,60 +736,6 @@ module tb_iol_map;
     end
   endtask
 
-  // Journal room: drop it now and then. While it is low, updates and CAS wait at their ports, and
-  // only those already inside the mapping (within the margin) are applied; lookups go on.
-  bit room_toggle;
-  int room_updates = 0;
-  int room_lookups = 0;
-  int room_drops = 0;
-  logic [SEQ_W-1:0] room_fall_pos;
-  initial room_toggle = !$test$plusargs("rate");
-
-  always begin
-    @(posedge clk);
-    if (room_toggle && traffic_on && rst_n && map_ready && $urandom_range(0, 2999) == 0) begin
-      jrn_room <= 1'b0;
-      @(posedge clk);
-      room_fall_pos = jrn_pos;
-      room_drops++;
-      repeat ($urandom_range(200, 2000)) begin
-        @(posedge clk);
-        if (!rst_n || jrn_load_valid) break;
-        if (jrn_pos - room_fall_pos > ROOM_MARGIN)
-          fail($sformatf("%0d updates applied after the journal room fell", jrn_pos - room_fall_pos));
-      end
-      jrn_room <= 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst_n && !jrn_room && (rsp_valid[0] || rsp_valid[1] || rsp_valid[2] || rsp_valid[3])) begin
-      for (int c = 0; c < NCLIENT; c++) begin
-        if (rsp_valid[c]) begin
-          foreach (outstanding[c][k]) begin
-            if (outstanding[c][k].tag == rsp_tag[c] &&
-                (outstanding[c][k].code == MOP_LOOKUP || outstanding[c][k].code == MOP_LOOKUP_READ))
-              room_lookups++;
-          end
-        end
-      end
-    end
-    if (rst_n && jrn_written > jrn_pos) fail("journal written position passed the assigned one");
-  end
-
-  // Load the journal counters the way recovery does, before traffic starts
-  task automatic load_positions();
-    journal_base = {32'($urandom()), 32'($urandom())} >> $urandom_range(8, 40);
-    jrn_load_pos <= journal_base;
-    jrn_load_valid <= 1'b1;
-    @(posedge clk);
-    jrn_load_valid <= 1'b0;
-    @(posedge clk);
-    if (jrn_pos !== journal_base || jrn_written !== journal_base)
-      fail($sformatf("journal counters %0d and %0d after a load of %0d", jrn_pos, jrn_written,
-                     journal_base));
-  endtask
-
   task automatic do_reset();
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
@@ -874,9 +782,7 @@ module tb_iol_map;
       $display("epoch %0d: reset released, waiting for format", epoch);
       while (!map_ready) @(posedge clk);
       check_format();
-      if (jrn_pos !== '0 || jrn_written !== '0) fail("journal counters not zero after reset");
-      if (epoch != 0) load_positions();
-      $display("epoch %0d: L2P formatted, journal from position %0d", epoch, journal_base);
+      $display("epoch %0d: L2P formatted", epoch);
       issued = 0;
       traffic_on = 1;
       if (epoch == EPOCHS - 1) begin
@@ -886,7 +792,6 @@ module tb_iol_map;
         do_reset();
         while (!map_ready) @(posedge clk);
         check_format();
-        load_positions();
         issued = 0;
         traffic_on = 1;
       end
@@ -908,10 +813,6 @@ module tb_iol_map;
              wb_waits, most_reads_in_flight);
     if (wb_hold && wb_waits == 0) fail("no line fill met its own pending write-back");
     $display("%0d queries checked under traffic", queries_under_traffic);
-    $display("journal room dropped %0d times, %0d updates and %0d lookups answered while it was low",
-             room_drops, room_updates, room_lookups);
-    if (room_toggle && room_drops == 0) fail("journal room never dropped");
-    if (room_toggle && room_lookups == 0) fail("no lookup answered while the journal room was low");
     if (query_traffic && queries_under_traffic == 0) fail("no query checked under traffic");
     $display("PASS");
     $finish;

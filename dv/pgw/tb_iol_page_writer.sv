@@ -157,8 +157,6 @@ module tb_iol_page_writer;
   logic [SEQ_W-1:0] pwr_seq_limit;
   logic [SEQ_W-1:0] pgw_seq_next;
   logic pwr_stop;
-  logic [SEQ_W-1:0] map_jrn_pos;
-  logic [SEQ_W-1:0] pgw_stamp_min;
   logic pgw_err_valid;
   logic [ERR_CODE_W-1:0] pgw_err_code;
   logic [ERR_INFO_W-1:0] pgw_err_info;
@@ -288,8 +286,6 @@ module tb_iol_page_writer;
       .pwr_seq_limit(pwr_seq_limit),
       .pgw_seq_next(pgw_seq_next),
       .pwr_stop(pwr_stop),
-      .map_jrn_pos(map_jrn_pos),
-      .pgw_stamp_min(pgw_stamp_min),
       .pgw_err_valid(pgw_err_valid),
       .pgw_err_code(pgw_err_code),
       .pgw_err_info(pgw_err_info)
@@ -443,29 +439,6 @@ module tb_iol_page_writer;
   int n_failed_block_grants = 0, n_moved_grants = 0;
   bit moved_grant[int];
   int n_programs = 0, n_prog_fail = 0, n_reissue = 0, n_empty_slots = 0, n_frames_ok = 0;
-
-  // Journal position: one step per mapping answer, and two more every eighth cycle for other
-  // clients. It draws no random numbers, so the stimulus of every seed stays as it was. A page
-  // pair carries the position at its first grant in spare beat 1.
-  logic [SEQ_W-1:0] grant_stamp[longint];
-  bit grant_stamp_seen[logic [SEQ_W-1:0]];
-  logic [SEQ_W-1:0] prog_stamp[int];
-  int n_stamps_moved = 0;
-  int n_stamp_checks = 0;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      map_jrn_pos <= 64'hFFFF_FFFF_0000_0000;
-    end else begin
-      map_jrn_pos <= map_jrn_pos + 64'(map_pgw_rsp_valid) + ((cycle % 8 == 0) ? 64'd2 : 64'd0);
-      if (blk_pgw_alloc_rsp_valid && blk_pgw_alloc_rsp_ok) begin
-        grant_stamp[longint'(blk_pgw_alloc_rsp_pfa)] = map_jrn_pos;
-        grant_stamp_seen[map_jrn_pos] = 1;
-      end
-      if (pgw_stamp_min != '1 && pgw_stamp_min > map_jrn_pos)
-        fail($sformatf("stamp minimum %h above the journal position %h", pgw_stamp_min, map_jrn_pos));
-    end
-  end
   int n_stale = 0, n_uncorr = 0, n_cas_fail = 0, n_mutations = 0, n_refusals = 0;
   int n_updates = 0, n_cas = 0, n_clean_done = 0, n_lookups = 0, n_releases = 0;
   int n_err_prog_fail = 0, n_err_other = 0, n_hole_reads = 0, n_cache_reads = 0;
@@ -748,34 +721,12 @@ module tb_iol_page_writer;
     automatic bit have_seq = 0;
     logic [63:0] fresh_seqs[$];
     automatic int reissue_of = -1;
-    automatic logic [SEQ_W-1:0] stamp = '0;
     beat_t pkt[PACKET_BEATS];
     for (int i = 0; i < FRAMES_PER_PAIR; i++) begin
       automatic logic [31:0] lfn;
       automatic logic [7:0] ptype;
       automatic int f;
       for (int b = 0; b < PACKET_BEATS; b++) pkt[b] = prog_buf[i*PACKET_BEATS+b];
-
-      // Every frame of the pair, empty slots included, carries the stamp of the pair's first grant
-      if (i == 0) begin
-        stamp = pkt[1][SP1_STAMP_LSB+:SEQ_W];
-        n_stamp_checks++;
-        if (!grant_stamp.exists(longint'(pp))) begin
-          fail($sformatf("program %h was never granted", pp));
-        end else if (stamp != grant_stamp[longint'(pp)]) begin
-          if (!grant_stamp_seen.exists(stamp) || stamp > grant_stamp[longint'(pp)])
-            fail($sformatf("program %h: stamp %h, granted at %h and no earlier grant had it", pp,
-                           stamp, grant_stamp[longint'(pp)]));
-          n_stamps_moved++;
-        end
-        if (pgw_stamp_min > stamp)
-          fail($sformatf("program %h: stamp minimum %h above the pair's stamp %h", pp,
-                         pgw_stamp_min, stamp));
-        prog_stamp[id] = stamp;
-      end else if (pkt[1][SP1_STAMP_LSB+:SEQ_W] != stamp) begin
-        fail($sformatf("program %h frame %0d: stamp %h differs from the pair's %h", pp, i,
-                       pkt[1][SP1_STAMP_LSB+:SEQ_W], stamp));
-      end
       lfn   = pkt[0][SP0_LFN_LSB+:32];
       ptype = pkt[0][SP0_TYPE_LSB+:8];
       if (trace)
@@ -854,7 +805,7 @@ module tb_iol_page_writer;
         );
 
       // Spare beats
-      if (pkt[0][255:168] != '0 || pkt[1][223:192] != '0)
+      if (pkt[0][255:168] != '0 || pkt[1][223:128] != '0)
         fail($sformatf("program %h LFN %h: reserved spare bits set", pp, lfn));
       if (!jobs[f].fresh) begin
         if (pkt[0][SP0_SEQ_LSB+:64] != jobs[f].src_seq)
@@ -2315,11 +2266,6 @@ module tb_iol_page_writer;
       fail($sformatf("%0d program failures logged, %0d injected", n_err_prog_fail, n_prog_fail));
     if (pgw_seq_next <= max_seq)
       fail($sformatf("next sequence %h not above the largest used %h", pgw_seq_next, max_seq));
-    // Page pairs granted and never used keep their descriptors after pwr_stop
-    if (pgw_stamp_min != '1 && !grant_stamp_seen.exists(pgw_stamp_min))
-      fail($sformatf("stamp minimum %h is no page pair's stamp", pgw_stamp_min));
-    $display("tb_iol_page_writer: %0d page stamps checked, %0d from an earlier grant of a moved pair",
-             n_stamp_checks, n_stamps_moved);
     if (n_programs < 20 || n_prog_fail == 0 || n_reissue == 0 || n_stale == 0 || n_uncorr == 0 ||
         n_cas_fail == 0 || n_empty_slots == 0 || n_mutations == 0 || n_refusals == 0 ||
         n_relocate_only == 0 || n_pmap_reads == 0 || n_fresh_gc == 0 || n_fresh_rewritten == 0)

@@ -1,8 +1,6 @@
 // Power-loss unit checker
 
-module iol_power_chk #(
-    parameter NUM_DIES = 16
-) (
+module iol_power_chk (
     input logic clk,
     input logic rst_n,
     input logic pwr_stop,
@@ -42,8 +40,6 @@ module iol_power_chk #(
     input logic dmw_take_last,
     input logic dmq_hold_q,
     input logic dmq_hold_img_q,
-    input logic dmq_hold_sys_q,
-    input logic sys_dmq_valid,
     input logic img_dmq_valid,
     input logic apl_dmq_valid,
     input logic nrd_hold_q,
@@ -76,15 +72,10 @@ module iol_power_chk #(
     input logic [28:0] pwr_prg_pfa,
     input logic [7:0] pwr_prg_tag,
     input logic tab_prg_valid,
-    input logic prg_pick_tab,
     input logic tab_wd_valid,
     input logic img_wd_valid,
-    input logic sys_wd_valid,
     input logic tab_pres_valid,
-    input logic img_pres_valid,
-    input logic sys_pres_valid,
-    input logic [NUM_DIES-1:0] tab_die_busy_q,
-    input logic [NUM_DIES-1:0] sys_die_busy
+    input logic img_pres_valid
 );
 
   // Requests hold while stalled
@@ -106,7 +97,7 @@ module iol_power_chk #(
   // A held grant still has its source's request behind it, so the fields above come from that request
   a_dmq_source_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dmq_hold_q |-> (dmq_hold_img_q ? img_dmq_valid : dmq_hold_sys_q ? sys_dmq_valid : apl_dmq_valid));
+      dmq_hold_q |-> (dmq_hold_img_q ? img_dmq_valid : apl_dmq_valid));
   a_nrd_source_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       nrd_hold_q |-> (nrd_hold_img_q ? img_nrd_valid : rec_nrd_valid));
@@ -143,19 +134,15 @@ module iol_power_chk #(
   a_table_on_system_stream :
   assert property (@(posedge clk) disable iff (!rst_n) tab_alloc_valid |-> pwr_alloc_stream == 2'd2);
   a_one_data_source :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({tab_wd_valid, sys_wd_valid, img_wd_valid}));
+  assert property (@(posedge clk) disable iff (!rst_n) !(tab_wd_valid && img_wd_valid));
   a_one_result :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({tab_pres_valid, sys_pres_valid, img_pres_valid}));
-  // A die carries a program of the table writer or of the system page engine, never both
-  a_one_program_per_die :
-  assert property (@(posedge clk) disable iff (!rst_n) (tab_die_busy_q & sys_die_busy) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) !(tab_pres_valid && img_pres_valid));
   a_table_programs_before_stop :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       tab_prg_valid
   ) |-> !pwr_stop && pwr_open);
   a_table_tag :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tab_prg_valid && prg_pick_tab |-> pwr_prg_tag[7:4] == 4'b1000);
+  assert property (@(posedge clk) disable iff (!rst_n) tab_prg_valid |-> pwr_prg_tag[7:4] == 4'b1000);
 
   // Restores reach the block manager only before its erases start, and a flush waits for its copies
   a_restore_before_go :
@@ -227,4 +214,4 @@ module iol_power_chk #(
 
 endmodule
 
-bind iol_power iol_power_chk #(.NUM_DIES(NUM_DIES)) u_iol_power_chk (.*);
+bind iol_power iol_power_chk u_iol_power_chk (.*);

@@ -14,8 +14,6 @@ dv/sva/iol_sched_die_chk.sv
 dv/sva/iol_host_chk.sv
 dv/sva/iol_miss_chk.sv
 dv/sva/iol_power_chk.sv
-dv/sva/iol_power_journal_chk.sv
-dv/sva/iol_power_sys_write_chk.sv
 dv/sva/iol_power_drain_sweep_chk.sv
 dv/sva/iol_power_drain_send_chk.sv
 dv/sva/iol_power_image_reload_chk.sv

@@ -5,7 +5,6 @@
 #include <algorithm>
 #include <cmath>
 
-#include "crc32c.h"
 #include "miss_bound.h"
 
 namespace iol {
@@ -711,158 +710,6 @@ void test_flush(Env& env) {
   t.verify("after flush and reset");
 }
 
-// Journal frames after a flush: their entries, replayed in position order, must give every
-// flushed LFN a home in NAND that holds the reference model's data. Returns the number of
-// frames whose first entry sits at an odd position.
-struct JournalEntry {
-  uint32_t lfn;
-  uint32_t word;
-  uint64_t seq;
-};
-
-constexpr uint8_t kPageJournal = 0x03;
-
-int check_journal_after_flush(Env& env, const std::set<uint64_t>& lfns) {
-  int faults = 0;
-  auto fault = [&](const std::string& what) {
-    if (++faults <= 10) failures().fail(what);
-  };
-  std::map<uint64_t, JournalEntry> entries;
-  std::map<uint64_t, uint64_t> pair_seq;
-  std::map<uint64_t, uint64_t> pair_mark;
-  size_t frames = 0;
-  size_t empty_slots = 0;
-  size_t odd_starts = 0;
-  for (uint32_t pfa : env.nand.frames_of_type(kPageJournal)) {
-    const std::vector<Beat>* packet = env.nand.frame_packet(pfa);
-    if (!packet || packet->size() != size_t(kPacketBeats)) {
-      fault(strf("journal frame %08x has no full packet", pfa));
-      continue;
-    }
-    ++frames;
-    const std::vector<Beat>& pkt = *packet;
-
-    // CRC-32C over the packet with the CRC field zero
-    uint32_t crc = 0xffffffffu;
-    for (int b = 0; b < kPacketBeats; ++b) {
-      Beat beat = pkt[size_t(b)];
-      if (b == 1) beat.set_field(224, 32, 0);
-      crc = crc32c_update(crc, beat.b, kBeatBytes);
-    }
-    crc = ~crc;
-    if (crc != uint32_t(pkt[1].field(224, 32)))
-      fault(strf("journal frame %08x: CRC %08x, computed %08x", pfa, uint32_t(pkt[1].field(224, 32)), crc));
-
-    // Spare fields: count, pair sequence, scan mark, first position and round
-    uint64_t count = pkt[0].field(0, 32);
-    uint64_t seq = pkt[0].field(32, 64);
-    uint64_t mark = pkt[0].field(104, 64);
-    uint64_t first = pkt[1].field(128, 64);
-    uint64_t round = pkt[1].field(192, 32);
-    if (first & 1) ++odd_starts;
-    if (count < 1 || count > 256) fault(strf("journal frame %08x: %llu entries", pfa, (unsigned long long)count));
-    pair_mark[seq] = std::max(pair_mark[seq], mark);
-    if (round != 0) fault(strf("journal frame %08x: round %llu without checkpoints", pfa, (unsigned long long)round));
-    auto [it, fresh] = pair_seq.insert({uint64_t(pfa >> 3), seq});
-    if (!fresh && it->second != seq) fault(strf("journal page pair %08x: two sequence numbers", pfa & ~7u));
-    for (uint64_t i = 0; i < 256; ++i) {
-      const Beat& beat = pkt[size_t(2 + i / 2)];
-      int lsb = int(i % 2) * 128;
-      uint64_t lo = beat.field(lsb, 64);
-      uint64_t hi = beat.field(lsb + 64, 64);
-      if (i >= count) {
-        if (lo != ~0ull || hi != ~0ull) fault(strf("journal frame %08x: half %llu past the last entry is not all ones",
-                                                   pfa, (unsigned long long)i));
-        continue;
-      }
-      JournalEntry e{uint32_t(lo & 0xffffffffu), uint32_t(lo >> 32), hi};
-      auto [at, added] = entries.insert({first + i, e});
-      if (!added && (at->second.lfn != e.lfn || at->second.word != e.word || at->second.seq != e.seq))
-        fault(strf("journal position %llu has two different entries", (unsigned long long)(first + i)));
-    }
-  }
-
-  // Empty slots of journal page pairs
-  for (uint32_t pfa : env.nand.frames_of_type(kPageEmpty))
-    if (pair_seq.count(uint64_t(pfa >> 3))) ++empty_slots;
-
-  // Positions run without a gap from the first one after reset
-  uint64_t expect = 0;
-  for (const auto& [pos, e] : entries) {
-    if (pos != expect) {
-      fault(strf("journal positions jump from %llu to %llu", (unsigned long long)expect, (unsigned long long)pos));
-      break;
-    }
-    ++expect;
-  }
-
-  // Scan marks never fall from one page pair to the next, and never pass the positions assigned
-  uint64_t last_mark = 0;
-  for (const auto& [seq, mark] : pair_mark) {
-    if (mark < last_mark || mark > expect)
-      fault(strf("journal page pair %llu: scan mark %llu after %llu, with %llu positions written",
-                 (unsigned long long)seq, (unsigned long long)mark, (unsigned long long)last_mark,
-                 (unsigned long long)expect));
-    last_mark = mark;
-  }
-
-  // Replay and compare with the reference data of each flushed LFN
-  std::map<uint32_t, uint32_t> l2p;
-  for (const auto& [pos, e] : entries) l2p[e.lfn] = e.word;
-  size_t frames_checked = 0;
-  size_t beats_checked = 0;
-  for (uint64_t lfn : lfns) {
-    auto it = l2p.find(uint32_t(lfn));
-    if (it == l2p.end() || !(it->second >> 31)) {
-      fault(strf("LFN %llu was flushed but the journal in NAND does not map it", (unsigned long long)lfn));
-      continue;
-    }
-    uint32_t pfa = it->second & 0x1fffffffu;
-    const FrameInfo* info = env.nand.frame_info(pfa);
-    const std::vector<Beat>* packet = env.nand.frame_packet(pfa);
-    if (!info || !packet || info->type != kPageData || info->lfn != uint32_t(lfn)) {
-      fault(strf("LFN %llu: the journal maps it to %08x, which does not hold it", (unsigned long long)lfn, pfa));
-      continue;
-    }
-    ++frames_checked;
-    for (int b = 0; b < kBeatsPerFrame; ++b) {
-      uint64_t addr = (lfn << 12) | (uint64_t(b) << 5);
-      if (env.ref.candidates(addr) != 1) continue;
-      ++beats_checked;
-      if ((*packet)[size_t(2 + b)] != env.ref.value(addr)) {
-        fault(strf("LFN %llu beat %d at %08x differs from the reference", (unsigned long long)lfn, b, pfa));
-        break;
-      }
-    }
-  }
-  std::printf("journal in NAND: %zu frames in %zu page pairs with %zu empty slots, %zu frames from an odd position, "
-              "positions 0 to %llu; %zu flushed frames checked at their journal homes, %zu beats against the "
-              "reference\n",
-              frames, pair_seq.size(), empty_slots, odd_starts, (unsigned long long)expect, frames_checked,
-              beats_checked);
-  env.check(frames > 0, "no journal frame in NAND after the flush");
-  return int(odd_starts);
-}
-
-void test_journal_flush(Env& env) {
-  Ctx t(env);
-  bring_up(env);
-
-  // Whole frames, written again in the second round, and single lines of other frames. The odd
-  // count of the first round makes later page pairs start in the upper half of a ring beat.
-  int odd_starts = 0;
-  for (int round = 0; round < 2; ++round) {
-    for (uint64_t i = 0; i < 701; ++i) t.write_frame(5000 + i * 3);
-    for (uint64_t i = 0; i < 300; ++i) t.write_line(9000 + i * 7, int(i % 64));
-    t.idle();
-    uint64_t took = env.flush(50 * env.config.watchdog);
-    std::printf("round %d: flush of %zu frames took %llu cycles\n", round, t.lfns.size(), (unsigned long long)took);
-    odd_starts = check_journal_after_flush(env, t.lfns);
-  }
-  env.check(odd_starts > 0, "no journal frame started at an odd position, so the realignment was not reached");
-  t.verify("after two flushes");
-}
-
 void power_cycle(Env& env, uint64_t bound) {
   env.raise_power_fail();
   uint64_t took = env.wait_drain(bound + 100000);
@@ -1300,7 +1147,6 @@ const std::vector<TestCase>& test_cases() {
       {"program_fail", "Faults", false, test_program_fail},
       {"erase_fail", "Faults", false, test_erase_fail},
       {"flush", "Persistence flush", false, test_flush},
-      {"journal_flush", "Persistence flush; Spare beats", false, test_journal_flush},
       {"power_fail", "Power failure", false, test_power_fail},
       {"drain_256", "Power failure; Dirty budgets", true, test_drain_256},
       {"drain_4096", "Power failure; Dirty budgets", true, test_drain_4096},

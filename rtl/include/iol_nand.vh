@@ -61,13 +61,8 @@ localparam SP0_SEQ_LSB = 32;
 localparam SP0_TYPE_LSB = 96;
 localparam SP0_TYPE_W = 8;
 localparam SP0_LMASK_LSB = 104;
-localparam SP0_MARK_LSB = 104;
 
-// Spare beat 1 fields: the page stamp of data frames is the first position of journal frames
-localparam SP1_STAMP_LSB = 128;
-localparam SP1_POS_LSB = 128;
-localparam SP1_ROUND_LSB = 192;
-localparam SP1_ROUND_W = 32;
+// Spare beat 1 fields
 localparam SP1_POISON_LSB = 0;
 localparam SP1_CRC_LSB = 224;
 localparam CRC_W = 32;

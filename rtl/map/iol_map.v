@@ -7,7 +7,6 @@ module iol_map (
     reg_base_l2p,
     reg_base_p2l,
     reg_base_journal,
-    reg_base_seq,
     // miss handler
     mis_map_valid,
     map_mis_ready,
@@ -101,12 +100,6 @@ module iol_map (
     // status
     map_ready,
     map_count_idle,
-    // journal positions
-    pwr_jrn_room,
-    pwr_jrn_load_valid,
-    pwr_jrn_load_pos,
-    map_jrn_pos,
-    map_jrn_written,
     reg_query_block,
     map_query_vcount,
     // error log
@@ -134,7 +127,6 @@ module iol_map (
   input [BASE_W-1:0] reg_base_l2p;
   input [BASE_W-1:0] reg_base_p2l;
   input [BASE_W-1:0] reg_base_journal;
-  input [BASE_W-1:0] reg_base_seq;
 
   input mis_map_valid;
   output map_mis_ready;
@@ -228,11 +220,6 @@ module iol_map (
 
   output map_ready;
   output map_count_idle;
-  input pwr_jrn_room;
-  input pwr_jrn_load_valid;
-  input [SEQ_W-1:0] pwr_jrn_load_pos;
-  output [SEQ_W-1:0] map_jrn_pos;
-  output [SEQ_W-1:0] map_jrn_written;
   input [BLOCK_ID_W-1:0] reg_query_block;
   output [VCOUNT_W-1:0] map_query_vcount;
 
@@ -332,23 +319,8 @@ module iol_map (
 
   assign map_ready = ready_q;
 
-  // Client ports. Without journal room a client's update or CAS waits at its port, and the
-  // operations already inside stay within the room's margin.
-  function writes_map;
-    input [MOP_W-1:0] code;
-    begin
-      writes_map = (code == MOP_UPDATE) || (code == MOP_CAS);
-    end
-  endfunction
-
-  wire [NCLIENT-1:0] port_allow = {
-    pwr_jrn_room || !writes_map(pwr_map_code),
-    pwr_jrn_room || !writes_map(gc_map_code),
-    pwr_jrn_room || !writes_map(pgw_map_code),
-    pwr_jrn_room || !writes_map(mis_map_code)
-  };
-  wire [NCLIENT-1:0] port_valid = {pwr_map_valid, gc_map_valid, pgw_map_valid, mis_map_valid} &
-      port_allow;
+  // Client ports
+  wire [NCLIENT-1:0] port_valid = {pwr_map_valid, gc_map_valid, pgw_map_valid, mis_map_valid};
   wire [NCLIENT*OP_W-1:0] port_op = {
     pwr_map_code,
     pwr_map_lfn,
@@ -412,10 +384,10 @@ module iol_map (
       .resolve_bg(s2_resolve_bg)
   );
 
-  assign map_mis_ready = port_ready[CLIENT_MIS] && port_allow[CLIENT_MIS];
-  assign map_pgw_ready = port_ready[CLIENT_PGW] && port_allow[CLIENT_PGW];
-  assign map_gc_ready  = port_ready[CLIENT_GC] && port_allow[CLIENT_GC];
-  assign map_pwr_ready = port_ready[CLIENT_PWR] && port_allow[CLIENT_PWR];
+  assign map_mis_ready = port_ready[CLIENT_MIS];
+  assign map_pgw_ready = port_ready[CLIENT_PGW];
+  assign map_gc_ready  = port_ready[CLIENT_GC];
+  assign map_pwr_ready = port_ready[CLIENT_PWR];
 
   // Pipeline registers
   reg s1_valid_q;
@@ -913,7 +885,6 @@ module iol_map (
       .reg_base_l2p(reg_base_l2p),
       .reg_base_p2l(reg_base_p2l),
       .reg_base_journal(reg_base_journal),
-      .reg_base_seq(reg_base_seq),
       .format_start(1'b1),
       .format_done(format_done),
       .fill_rd_valid(fill_rd_valid),
@@ -932,10 +903,6 @@ module iol_map (
       .append_seq(s2_seq),
       .append_ready(append_ready),
       .append_count(append_count),
-      .pwr_jrn_load_valid(pwr_jrn_load_valid),
-      .pwr_jrn_load_pos(pwr_jrn_load_pos),
-      .map_jrn_pos(map_jrn_pos),
-      .map_jrn_written(map_jrn_written),
       .map_dmq_valid(map_dmq_valid),
       .drm_map_dmq_ready(drm_map_dmq_ready),
       .map_dmq_write(map_dmq_write),

@@ -7,7 +7,6 @@ module iol_map_dram (
     reg_base_l2p,
     reg_base_p2l,
     reg_base_journal,
-    reg_base_seq,
     // L2P format
     format_start,
     format_done,
@@ -29,11 +28,6 @@ module iol_map_dram (
     append_seq,
     append_ready,
     append_count,
-    // journal positions
-    pwr_jrn_load_valid,
-    pwr_jrn_load_pos,
-    map_jrn_pos,
-    map_jrn_written,
     // DRAM
     map_dmq_valid,
     drm_map_dmq_ready,
@@ -67,13 +61,6 @@ module iol_map_dram (
   localparam [31:0] LAST_BURST_WIDE = FORMAT_BURSTS - 1;
   localparam [BURST_W-1:0] LAST_BURST = LAST_BURST_WIDE[BURST_W-1:0];
   localparam OUTSTANDING_W = 8;
-  localparam OUTSTANDING = 1 << OUTSTANDING_W;
-
-  // Append phases
-  localparam PHASE_W = 2;
-  localparam [PHASE_W-1:0] PHASE_JOURNAL = 2'd0;
-  localparam [PHASE_W-1:0] PHASE_SEQ = 2'd1;
-  localparam [PHASE_W-1:0] PHASE_P2L = 2'd2;
 
   // Write descriptor kinds
   localparam KIND_W = 2;
@@ -97,7 +84,6 @@ module iol_map_dram (
   input [BASE_W-1:0] reg_base_l2p;
   input [BASE_W-1:0] reg_base_p2l;
   input [BASE_W-1:0] reg_base_journal;
-  input [BASE_W-1:0] reg_base_seq;
 
   input format_start;
   output format_done;
@@ -119,11 +105,6 @@ module iol_map_dram (
   input [SEQ_W-1:0] append_seq;
   output append_ready;
   output [APPEND_COUNT_W-1:0] append_count;
-
-  input pwr_jrn_load_valid;
-  input [SEQ_W-1:0] pwr_jrn_load_pos;
-  output [SEQ_W-1:0] map_jrn_pos;
-  output [SEQ_W-1:0] map_jrn_written;
 
   output map_dmq_valid;
   input drm_map_dmq_ready;
@@ -169,23 +150,17 @@ module iol_map_dram (
   wire [DRAM_ADDR_W-1:0] l2p_base = {reg_base_l2p, 12'd0};
   wire [DRAM_ADDR_W-1:0] p2l_base = {reg_base_p2l, 12'd0};
   wire [DRAM_ADDR_W-1:0] journal_base = {reg_base_journal, 12'd0};
-  wire [DRAM_ADDR_W-1:0] seq_base = {reg_base_seq, 12'd0};
 
   reg [JOURNAL_PTR_W-1:0] journal_ptr_q;
-  reg [PHASE_W-1:0] append_phase_q;
+  reg append_p2l_phase_q;
 
   wire [DRAM_ADDR_W-1:0] journal_addr = journal_base + {{(DRAM_ADDR_W - JOURNAL_PTR_W - 4) {1'b0}}, journal_ptr_q[JOURNAL_PTR_W-1:1], 5'd0};
   wire [DRAM_ADDR_W-1:0] p2l_addr = p2l_base + {{(DRAM_ADDR_W - PFA_W - 2) {1'b0}}, head_pfa[PFA_W-1:3], 5'd0};
-  wire [DRAM_ADDR_W-1:0] seq_addr = seq_base + {{(DRAM_ADDR_W - LFN_W - 3) {1'b0}}, head_lfn[LFN_W-1:2], 5'd0};
 
   // Journal beat: the entry in the half the pointer selects
   wire [127:0] journal_entry = {head_seq, head_word, {(32 - LFN_W) {1'b0}}, head_lfn};
   wire [DATA_W-1:0] journal_data = {journal_entry, journal_entry};
   wire [STRB_W-1:0] journal_strb = journal_ptr_q[0] ? {{16{1'b1}}, 16'd0} : {16'd0, {16{1'b1}}};
-
-  // Sequence table beat: the number in the LFN's eight bytes
-  wire [DATA_W-1:0] seq_data = {4{head_seq}};
-  wire [STRB_W-1:0] seq_strb = {{(STRB_W - 8) {1'b0}}, 8'hFF} << {head_lfn[1:0], 3'd0};
 
   // P2L beat: the LFN in the frame's four bytes
   wire [ENTRY_W-1:0] p2l_entry = {{(ENTRY_W - LFN_W) {1'b0}}, head_lfn};
@@ -257,21 +232,13 @@ module iol_map_dram (
     if (sel_append) begin
       dmq_len   = LEN_ONE;
       desc_kind = KIND_BEAT;
-      case (append_phase_q)
-        PHASE_SEQ: begin
-          dmq_addr  = seq_addr;
-          desc_data = seq_data;
-          desc_strb = seq_strb;
-        end
-        PHASE_P2L: begin
-          dmq_addr  = p2l_addr;
-          desc_data = p2l_data;
-          desc_strb = p2l_strb;
-        end
-        default: begin
-          dmq_addr = journal_addr;
-        end
-      endcase
+      if (append_p2l_phase_q) begin
+        dmq_addr  = p2l_addr;
+        desc_data = p2l_data;
+        desc_strb = p2l_strb;
+      end else begin
+        dmq_addr = journal_addr;
+      end
     end else if (sel_format) begin
       dmq_addr  = format_addr;
       dmq_len   = LEN_BURST;
@@ -291,78 +258,25 @@ module iol_map_dram (
 
   wire dmq_fire = dmq_valid && drm_map_dmq_ready;
   wire append_step = dmq_fire && sel_append;
-  wire write_fire = dmq_fire && dmq_write;
 
-  // An append sends the journal beat, the sequence table beat, then the P2L beat when
-  // the new entry is mapped
+  // An append sends the journal beat, then the P2L beat when the new entry is mapped
   always @(*) begin
-    append_pop = append_step && ((append_phase_q == PHASE_P2L) ||
-                                 ((append_phase_q == PHASE_SEQ) && !head_mapped));
+    append_pop = append_step && (append_p2l_phase_q || !head_mapped);
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      journal_ptr_q  <= {JOURNAL_PTR_W{1'b0}};
-      append_phase_q <= PHASE_JOURNAL;
-    end else if (pwr_jrn_load_valid) begin
-      journal_ptr_q  <= pwr_jrn_load_pos[JOURNAL_PTR_W-1:0];
-      append_phase_q <= PHASE_JOURNAL;
+      journal_ptr_q <= {JOURNAL_PTR_W{1'b0}};
+      append_p2l_phase_q <= 1'b0;
     end else if (append_step) begin
-      case (append_phase_q)
-        PHASE_JOURNAL: begin
-          journal_ptr_q  <= journal_ptr_q + 1'b1;
-          append_phase_q <= PHASE_SEQ;
-        end
-        PHASE_SEQ: begin
-          append_phase_q <= head_mapped ? PHASE_P2L : PHASE_JOURNAL;
-        end
-        default: begin
-          append_phase_q <= PHASE_JOURNAL;
-        end
-      endcase
-    end
-  end
-
-  // Journal positions: assigned as updates are applied, written once the ring write is answered
-  reg [SEQ_W-1:0] jrn_pos_q;
-  reg [SEQ_W-1:0] jrn_written_q;
-  reg [OUTSTANDING-1:0] write_journal_q;
-  reg [OUTSTANDING_W-1:0] write_head_q;
-  reg [OUTSTANDING_W-1:0] write_tail_q;
-  wire append_push = append_valid && append_ready;
-  wire journal_fire = append_step && (append_phase_q == PHASE_JOURNAL);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      jrn_pos_q <= {SEQ_W{1'b0}};
-      jrn_written_q <= {SEQ_W{1'b0}};
-      write_journal_q <= {OUTSTANDING{1'b0}};
-      write_head_q <= {OUTSTANDING_W{1'b0}};
-      write_tail_q <= {OUTSTANDING_W{1'b0}};
-    end else begin
-      if (pwr_jrn_load_valid) begin
-        jrn_pos_q <= pwr_jrn_load_pos;
-        jrn_written_q <= pwr_jrn_load_pos;
+      if (append_p2l_phase_q) begin
+        append_p2l_phase_q <= 1'b0;
       end else begin
-        if (append_push) begin
-          jrn_pos_q <= jrn_pos_q + 1'b1;
-        end
-        if (drm_map_dmb_valid && write_journal_q[write_head_q]) begin
-          jrn_written_q <= jrn_written_q + 1'b1;
-        end
-      end
-      if (write_fire) begin
-        write_journal_q[write_tail_q] <= journal_fire;
-        write_tail_q <= write_tail_q + 1'b1;
-      end
-      if (drm_map_dmb_valid) begin
-        write_head_q <= write_head_q + 1'b1;
+        journal_ptr_q <= journal_ptr_q + 1'b1;
+        append_p2l_phase_q <= head_mapped;
       end
     end
   end
-
-  assign map_jrn_pos = jrn_pos_q;
-  assign map_jrn_written = jrn_written_q;
 
   // Step through the format bursts
   always @(posedge clk or negedge rst_n) begin
@@ -392,6 +306,7 @@ module iol_map_dram (
   assign format_done = format_done_q;
 
   // Count writes in flight
+  wire write_fire = dmq_fire && dmq_write;
   wire write_done = drm_map_dmb_valid;
 
   always @(posedge clk or negedge rst_n) begin

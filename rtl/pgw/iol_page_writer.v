@@ -132,9 +132,6 @@ module iol_page_writer (
     pwr_seq_limit,
     pgw_seq_next,
     pwr_stop,
-    // journal position and page stamps
-    map_jrn_pos,
-    pgw_stamp_min,
     // error log
     pgw_err_valid,
     pgw_err_code,
@@ -279,8 +276,6 @@ module iol_page_writer (
   input [SEQ_W-1:0] pwr_seq_value;
   input [SEQ_W-1:0] pwr_seq_limit;
   output [SEQ_W-1:0] pgw_seq_next;
-  input [SEQ_W-1:0] map_jrn_pos;
-  output [SEQ_W-1:0] pgw_stamp_min;
   input pwr_stop;
 
   output pgw_err_valid;
@@ -341,8 +336,6 @@ module iol_page_writer (
   reg [NUM_DESC-1:0] dlet_q;
   reg [NUM_DESC-1:0] ddrop_q;
   reg [NUM_DESC-1:0] dmove_q;
-  reg [SEQ_W-1:0] dstamp_q[0:NUM_DESC-1];
-  reg [NUM_DESC*SEQ_W-1:0] desc_stamps;
 
   // Open descriptor of each stream
   reg host_open_q;
@@ -712,7 +705,6 @@ module iol_page_writer (
       .pull_valid(sch_pgw_pull_valid),
       .pull_desc(sch_pgw_pull_tag[DESC_W-1:0]),
       .pull_ready(pgw_pull_ready),
-      .desc_stamps(desc_stamps),
       .wd_valid(pgw_wd_valid),
       .wd_ready(sch_pgw_wd_ready),
       .wd_data(pgw_wd_data),
@@ -1429,63 +1421,6 @@ module iol_page_writer (
       end
     end
   end
-
-  // Stamp each page pair with the journal position at its first grant
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (d = 0; d < NUM_DESC; d = d + 1) begin
-        dstamp_q[d] <= {SEQ_W{1'b0}};
-      end
-    end else if (al_open) begin
-      dstamp_q[al_desc_q] <= map_jrn_pos;
-    end
-  end
-
-  always @(*) begin
-    for (d = 0; d < NUM_DESC; d = d + 1) begin
-      desc_stamps[d*SEQ_W+:SEQ_W] = dstamp_q[d];
-    end
-  end
-
-  // Smallest stamp of the page pairs not yet answered, one register per level of the tree
-  wire [NUM_DESC*SEQ_W-1:0] stamp_leaf;
-  wire [(NUM_DESC-1)*SEQ_W-1:0] stamp_node;
-
-  genvar stamp_index;
-  generate
-    for (stamp_index = 0; stamp_index < NUM_DESC; stamp_index = stamp_index + 1) begin : g_stamp_leaf
-      assign stamp_leaf[stamp_index*SEQ_W+:SEQ_W] =
-          (dstate_q[stamp_index] == D_FREE) ? {SEQ_W{1'b1}} : dstamp_q[stamp_index];
-    end
-
-    // Node n of the tree takes nodes 2n+1 and 2n+2, and the leaves follow the last node
-    for (stamp_index = 0; stamp_index < NUM_DESC - 1; stamp_index = stamp_index + 1) begin : g_stamp_node
-      wire [SEQ_W-1:0] left;
-      wire [SEQ_W-1:0] right;
-      reg [SEQ_W-1:0] min_q;
-
-      if (2 * stamp_index + 1 >= NUM_DESC - 1) begin : g_from_leaves
-        assign left  = stamp_leaf[(2*stamp_index+1-(NUM_DESC-1))*SEQ_W+:SEQ_W];
-        assign right = stamp_leaf[(2*stamp_index+2-(NUM_DESC-1))*SEQ_W+:SEQ_W];
-      end else begin : g_from_nodes
-        assign left  = stamp_node[(2*stamp_index+1)*SEQ_W+:SEQ_W];
-        assign right = stamp_node[(2*stamp_index+2)*SEQ_W+:SEQ_W];
-      end
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          min_q <= {SEQ_W{1'b1}};
-        end else begin
-          min_q <= (left < right) ? left : right;
-        end
-      end
-
-      assign stamp_node[stamp_index*SEQ_W+:SEQ_W] = min_q;
-    end
-  endgenerate
-
-  assign pgw_stamp_min = stamp_node[SEQ_W-1:0];
 
   // A new page for a page pair whose program failed
   always @(posedge clk) begin

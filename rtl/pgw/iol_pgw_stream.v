@@ -16,8 +16,6 @@ module iol_pgw_stream (
     pull_valid,
     pull_desc,
     pull_ready,
-    // page stamps
-    desc_stamps,
     // program data
     wd_valid,
     wd_ready,
@@ -60,7 +58,6 @@ module iol_pgw_stream (
   localparam OUT_COUNT_W = 3;
   localparam PENDING_W = 9;
   localparam [31:0] CRC_INIT = 32'hFFFF_FFFF;
-  localparam NUM_DESC = 1 << DESC_W;
 
   // Three frame buffers keep the channel busy while the next frame is read from DRAM
   localparam NUM_BUFS = 3;
@@ -99,8 +96,6 @@ module iol_pgw_stream (
   input pull_valid;
   input [DESC_W-1:0] pull_desc;
   output pull_ready;
-
-  input [NUM_DESC*SEQ_W-1:0] desc_stamps;
 
   output wd_valid;
   input wd_ready;
@@ -175,7 +170,6 @@ module iol_pgw_stream (
   reg [SEQ_W-1:0] buf_seq_q[0:NUM_BUFS-1];
   reg [POISON_W-1:0] buf_poison_q[0:NUM_BUFS-1];
   reg [CRC_W-1:0] buf_crc_q[0:NUM_BUFS-1];
-  reg [SEQ_W-1:0] buf_stamp_q[0:NUM_BUFS-1];
   reg [LINE_MASK_W-1:0] buf_vmask_q[0:NUM_BUFS-1];
   reg buf_zero_q[0:NUM_BUFS-1];
   reg [BEATS_PER_FRAME-1:0] buf_present_q[0:NUM_BUFS-1];
@@ -362,12 +356,10 @@ module iol_pgw_stream (
 
   function [DATA_W-1:0] spare1;
     input [POISON_W-1:0] poison;
-    input [SEQ_W-1:0] stamp;
     input [CRC_W-1:0] crc;
     begin
       spare1 = {DATA_W{1'b0}};
       spare1[SP1_POISON_LSB+:POISON_W] = poison;
-      spare1[SP1_STAMP_LSB+:SEQ_W] = stamp;
       spare1[SP1_CRC_LSB+:CRC_W] = crc;
     end
   endfunction
@@ -458,7 +450,7 @@ module iol_pgw_stream (
       crc_in   = CRC_INIT;
       crc_beat = spare0(buf_empty_q[crc_buf_q], buf_lfn_q[crc_buf_q], buf_seq_q[crc_buf_q]);
     end else if (crc_spare_step) begin
-      crc_beat = spare1(buf_poison_q[crc_buf_q], buf_stamp_q[crc_buf_q], {CRC_W{1'b0}});
+      crc_beat = spare1(buf_poison_q[crc_buf_q], {CRC_W{1'b0}});
     end
   end
 
@@ -545,7 +537,7 @@ module iol_pgw_stream (
   wire [DATA_W-1:0] spare_beat = (emit_rd_step_q == 0) ? spare0(
       buf_empty_q[emit_buf_q], buf_lfn_q[emit_buf_q], buf_seq_q[emit_buf_q]
   ) : spare1(
-      buf_poison_q[emit_buf_q], buf_stamp_q[emit_buf_q], buf_crc_q[emit_buf_q]
+      buf_poison_q[emit_buf_q], buf_crc_q[emit_buf_q]
   );
   wire emit_last = emit_rd_q && (emit_step_q == PACKET_BEATS - 1);
   wire emit_pair_end = emit_last && (buf_frame_q[emit_buf_q] == LAST_FRAME);
@@ -706,7 +698,6 @@ module iol_pgw_stream (
           rec_rd_data[FRAME_ID_W+:LINE_MASK_W];
       buf_zero_q[fetch_buf_q] <= rec_empty || pois_rd_data[POIS_REC_W-1];
       buf_poison_q[fetch_buf_q] <= rec_empty ? {POISON_W{1'b0}} : pois_rd_data[POISON_W-1:0];
-      buf_stamp_q[fetch_buf_q] <= desc_stamps[desc_q*SEQ_W+:SEQ_W];
     end
     if (dmr_valid_q && ret_map) begin
       buf_poison_q[ret_map_buf] <= buf_poison_q[ret_map_buf] |

@@ -9,7 +9,6 @@ module iol_power (
     reg_base_cache,
     reg_base_poison,
     reg_base_seq,
-    reg_base_journal,
     // power, flush and recovery
     pwr_stop,
     evc_flush_ack,
@@ -26,13 +25,6 @@ module iol_power (
     pwr_drain_done,
     pwr_drain_error,
     pwr_rec_state,
-    // journal
-    map_jrn_pos,
-    map_jrn_written,
-    pgw_stamp_min,
-    pwr_jrn_room,
-    pwr_jrn_load_valid,
-    pwr_jrn_load_pos,
     // block states
     pwr_blk_go,
     pwr_mark_valid,
@@ -161,7 +153,6 @@ module iol_power (
   input [BASE_W-1:0] reg_base_cache;
   input [BASE_W-1:0] reg_base_poison;
   input [BASE_W-1:0] reg_base_seq;
-  input [BASE_W-1:0] reg_base_journal;
 
   input pwr_stop;
   input evc_flush_ack;
@@ -178,13 +169,6 @@ module iol_power (
   output pwr_drain_done;
   output pwr_drain_error;
   output [REC_STATE_W-1:0] pwr_rec_state;
-
-  input [SEQ_W-1:0] map_jrn_pos;
-  input [SEQ_W-1:0] map_jrn_written;
-  input [SEQ_W-1:0] pgw_stamp_min;
-  output pwr_jrn_room;
-  output pwr_jrn_load_valid;
-  output [SEQ_W-1:0] pwr_jrn_load_pos;
 
   output pwr_blk_go;
   output pwr_mark_valid;
@@ -307,13 +291,10 @@ module iol_power (
   // Tag bits that name the owner of a response
   localparam NTAG_IMAGE_BIT = 4;
   localparam TAG_IMAGE_BIT = TAG_W - 1;
-  localparam TAG_SYS_BIT = TAG_W - 2;
 
   // Image half
   wire img_stop;
   wire img_tail_req;
-  wire jrn_tail_done;
-  wire jrn_tail_idle;
   wire img_drain_done;
   reg img_rcv_start_q;
   wire img_rcv_done;
@@ -368,13 +349,7 @@ module iol_power (
   wire [DATA_W-1:0] img_wd_data;
   wire img_wd_last;
   reg tab_alloc_wait_q;
-  reg jrn_alloc_wait_q;
   wire tab_prg_valid;
-  wire prg_pick_tab;
-  wire prg_pick_sys;
-  wire prg_pick_img;
-  wire alloc_pick_tab;
-  wire cpl_sys;
 
   iol_power_image #(
       .NUM_DIES(NUM_DIES),
@@ -390,7 +365,7 @@ module iol_power (
       .pwr_stop(img_stop),
       .pwr_img_seq_base(pgw_seq_next),
       .img_tail_req(img_tail_req),
-      .pwr_img_tail_done(jrn_tail_done),
+      .pwr_img_tail_done(img_tail_req),
       .img_drain_done(img_drain_done),
       .pwr_img_rcv_start(img_rcv_start_q),
       .pwr_img_drain_valid(scn_mark_ready && scn_mark_drain),
@@ -450,7 +425,7 @@ module iol_power (
       .pwr_img_alloc_ready(pwr_img_alloc_ready),
       .img_alloc_stream(img_alloc_stream),
       .img_alloc_die(img_alloc_die),
-      .pwr_img_alloc_rsp_valid(blk_pwr_alloc_rsp_valid && !tab_alloc_wait_q && !jrn_alloc_wait_q),
+      .pwr_img_alloc_rsp_valid(blk_pwr_alloc_rsp_valid && !tab_alloc_wait_q),
       .pwr_img_alloc_rsp_ok(blk_pwr_alloc_rsp_ok),
       .pwr_img_alloc_rsp_pfa(blk_pwr_alloc_rsp_pfa),
       .img_pres_valid(img_pres_valid),
@@ -468,7 +443,7 @@ module iol_power (
       .pwr_img_rd_last(sch_pwr_rd_last),
       .pwr_img_rd_user(sch_pwr_rd_user),
       .img_prg_valid(img_prg_valid),
-      .pwr_img_prg_ready(sch_pwr_prg_ready && prg_pick_img),
+      .pwr_img_prg_ready(sch_pwr_prg_ready && !tab_prg_valid),
       .img_prg_pfa(img_prg_pfa),
       .img_prg_tag(img_prg_tag),
       .pwr_img_pull_valid(sch_pwr_pull_valid),
@@ -604,7 +579,7 @@ module iol_power (
   end
 
   assign img_stop   = pwr_stop && open_q && !early_stop_q;
-  assign drain_done = early_stop_q || (img_drain_done && jrn_tail_idle);
+  assign drain_done = early_stop_q || img_drain_done;
 
   reg drain_done_q;
 
@@ -625,11 +600,9 @@ module iol_power (
   assign pwr_seq_valid = seq_valid_q;
   assign pwr_seq_value = seq_value_q;
 
-  // A flush ends with the evictor's sweep, a block table copy of every die and a journal page
-  // pair that holds every update answered before the sweep ended
+  // A flush ends with the evictor's sweep and a block table copy of every die
   reg  flush_seen_q;
   wire tab_flush_done;
-  wire jrn_flush_done;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -639,7 +612,7 @@ module iol_power (
     end
   end
 
-  assign flush_ack = evc_flush_ack && flush_seen_q && tab_flush_done && jrn_flush_done;
+  assign flush_ack = evc_flush_ack && flush_seen_q && tab_flush_done;
 
   // Scan and mapping rebuild
   wire scn_nrd_valid;
@@ -762,7 +735,7 @@ module iol_power (
       .tab_rsp_valid(blk_tab_rsp_valid),
       .tab_rsp_entry(blk_tab_rsp_entry),
       .tab_alloc_valid(tab_alloc_valid),
-      .tab_alloc_ready(blk_pwr_alloc_ready && alloc_pick_tab),
+      .tab_alloc_ready(blk_pwr_alloc_ready),
       .tab_alloc_die(tab_alloc_die),
       .tab_alloc_rsp_valid(blk_pwr_alloc_rsp_valid && tab_alloc_wait_q),
       .tab_alloc_rsp_ok(blk_pwr_alloc_rsp_ok),
@@ -771,7 +744,7 @@ module iol_power (
       .tab_pres_pfa(tab_pres_pfa),
       .tab_pres_pass(tab_pres_pass),
       .tab_prg_valid(tab_prg_valid),
-      .tab_prg_ready(sch_pwr_prg_ready && prg_pick_tab),
+      .tab_prg_ready(sch_pwr_prg_ready),
       .tab_prg_pfa(tab_prg_pfa),
       .tab_prg_tag(tab_prg_tag),
       .tab_pull_valid(sch_pwr_pull_valid),
@@ -781,272 +754,44 @@ module iol_power (
       .tab_wd_ready(sch_pwr_wd_ready),
       .tab_wd_data(tab_wd_data),
       .tab_wd_last(tab_wd_last),
-      .tab_cpl_valid(sch_pwr_cpl_valid && !sch_pwr_cpl_tag[NTAG_IMAGE_BIT] && !cpl_sys),
+      .tab_cpl_valid(sch_pwr_cpl_valid && !sch_pwr_cpl_tag[NTAG_IMAGE_BIT]),
       .tab_cpl_tag(sch_pwr_cpl_tag),
       .tab_cpl_pass(sch_pwr_cpl_pass)
   );
 
-  // Journal writer and the system page engine
-  localparam SYS_TAG_W = 2;
-  localparam HALVES_W = 9;
-  localparam [SYS_TAG_W-1:0] SYS_TAG_JOURNAL = 2'd0;
-
-  wire jrn_alloc_valid;
-  wire jrn_alloc_ready;
-  wire [DIE_W-1:0] jrn_alloc_die;
-  wire jrn_req_valid;
-  wire [PFA_W-1:0] jrn_req_pfa;
-  wire [DRAM_ADDR_W-1:0] jrn_fetch_addr;
-  wire jrn_fetch_zero;
-  wire [DATA_W-1:0] jrn_build_spare0;
-  wire [DATA_W-1:0] jrn_build_spare1;
-  wire [HALVES_W-1:0] jrn_build_halves;
-  wire [SEQ_W-1:0] unused_jrn_durable;
-
-  wire sys_req_ready;
-  wire [SYS_TAG_W-1:0] sys_cur_tag;
-  wire [FRAME_IDX_W-1:0] sys_fetch_index;
-  wire [FRAME_IDX_W-1:0] sys_build_index;
-  wire sys_streamed_valid;
-  wire [SYS_TAG_W-1:0] sys_streamed_tag;
-  wire sys_done_valid;
-  wire [SYS_TAG_W-1:0] sys_done_tag;
-  wire sys_done_pass;
-  wire [NUM_DIES-1:0] sys_die_busy;
-  reg [NUM_DIES-1:0] tab_die_busy_q;
-  wire sys_dmq_valid;
-  wire sys_dmq_ready;
-  wire [DRAM_ADDR_W-1:0] sys_dmq_addr;
-  wire [DLEN_W-1:0] sys_dmq_len;
-  wire [TAG_W-1:0] sys_dmq_tag;
-  wire sys_prg_valid;
-  wire [PFA_W-1:0] sys_prg_pfa;
-  wire [NTAG_W-1:0] sys_prg_tag;
-  wire sys_pull_ready;
-  wire sys_wd_valid;
-  wire [DATA_W-1:0] sys_wd_data;
-  wire sys_wd_last;
-  wire sys_pres_valid;
-  wire [PFA_W-1:0] sys_pres_pfa;
-  wire sys_pres_pass;
-
-  // Journal positions are loaded by recovery from the journal, which this design does not read yet
-  wire rec_jrn_load_valid = 1'b0;
-  wire [SEQ_W-1:0] rec_jrn_load_pos = {SEQ_W{1'b0}};
-
-  assign pwr_jrn_load_valid = rec_jrn_load_valid;
-  assign pwr_jrn_load_pos = rec_jrn_load_pos;
-
-  iol_power_journal #(
-      .NUM_DIES(NUM_DIES)
-  ) u_journal (
-      .clk(clk),
-      .rst_n(rst_n),
-      .reg_base_journal(reg_base_journal),
-      .jrn_active(open_q),
-      .pwr_stop(pwr_stop),
-      .flush_start(evc_flush_ack && !flush_seen_q),
-      .flush_done(jrn_flush_done),
-      .tail_req(img_tail_req),
-      .tail_done(jrn_tail_done),
-      .tail_idle(jrn_tail_idle),
-      .seq_base(pgw_seq_next),
-      .ckpt_round(32'd0),
-      .scan_floor({SEQ_W{1'b1}}),
-      .map_jrn_pos(map_jrn_pos),
-      .map_jrn_written(map_jrn_written),
-      .pgw_stamp_min(pgw_stamp_min),
-      .rec_jrn_load_valid(rec_jrn_load_valid),
-      .rec_jrn_load_pos(rec_jrn_load_pos),
-      .pwr_jrn_room(pwr_jrn_room),
-      .jrn_durable(unused_jrn_durable),
-      .jrn_alloc_valid(jrn_alloc_valid),
-      .jrn_alloc_ready(jrn_alloc_ready),
-      .jrn_alloc_die(jrn_alloc_die),
-      .jrn_alloc_rsp_valid(blk_pwr_alloc_rsp_valid && jrn_alloc_wait_q),
-      .jrn_alloc_rsp_ok(blk_pwr_alloc_rsp_ok),
-      .jrn_alloc_rsp_pfa(blk_pwr_alloc_rsp_pfa),
-      .jrn_req_valid(jrn_req_valid),
-      .jrn_req_ready(sys_req_ready),
-      .jrn_req_pfa(jrn_req_pfa),
-      .jrn_fetch_index(sys_fetch_index),
-      .jrn_fetch_addr(jrn_fetch_addr),
-      .jrn_fetch_zero(jrn_fetch_zero),
-      .jrn_build_index(sys_build_index),
-      .jrn_build_spare0(jrn_build_spare0),
-      .jrn_build_spare1(jrn_build_spare1),
-      .jrn_build_halves(jrn_build_halves),
-      .jrn_streamed_valid(sys_streamed_valid && (sys_streamed_tag == SYS_TAG_JOURNAL)),
-      .jrn_done_valid(sys_done_valid && (sys_done_tag == SYS_TAG_JOURNAL)),
-      .jrn_done_pass(sys_done_pass)
-  );
-
-  // The journal ring is a 64 KiB window, so a frame's reads wrap at its end
-  iol_power_sys_write #(
-      .NUM_DIES(NUM_DIES)
-  ) u_sys_write (
-      .clk(clk),
-      .rst_n(rst_n),
-      .sys_req_valid(jrn_req_valid),
-      .sys_req_ready(sys_req_ready),
-      .sys_req_pfa(jrn_req_pfa),
-      .sys_req_tag(SYS_TAG_JOURNAL),
-      .sys_req_wrap({{(DRAM_ADDR_W - 16) {1'b0}}, 16'hFFFF}),
-      .sys_abort(1'b0),
-      .sys_cur_tag(sys_cur_tag),
-      .sys_fetch_index(sys_fetch_index),
-      .sys_fetch_addr(jrn_fetch_addr),
-      .sys_fetch_zero(jrn_fetch_zero),
-      .sys_build_index(sys_build_index),
-      .sys_build_spare0(jrn_build_spare0),
-      .sys_build_spare1(jrn_build_spare1),
-      .sys_build_halves(jrn_build_halves),
-      .sys_streamed_valid(sys_streamed_valid),
-      .sys_streamed_tag(sys_streamed_tag),
-      .sys_done_valid(sys_done_valid),
-      .sys_done_tag(sys_done_tag),
-      .sys_done_pass(sys_done_pass),
-      .sys_die_hold(tab_die_busy_q),
-      .sys_die_busy(sys_die_busy),
-      .sys_dmq_valid(sys_dmq_valid),
-      .sys_dmq_ready(sys_dmq_ready),
-      .sys_dmq_addr(sys_dmq_addr),
-      .sys_dmq_len(sys_dmq_len),
-      .sys_dmq_tag(sys_dmq_tag),
-      .sys_dmr_valid(drm_pwr_dmr_valid && !drm_pwr_dmr_tag[TAG_IMAGE_BIT] && drm_pwr_dmr_tag[TAG_SYS_BIT]),
-      .sys_dmr_data(drm_pwr_dmr_data),
-      .sys_dmr_tag(drm_pwr_dmr_tag),
-      .sys_prg_valid(sys_prg_valid),
-      .sys_prg_ready(sch_pwr_prg_ready && prg_pick_sys),
-      .sys_prg_pfa(sys_prg_pfa),
-      .sys_prg_tag(sys_prg_tag),
-      .sys_pull_valid(sch_pwr_pull_valid),
-      .sys_pull_tag(sch_pwr_pull_tag),
-      .sys_pull_ready(sys_pull_ready),
-      .sys_wd_valid(sys_wd_valid),
-      .sys_wd_ready(sch_pwr_wd_ready),
-      .sys_wd_data(sys_wd_data),
-      .sys_wd_last(sys_wd_last),
-      .sys_cpl_valid(sch_pwr_cpl_valid && cpl_sys),
-      .sys_cpl_tag(sch_pwr_cpl_tag),
-      .sys_cpl_pass(sch_pwr_cpl_pass),
-      .sys_pres_valid(sys_pres_valid),
-      .sys_pres_pfa(sys_pres_pfa),
-      .sys_pres_pass(sys_pres_pass)
-  );
-
-  // Completions with tag bit 4 clear belong to the engine when it owns the die
-  wire [DIE_W-1:0] cpl_die = sch_pwr_cpl_tag[DIE_W-1:0];
-  assign cpl_sys = !sch_pwr_cpl_tag[NTAG_IMAGE_BIT] && sys_die_busy[cpl_die];
-
-  // Page requests, one answer outstanding. The table writer stops at a power failure, the journal
-  // writer goes on to write its tail, and the image half starts there. A grant holds while its
-  // request waits.
-  localparam OWNER_W = 2;
-  localparam [OWNER_W-1:0] OWNER_TAB = 2'd0;
-  localparam [OWNER_W-1:0] OWNER_SYS = 2'd1;
-  localparam [OWNER_W-1:0] OWNER_IMG = 2'd2;
-
-  reg img_alloc_wait_q;
-  reg alloc_hold_q;
-  reg [OWNER_W-1:0] alloc_hold_owner_q;
-  wire alloc_free = !tab_alloc_wait_q && !jrn_alloc_wait_q && !img_alloc_wait_q;
-  wire [OWNER_W-1:0] alloc_owner = alloc_hold_q ? alloc_hold_owner_q :
-      (tab_alloc_valid && !jrn_alloc_wait_q && !img_alloc_wait_q) ? OWNER_TAB :
-      (jrn_alloc_valid && alloc_free) ? OWNER_SYS : OWNER_IMG;
-  assign alloc_pick_tab = (alloc_owner == OWNER_TAB) && tab_alloc_valid;
-  wire alloc_pick_jrn = (alloc_owner == OWNER_SYS) && jrn_alloc_valid;
-  wire img_alloc_open = (alloc_owner == OWNER_IMG) && img_alloc_valid && alloc_free;
-  wire tab_alloc_take = alloc_pick_tab && blk_pwr_alloc_ready;
-  wire jrn_alloc_take = alloc_pick_jrn && blk_pwr_alloc_ready;
-  wire img_alloc_take = img_alloc_open && blk_pwr_alloc_ready;
+  // Page requests: the table writer stops at a power failure, and the image half starts there
+  wire tab_alloc_take = tab_alloc_valid && blk_pwr_alloc_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tab_alloc_wait_q <= 1'b0;
-      jrn_alloc_wait_q <= 1'b0;
-      img_alloc_wait_q <= 1'b0;
-      alloc_hold_q <= 1'b0;
-      alloc_hold_owner_q <= OWNER_TAB;
-    end else begin
-      alloc_hold_q <= pwr_alloc_valid && !blk_pwr_alloc_ready;
-      alloc_hold_owner_q <= alloc_owner;
-      if (tab_alloc_take) begin
-        tab_alloc_wait_q <= 1'b1;
-      end else if (blk_pwr_alloc_rsp_valid) begin
-        tab_alloc_wait_q <= 1'b0;
-      end
-      if (jrn_alloc_take) begin
-        jrn_alloc_wait_q <= 1'b1;
-      end else if (blk_pwr_alloc_rsp_valid) begin
-        jrn_alloc_wait_q <= 1'b0;
-      end
-      if (img_alloc_take) begin
-        img_alloc_wait_q <= 1'b1;
-      end else if (blk_pwr_alloc_rsp_valid) begin
-        img_alloc_wait_q <= 1'b0;
-      end
+    end else if (tab_alloc_take) begin
+      tab_alloc_wait_q <= 1'b1;
+    end else if (blk_pwr_alloc_rsp_valid) begin
+      tab_alloc_wait_q <= 1'b0;
     end
   end
 
-  assign jrn_alloc_ready = blk_pwr_alloc_ready && alloc_pick_jrn;
-  assign pwr_alloc_valid = alloc_pick_tab || alloc_pick_jrn || img_alloc_open;
-  assign pwr_alloc_stream = (alloc_pick_tab || alloc_pick_jrn) ? STREAM_SYS : img_alloc_stream;
-  assign pwr_alloc_die = alloc_pick_tab ? tab_alloc_die : alloc_pick_jrn ? jrn_alloc_die : img_alloc_die;
+  wire img_alloc_open = img_alloc_valid && !tab_alloc_valid && !tab_alloc_wait_q;
+
+  assign pwr_alloc_valid = tab_alloc_valid || img_alloc_open;
+  assign pwr_alloc_stream = tab_alloc_valid ? STREAM_SYS : img_alloc_stream;
+  assign pwr_alloc_die = tab_alloc_valid ? tab_alloc_die : img_alloc_die;
   assign pwr_img_alloc_ready = blk_pwr_alloc_ready && img_alloc_open;
 
   // Program results arrive one per cycle, as their completions do
-  assign pwr_pres_valid = tab_pres_valid || sys_pres_valid || img_pres_valid;
-  assign pwr_pres_pfa = tab_pres_valid ? tab_pres_pfa : sys_pres_valid ? sys_pres_pfa : img_pres_pfa;
-  assign pwr_pres_pass = tab_pres_valid ? tab_pres_pass : sys_pres_valid ? sys_pres_pass : img_pres_pass;
+  assign pwr_pres_valid = tab_pres_valid || img_pres_valid;
+  assign pwr_pres_pfa = tab_pres_valid ? tab_pres_pfa : img_pres_pfa;
+  assign pwr_pres_pass = tab_pres_valid ? tab_pres_pass : img_pres_pass;
 
-  // Table programs in flight per die, so that the engine and the table writer never share a tag
-  wire [DIE_W-1:0] tab_prg_die = tab_prg_tag[DIE_W-1:0];
-  wire tab_prg_take = tab_prg_valid && prg_pick_tab && sch_pwr_prg_ready;
-  wire tab_cpl = sch_pwr_cpl_valid && !sch_pwr_cpl_tag[NTAG_IMAGE_BIT] && !cpl_sys;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tab_die_busy_q <= {NUM_DIES{1'b0}};
-    end else begin
-      if (tab_cpl) begin
-        tab_die_busy_q[cpl_die] <= 1'b0;
-      end
-      if (tab_prg_take) begin
-        tab_die_busy_q[tab_prg_die] <= 1'b1;
-      end
-    end
-  end
-
-  // Program commands: the table writer, the engine, then the image half, with a grant that holds
-  // while its command waits. The scheduler pulls one program at a time, so the data channel
-  // follows the source that answered the pull.
-  reg prg_hold_q;
-  reg [OWNER_W-1:0] prg_hold_owner_q;
-  wire tab_prg_ok = tab_prg_valid && !sys_die_busy[tab_prg_die];
-  wire [OWNER_W-1:0] prg_owner = prg_hold_q ? prg_hold_owner_q :
-      tab_prg_ok ? OWNER_TAB : sys_prg_valid ? OWNER_SYS : OWNER_IMG;
-  assign prg_pick_tab = (prg_owner == OWNER_TAB);
-  assign prg_pick_sys = (prg_owner == OWNER_SYS);
-  assign prg_pick_img = (prg_owner == OWNER_IMG);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prg_hold_q <= 1'b0;
-      prg_hold_owner_q <= OWNER_TAB;
-    end else begin
-      prg_hold_q <= pwr_prg_valid && !sch_pwr_prg_ready;
-      prg_hold_owner_q <= prg_owner;
-    end
-  end
-
-  assign pwr_prg_valid = prg_pick_tab ? tab_prg_ok : prg_pick_sys ? sys_prg_valid : img_prg_valid;
-  assign pwr_prg_pfa = prg_pick_tab ? tab_prg_pfa : prg_pick_sys ? sys_prg_pfa : img_prg_pfa;
-  assign pwr_prg_tag = prg_pick_tab ? tab_prg_tag : prg_pick_sys ? sys_prg_tag : img_prg_tag;
-  assign pwr_pull_ready = tab_pull_ready || sys_pull_ready || img_pull_ready;
-  assign pwr_wd_valid = tab_wd_valid || sys_wd_valid || img_wd_valid;
-  assign pwr_wd_data = tab_wd_valid ? tab_wd_data : sys_wd_valid ? sys_wd_data : img_wd_data;
-  assign pwr_wd_last = tab_wd_valid ? tab_wd_last : sys_wd_valid ? sys_wd_last : img_wd_last;
+  // Program commands and data: the scheduler pulls one program at a time
+  assign pwr_prg_valid = tab_prg_valid || img_prg_valid;
+  assign pwr_prg_pfa = tab_prg_valid ? tab_prg_pfa : img_prg_pfa;
+  assign pwr_prg_tag = tab_prg_valid ? tab_prg_tag : img_prg_tag;
+  assign pwr_pull_ready = tab_pull_ready || img_pull_ready;
+  assign pwr_wd_valid = tab_wd_valid || img_wd_valid;
+  assign pwr_wd_data = tab_wd_valid ? tab_wd_data : img_wd_data;
+  assign pwr_wd_last = tab_wd_valid ? tab_wd_last : img_wd_last;
 
   wire apl_dmq_valid;
   wire drm_apl_dmq_ready;
@@ -1089,7 +834,7 @@ module iol_power (
       .apl_dmw_data(apl_dmw_data),
       .apl_dmw_strb(apl_dmw_strb),
       .apl_dmw_last(apl_dmw_last),
-      .drm_apl_dmr_valid(drm_pwr_dmr_valid && !drm_pwr_dmr_tag[TAG_IMAGE_BIT] && !drm_pwr_dmr_tag[TAG_SYS_BIT]),
+      .drm_apl_dmr_valid(drm_pwr_dmr_valid && !drm_pwr_dmr_tag[TAG_IMAGE_BIT]),
       .drm_apl_dmr_data(drm_pwr_dmr_data),
       .drm_apl_dmr_tag(drm_pwr_dmr_tag),
       .drm_apl_dmb_valid(drm_pwr_dmb_valid && !drm_pwr_dmb_tag[TAG_IMAGE_BIT])
@@ -1164,12 +909,10 @@ module iol_power (
   assign tab_mark_ready = !scn_mark_valid && tab_mark_valid && blk_pwr_mark_ready;
   assign release_ready = !scn_mark_valid && !tab_mark_valid && release_valid && blk_pwr_mark_ready;
 
-  // DRAM requests: a grant holds until taken, and write data follow their request's owner. The
-  // engine only reads, behind the other two.
+  // DRAM requests: a grant holds until taken, and write data follow their request's owner
   localparam PEND_W = 4;
   reg dmq_hold_q;
   reg dmq_hold_img_q;
-  reg dmq_hold_sys_q;
   reg wr_owner_img_q;
   reg [PEND_W-1:0] wr_pending_q;
 
@@ -1177,17 +920,14 @@ module iol_power (
   wire img_dmq_ok = img_dmq_valid && (!img_dmq_write || wr_free || wr_owner_img_q);
   wire apl_dmq_ok = apl_dmq_valid && (!apl_dmq_write || wr_free || !wr_owner_img_q);
   wire dmq_img = dmq_hold_q ? dmq_hold_img_q : img_dmq_ok;
-  wire dmq_sys = dmq_hold_q ? dmq_hold_sys_q : (!img_dmq_ok && !apl_dmq_ok && sys_dmq_valid);
 
-  assign pwr_dmq_valid = dmq_hold_q || img_dmq_ok || apl_dmq_ok || sys_dmq_valid;
-  assign pwr_dmq_write = dmq_img ? img_dmq_write : !dmq_sys && apl_dmq_write;
-  assign pwr_dmq_addr = dmq_img ? img_dmq_addr : dmq_sys ? sys_dmq_addr : apl_dmq_addr;
-  assign pwr_dmq_len = dmq_img ? img_dmq_len : dmq_sys ? sys_dmq_len : apl_dmq_len;
-  assign pwr_dmq_tag = dmq_img ? {1'b1, img_dmq_tag[TAG_W-2:0]} :
-      dmq_sys ? {2'b01, sys_dmq_tag[TAG_W-3:0]} : {2'b00, apl_dmq_tag[TAG_W-3:0]};
+  assign pwr_dmq_valid = dmq_hold_q || img_dmq_ok || apl_dmq_ok;
+  assign pwr_dmq_write = dmq_img ? img_dmq_write : apl_dmq_write;
+  assign pwr_dmq_addr = dmq_img ? img_dmq_addr : apl_dmq_addr;
+  assign pwr_dmq_len = dmq_img ? img_dmq_len : apl_dmq_len;
+  assign pwr_dmq_tag = dmq_img ? {1'b1, img_dmq_tag[TAG_W-2:0]} : {1'b0, apl_dmq_tag[TAG_W-2:0]};
   assign pwr_img_dmq_ready = dmq_img && drm_pwr_dmq_ready;
-  assign drm_apl_dmq_ready = !dmq_img && !dmq_sys && drm_pwr_dmq_ready;
-  assign sys_dmq_ready = dmq_sys && drm_pwr_dmq_ready;
+  assign drm_apl_dmq_ready = !dmq_img && drm_pwr_dmq_ready;
 
   wire dmq_take = pwr_dmq_valid && drm_pwr_dmq_ready;
   wire dmw_take_last = pwr_dmw_valid && drm_pwr_dmw_ready && pwr_dmw_last;
@@ -1196,13 +936,11 @@ module iol_power (
     if (!rst_n) begin
       dmq_hold_q <= 1'b0;
       dmq_hold_img_q <= 1'b0;
-      dmq_hold_sys_q <= 1'b0;
       wr_owner_img_q <= 1'b0;
       wr_pending_q <= {PEND_W{1'b0}};
     end else begin
       dmq_hold_q <= pwr_dmq_valid && !drm_pwr_dmq_ready;
       dmq_hold_img_q <= dmq_img;
-      dmq_hold_sys_q <= dmq_sys;
       if (dmq_take && pwr_dmq_write) begin
         wr_owner_img_q <= dmq_img;
       end
@@ -1258,10 +996,7 @@ module iol_power (
   // Fields the wrapper does not use
   wire unused_inputs = ^{
     img_dmq_tag[TAG_W-1],
-    apl_dmq_tag[TAG_W-1:TAG_W-2],
-    sys_dmq_tag[TAG_W-1:TAG_W-2],
-    sys_cur_tag,
-    unused_jrn_durable,
+    apl_dmq_tag[TAG_W-1],
     img_nrd_tag[NTAG_W-1:NTAG_IMAGE_BIT],
     rec_nrd_tag[NTAG_W-1:NTAG_IMAGE_BIT],
     unused_release_count
