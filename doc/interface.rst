@@ -393,30 +393,6 @@ Recovery uses the sequence table of the DRAM layout, so the DRAM behind
 the master port must decode its addresses. A blank NAND leaves every byte
 reading zero.
 
-Journal
-~~~~~~~
-
-Every change of the mapping appends an entry to the journal ring in DRAM and
-takes the next journal position, a 64-bit count. The bridge writes the ring to
-NAND as journal page pairs on its own blocks: a page pair holds up to 2,048 entries in position order, 256 per
-frame. A journal page pair is written when 2,048 entries wait, when entries
-have waited 65,536 cycles, at every persistence flush before ``flush_ack``
-rises, and at a drain. So ``flush_ack`` also means that the mapping of every
-flushed frame survives a reset without a drain.
-
-Every data page pair carries a stamp, the journal position when its page was
-allocated. Each journal frame carries a scan mark, at or below the stamp of
-every page pair whose mapping changes were not yet in the journal when the
-frame was cut.
-
-Recovery in this version reads none of these pages. It rebuilds the mapping
-from the spare beats of every used block as described under Reset, so the
-journal, the stamps and the scan marks are written for a recovery from
-checkpoints and the journal that limits its scan, which is not built yet, and
-checkpoint copies of the mapping are not written. Journal positions start again
-from zero at every reset. Journal blocks are erased like any other block
-without valid frames once they close.
-
 Block table
 ~~~~~~~~~~~
 
@@ -579,20 +555,16 @@ Each frame carries two spare beats ahead of its 128 data beats.
 ====== ========= ===============================================================
 Beat   Bits      Field
 ====== ========= ===============================================================
-0      31:0      LFN; the segment number of a checkpoint copy (all ones for a commit
-                 record); the number of entries of a journal frame; the die of a block
+0      31:0      LFN, the segment number of a system page, or the die of a block
                  table copy; all ones if empty
 0      95:32     sequence number, 64 bits
 0      103:96    page type: 00h empty slot, 01h data, 02h drain image, 03h journal,
                  04h checkpoint segment, 05h block table, 06h commit record,
                  07h byte masks, FFh erased
-0      167:104   line mask of a drain image frame; scan mark of a journal frame; round
-                 number of a checkpoint copy or commit record
+0      167:104   line mask: lines carried by a drain image frame
 0      255:168   zero
 1      127:0     poison mask, one bit per data beat
-1      191:128   stamp of a data frame; position of the first entry of a journal frame;
-                 ``J(k)`` of a checkpoint copy or commit record of round ``k``
-1      223:192   zero
+1      223:128   zero
 1      255:224   CRC-32C
 ====== ========= ===============================================================
 
@@ -619,16 +591,12 @@ Staging          1_0800_0000h    64 page pairs of 32 KiB
 Journal ring     1_0820_0000h    64 KiB ring of 16-byte entries
 Poison map       1_0840_0000h    16 bytes per cache frame, one bit per beat
 Sequence table   2_0000_0000h    8 bytes per LFN (3.5 GiB at the product size), the sequence
-                                 number of each mapped frame's home
+                                 number of each mapped frame's home, used only by recovery
 ================ =============== =============================================================
 
 Every mapping update appends a journal entry: the LFN in bytes 3:0, the new
-L2P word in bytes 7:4 and the sequence number of the new copy in bytes 15:8,
-and writes that sequence number to the LFN's sequence table entry. The entry
-of journal position ``p`` sits in slot ``p mod 4096`` of the ring, and an
-update waits while the ring holds 4,032 entries not yet programmed to NAND.
-BASE_JOURNAL must be a multiple of 64 KiB, because the ring's slots wrap by
-their address bits. Updates of one mapping
+L2P word in bytes 7:4 and the sequence number of the new copy in bytes 15:8.
+Entries are written in update order and the ring wraps. Updates of one mapping
 line (16 consecutive LFNs) are journaled in the order they were issued inside
 the bridge. Updates of different lines can be journaled in another order,
 because an update whose line misses the mapping cache waits for its line while
@@ -674,8 +642,7 @@ GC_RESERVE         048h    RW     4            free blocks per die kept for GC a
 WEAR_DELTA         04Ch    RW     256          erase count spread that starts static wear leveling
 MIN_RUN            050h    RW     3000         minimum resumed run of a program or erase, cycles
 RETRY_LIMIT        054h    RW     7            highest read-retry level, 0 to 7
-CKPT_RATE          058h    RW     1024         cycles between checkpoint segment copies (no
-                                               effect, the checkpoint writer is not built)
+CKPT_RATE          058h    RW     1024         cycles between checkpoint segment copies
 BASE_L2P           060h    RW     00000000h    L2P base, 4 KiB units (bits 21:0)
 BASE_P2L           064h    RW     00080000h    P2L base
 BASE_CACHE         068h    RW     00100000h    cache frames base

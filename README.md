@@ -48,14 +48,13 @@ DRAM port and the mapping. The lines are left out of the drawing.
 | Miss handler, 32 frame entries, per-line fills, read-around, poison per beat, bounded stale re-lookup | built |
 | DRAM port with host-first arbitration, beat-counted fairness, line hazards, poison map | built |
 | Evictor with frame and line budgets, demand cleaning and persistence-flush sweep | built |
-| Page writer with staged page pairs, hole lines staged in bursts, CRC computed while a frame buffer fills, poison in the spare beats, a fresh sequence number for each frame of new data when its job is taken, a journal-position stamp on every page pair, reprogram on failure, no further program on a block whose program failed | built |
-| Mapping with a non-blocking L2P cache (24 miss registers, at most 8 for background clients, write-back buffer, operations on one line in arrival order), compare-and-swap, valid and reader counts with back-pressure to the block manager, journal positions in apply order with back-pressure from the journal ring, sequence table kept current in DRAM, P2L | built |
+| Page writer with staged page pairs, hole lines staged in bursts, CRC computed while a frame buffer fills, poison in the spare beats, a fresh sequence number for each frame of new data when its job is taken, reprogram on failure, no further program on a block whose program failed | built |
+| Mapping with a non-blocking L2P cache (24 miss registers, at most 8 for background clients, write-back buffer, operations on one line in arrival order), compare-and-swap, valid and reader counts with back-pressure to the block manager, journal ring in DRAM, P2L | built |
 | Block manager with free pools, open blocks per stream, erase, bad blocks, victim bins, drain reserve, erase counts and bad blocks kept in NAND copies of the block table, a victim start rule that counts the GC stream's room, host pacing per die, also while a die waits for a collector slot | built |
 | Die scheduler with per-die queues, read retry, suspend and resume, one unfinished program per die until power failure | built |
 | Garbage collector, greedy and cost-benefit victims, cache-aware relocation (resident frames copied over their valid lines after a mapping check under the pin), merges, GC-stream cleaning of dirty frames, pacing per die (four GC page pairs per block below GC_LOW, idle program slots between the watermarks) | built; the steady-state target is missed (Known issues) |
-| Power-fail drain with whole and packed image frames, commit record, journal tail, image reload; at power failure only page pairs already commanded are kept, every dirty frame is imaged, and a die holds one unfinished drain page pair at a time | built |
-| Journal writer: the journal ring programmed to NAND as page pairs of up to 2,048 entries with scan marks, at every persistence flush, every 2,048 entries, after 65,536 cycles and at a drain; a system page engine that programs page pairs read twice from DRAM | built |
-| Recovery after every reset | built as a scan of every used block, drain blocks read once by the image reload; it does not read the journal, and checkpoint copies of the mapping are not built (Known issues) |
+| Power-fail drain with whole and packed image frames, commit record, image reload; at power failure only page pairs already commanded are kept, every dirty frame is imaged, and a die holds one unfinished drain page pair at a time | built |
+| Recovery after every reset | built as a scan of every used block, drain blocks read once by the image reload; journal pages and checkpoints in NAND are not built |
 | APB4 registers, error log, interrupts, recovery status, GC counters, latency histograms | built |
 | Static wear leveling (forced victims, worn blocks handed out last, erase count in BLOCK_INFO) | built |
 
@@ -169,17 +168,18 @@ In short:
 
 | Issue | Effect |
 | --- | --- |
-| Checkpoints and recovery from the journal are not built | the journal reaches NAND, but recovery scans every used block, so its time grows with the data in NAND (about three minutes for a full NAND at the product size, by arithmetic). The tests written for the journal, checkpoints and recovery from them (`top_flush_durable`, `top_ckpt_cycle`, `top_recovery_after_drain_ckpt`, `top_power_fail_early`, `top_recovery_fill`, `top_accept_power_spare` and their long versions) fail. A checkpoint writer and such a recovery were built apart from this version and not merged, because the writer's rounds kept `top_gc_small` from going quiet and the recovery lost data in two power tests. The block table is kept in NAND copies of its own; a drain writes no copy, so erases after the last flush are not counted after a reset |
+| Journal pages and checkpoints in NAND are not built | recovery scans every used block, so its time grows with the data in NAND (about three minutes for a full NAND at the product size, by arithmetic), and the tests written for the journal and checkpoints (`top_flush_durable`, `top_ckpt_cycle`, `top_recovery_after_drain_ckpt`, `top_power_fail_early`, `top_recovery_fill` and their long versions) fail. A journal writer, a checkpoint writer and a recovery from them were built apart from this version and not merged, because with them two collector tests never settled, a system block was programmed out of order, a drain missed its bound and the recovery lost data in two power tests (`power_journal`). The block table is kept in NAND copies of its own instead of in a checkpoint; a drain writes no copy, so erases after the last flush are not counted after a reset |
+| Acceptance fill at 12 % spare area | `top_accept_power_spare` (8 dies of 16 blocks of 4 page pairs, 90 % of the logical capacity filled one line a frame) stops host writes for 100,000 cycles during the fill, before its power cut. Not traced |
 | Read-miss bound at the CI timings | missed in `top_miss_bound`, `top_miss_gc` and the acceptance run `top_miss_gc_full` (Measured results). Most late reads wait only for an older read of the same AXI ID, whose R must go first; the others were reached first by reads that the harness does not count ahead of them |
 | Steady state at the reserve | `top_gc_steady` and `top_gc_steady_64` (dies of 64 blocks, where the spare area is not the limit): a die still reaches GC_RESERVE after the warm-up. Holding host page pairs on a die that waits for a collector slot raised the free pool of the 64-block dies by about one block and cut the time at the reserve from 95 % to 38 % of the measurement, at a write amplification of 4.26 instead of 2.76. Not traced further |
 | DR-22 | since pacing per die was merged, the CI row on 8 dies at D = 256 no longer reaches its case (no cycle with the collector moving frames while all dies program); before the merge it was reached on 8 dies at D = 256 and D = 4,096, and it was never reached on 16 dies: the page writer gives the host stream at most 12 of its 16 page-pair descriptors, and host cleaning slows to a few dies while the collector holds victims |
 | Wear leveling while hot traffic runs | `top_wear_level_full` passes its checks at rest, but the erase count spread peaked at 6 against WEAR_DELTA 2 during the hot traffic |
-| Found by reasoning, not reached by a test | the abort of a running image reload is reached by no test, because a power failure during recovery lets the reload finish (`power_reload_abort`); journal page pairs and block table copies share each die's open system block (`journal_sys_block_sharing`); a block table program held behind a system page program can be taken after power failure (`table_program_after_stop`); a journal page cut at 2,048 entries while more wait takes a scan mark from the cut's time, not from the time of its last entry (`journal_capped_scan_mark`). The first three have no effect on the present recovery, which reads no journal |
+| Found by reasoning, not reached by a test | the abort of a running image reload is reached by no test, because a power failure during recovery lets the reload finish (`power_reload_abort`) |
 | Flush of sparse frames | a persistence flush of frames with one dirty line each takes about three times the programs of whole frames (`flush_one_line_frames`). Not traced |
 | Page writer testbench seeds | seed 68 of two page writer tests fails: four relocations finish about 54,000 cycles after they were taken, over the testbench's limit of 50,000 (`pgw_other_seeds`). Not traced |
 | Count events of one block | the count queue has back-pressure, but the block manager takes about one count event per 4 cycles for a block that changes bins on every event, so such a burst stalls the mapping pipeline |
 | Relocated frames are read twice from NAND | the collector reads every valid frame's spare beats before its probe and the page writer reads the holes again; for merged and fully dirty frames the first read is not needed |
-| Sequence limit | the page writer has the input that holds fresh sequence numbers below the journal's durable limit, tied to all ones |
+| Sequence limit | the page writer has the input that holds fresh sequence numbers below the journal's durable limit, tied to all ones until the journal writer exists |
 | Area | the directory's and mapping's two-port RAMs and the wear-leveling shadow table map to 2,774 small register-file macros at the product size |
 | Place and route | `make pnr` is not built, so no routed timing, equivalence check of the routed netlist or gate-level test exists |
 | CI time | The last `.ci/run`, on a fresh clone with an empty HOME on 8 cores, took 46 minutes against the half hour aimed at, and ended with 215 passed and 3 failed: lint 26 in 26 s (25 CPU s); test 119 passed and 3 failed in 2,479 s (14,112 CPU s); planted faults 28 in 630 s beside the other steps (1,774 CPU s); proofs 3 in 703 s beside the tests (381 CPU s); coverage report 38 in 15 s; elab 1 in 2 s. It took 16,300 CPU s, so 2 cores would need at least about 135 minutes, above CI's 120-minute limit. The longest step was the run of `top_wear_level`, 720 s, 20 % of the runner's 3,600-second step limit. Two of the failures were page writer testbench runs (`pgw_seed1`, `pgw_gc_refused`) whose checks of two changes of this version did not agree; the testbench was fixed after the run, and both tests, and the planted faults M26 and M27 that use `pgw_seed1`, passed when run alone. The third, `top_dr22_drain_gc_busy_256_dies8`, no longer reaches its case (listed). The evictor's revisit queue for flush sets landed after the run; the evictor unit tests, `top_eviction`, `top_flush`, `top_dr13_journal_gate_small`, `top_dr15_merge_seq_small`, `top_block_table_reset_small` and the planted faults M12 and M13 were run on it alone, and the full `.ci/run` was not repeated |
