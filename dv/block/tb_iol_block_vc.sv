@@ -122,7 +122,7 @@ module tb_iol_block_vc;
       .reg_gc_reserve(12'(GC_RESERVE)),
       .reg_wear_delta(16'd256),
       .reg_wear_enable(1'b0),
-      .reg_gc_enable(1'b0),
+      .reg_gc_enable(1'b1),
       .pgw_alloc_valid(alloc_valid),
       .blk_pgw_alloc_ready(alloc_ready),
       .pgw_alloc_stream(STREAM_HOST),
