@@ -776,11 +776,8 @@ allocation is decided:
 
 - CTRL bit 0 is set.
 - Die ``d`` has a victim in progress, from the block manager's answer that
-  hands it to the collector until the collector reports it done, or die ``d``
-  needs collection (its free blocks fell below GC_LOW and have not reached
-  GC_HIGH since) and the block manager's last answer to a victim request for
-  the die did hand out a victim or there was none yet. A victim forced by
-  static wear leveling counts like any other.
+  hands it to the collector until the collector reports it done. A victim
+  forced by static wear leveling counts like any other.
 - The count of GC-stream page pairs on ``d`` is below ``4 x deficit(d)``.
 
 The rule applies to every host-stream page pair, also to one taken from a block
@@ -788,10 +785,7 @@ that is already open, and it is checked before the GC_RESERVE rule. A refused
 page pair is answered like one refused at GC_RESERVE, and the page writer asks
 again later, for the next die. The count uses only comparisons, so the pace
 follows the free blocks of the die as they change and never depends on a time
-gap. A die waiting for one of the collector's four victim slots is held like
-a die with a victim, so it does not run down to GC_RESERVE while other dies are
-collected. A die whose last victim request found nothing to collect does not
-hold host writes.
+gap. A die that has nothing to collect never holds host writes.
 
 For example, with GC_LOW 8 and five free blocks on a die, a host page pair on
 the die is followed by twelve GC page pairs before the next host page pair is

@@ -741,11 +741,7 @@ Every cycle it adds each die's GC page pairs, shifted right by two, to the
 die's free count and compares the sum with GC_LOW. The sum is below GC_LOW
 exactly when the count is below four times the deficit, and no subtraction is
 needed. The hold bit of a die is registered from that compare, CTRL bit 0 and
-either a nonzero victim count or the die's ``blk_gc_need`` bit with its
-no-victim bit clear. The no-victim bit is set by a victim pick that hands out
-nothing and cleared by one that hands out a block, so a die that waits for one
-of the collector's victim slots is held, and a die with nothing to collect is
-not. A die whose ``wear_need`` bit is set, or whose victim
+a nonzero victim count. A die whose ``wear_need`` bit is set, or whose victim
 in progress was a cold pick (a third counter bit, set by the pick and cleared
 by the done report of the die's last victim), is also held while its count is
 below four, and its slot bit ignores ``pgw_host_busy``. Stage 1 refuses a host-stream allocation whose die has

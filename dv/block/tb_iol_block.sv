@@ -422,8 +422,6 @@ module tb_iol_block;
   bit pace_check = 0;
   int pace_die = -1;
   bit pace_victim = 0;
-  bit pace_need = 0;
-  bit pace_none = 0;
   int pace_pairs = 0;
   int pace_held = 0;
   int pace_released = 0;
@@ -436,13 +434,8 @@ module tb_iol_block;
 
   function automatic void check_pace(int die, int stream, bit ok);
     int deficit = (pool_free(die) < int'(gc_low)) ? int'(gc_low) - pool_free(die) : 0;
-    bit hold;
+    bit hold = gc_enable && pace_victim && (pace_pairs < PACE_PAIRS_PER_BLOCK * deficit);
     bit room = (cur_block[die][stream] >= 0) || (pool_free(die) > int'(gc_reserve));
-    // The die needs collection from below GC_LOW until it reaches GC_HIGH
-    if (pool_free(die) < int'(gc_low)) pace_need = 1;
-    else if (pool_free(die) >= int'(gc_high)) pace_need = 0;
-    hold = gc_enable && (pace_victim || (pace_need && !pace_none)) &&
-        (pace_pairs < PACE_PAIRS_PER_BLOCK * deficit);
     if (stream == STREAM_HOST) begin
       if (ok != (room && !hold))
         fail($sformatf(
@@ -804,7 +797,6 @@ module tb_iol_block;
           check_cold(wear_ask_die, vic_rsp_ok, vic_rsp_pfa);
           wear_answered = 1;
         end
-        if (pace_check && int'(vic_die) == pace_die) pace_none = !vic_rsp_ok;
         if (vic_rsp_ok) begin
           automatic int d = int'(vic_rsp_pfa[PFA_W-1:PFA_DIE_LSB]);
           automatic int b = int'(vic_rsp_pfa[PFA_BLK_LSB+:BLK_W]);
@@ -1287,7 +1279,7 @@ module tb_iol_block;
     pace_check = 1;
     $display("pace: die %0d, %0d free blocks, GC_LOW %0d", pace_die, pool_free(pace_die), gc_low);
 
-    // Below GC_LOW a die waiting for its first victim is held too
+    // Without a victim in progress nothing is held, and the host page pair clears the count
     pace_alloc(STREAM_HOST);
     pace_pairs = 0;
     pace_ask = 1;

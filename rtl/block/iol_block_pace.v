@@ -11,11 +11,9 @@ module iol_block_pace (
     gc_grant,
     host_grant,
     victim_start,
-    victim_none,
     victim_cold,
     victim_end,
     // per-die state
-    gc_need,
     free_counts,
     gc_open,
     gc_open_page,
@@ -55,14 +53,12 @@ module iol_block_pace (
   input gc_grant;
   input host_grant;
   input victim_start;
-  input victim_none;
   input victim_cold;
   input victim_end;
 
   input [NUM_DIES*FREE_CNT_W-1:0] free_counts;
   input [NUM_DIES-1:0] gc_open;
   input [NUM_DIES*PAGE_IDX_W-1:0] gc_open_page;
-  input [NUM_DIES-1:0] gc_need;
   input [NUM_DIES-1:0] wear_due;
   input [NUM_DIES-1:0] host_busy;
   output [NUM_DIES-1:0] host_hold;
@@ -74,13 +70,11 @@ module iol_block_pace (
   reg [PAIRS_W-1:0] gc_pairs_q[0:NUM_DIES-1];
   reg [VICTIMS_W-1:0] victims_q[0:NUM_DIES-1];
   reg [NUM_DIES-1:0] cold_q;
-  reg [NUM_DIES-1:0] none_q;
   integer die_index;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cold_q <= {NUM_DIES{1'b0}};
-      none_q <= {NUM_DIES{1'b0}};
       for (die_index = 0; die_index < NUM_DIES; die_index = die_index + 1) begin
         gc_pairs_q[die_index] <= {PAIRS_W{1'b0}};
         victims_q[die_index]  <= {VICTIMS_W{1'b0}};
@@ -95,11 +89,6 @@ module iol_block_pace (
         victims_q[die] <= victims_q[die] + 1'b1;
       end else if (victim_end && !victim_start && (victims_q[die] != {VICTIMS_W{1'b0}})) begin
         victims_q[die] <= victims_q[die] - 1'b1;
-      end
-      if (victim_start) begin
-        none_q[die] <= 1'b0;
-      end else if (victim_none) begin
-        none_q[die] <= 1'b1;
       end
       if (victim_start && victim_cold) begin
         cold_q[die] <= 1'b1;
@@ -133,12 +122,9 @@ module iol_block_pace (
       // A die whose GC stream can take a page pair now, from its open block or the pool
       room_next[hold_index] = gc_open[hold_index] || (die_free != {(BLK_W + 1) {1'b0}});
 
-      // Hold a die with a victim in progress, or one that waits for a collector slot. A die
-      // whose last victim request found nothing is never held. A die due for wear leveling
-      // counts as one block below GC_LOW, because idle program slots alone never come under
-      // hot traffic.
-      hold_next[hold_index] = reg_gc_enable &&
-          ((victims_q[hold_index] != {VICTIMS_W{1'b0}}) || (gc_need[hold_index] && !none_q[hold_index])) &&
+      // Hold only a die with a victim in progress. A die due for wear leveling counts as one
+      // block below GC_LOW, because idle program slots alone never come under hot traffic.
+      hold_next[hold_index] = reg_gc_enable && (victims_q[hold_index] != {VICTIMS_W{1'b0}}) &&
           ((paced_sum < {1'b0, reg_gc_low}) ||
            (forced && (gc_pairs_q[hold_index][PAIRS_W-1:PACE_SHIFT] == {(PAIRS_W - PACE_SHIFT) {1'b0}})));
 
