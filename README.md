@@ -50,7 +50,7 @@ DRAM port and the mapping. The lines are left out of the drawing.
 | Evictor with frame and line budgets, demand cleaning and persistence-flush sweep | built |
 | Page writer with staged page pairs, hole lines staged in bursts, CRC computed while a frame buffer fills, poison in the spare beats, a fresh sequence number for each frame of new data when its job is taken, reprogram on failure, no further program on a block whose program failed | built |
 | Mapping with a non-blocking L2P cache (24 miss registers, at most 8 for background clients, write-back buffer, operations on one line in arrival order), compare-and-swap, valid and reader counts with back-pressure to the block manager, journal ring in DRAM, P2L | built |
-| Block manager with free pools, open blocks per stream, erase, bad blocks, victim bins, drain reserve, erase counts and bad blocks kept in NAND copies of the block table, a victim start rule that counts the GC stream's room, host pacing per die, also while a die waits for a collector slot | built |
+| Block manager with free pools, open blocks per stream, erase, bad blocks, victim bins, drain reserve, erase counts and bad blocks kept in NAND copies of the block table, a victim start rule that counts the GC stream's room, host pacing per die | built |
 | Die scheduler with per-die queues, read retry, suspend and resume, one unfinished program per die until power failure | built |
 | Garbage collector, greedy and cost-benefit victims, cache-aware relocation (resident frames copied over their valid lines after a mapping check under the pin), merges, GC-stream cleaning of dirty frames, pacing per die (four GC page pairs per block below GC_LOW, idle program slots between the watermarks) | built; the steady-state target is missed (Known issues) |
 | Power-fail drain with whole and packed image frames, commit record, image reload; at power failure only page pairs already commanded are kept, every dirty frame is imaged, and a die holds one unfinished drain page pair at a time | built |
@@ -112,27 +112,29 @@ other units followed.
 | 64 misses on distinct mapping lines, collector holding its registers, die just resumed (DR-20) | the specification's bound for each read | 0 of 260 over, worst 19,434 cycles against 20,900 (seven reads ahead) | `make test-long` (`top_dr20_lookup_burst`) |
 | Program stream, first to last beat of a page pair | 1,144 cycles (specification) | 1,056 mean, 1,121 worst; 80 page pairs in 271,205 cycles (0.35 per tPROG) with one unfinished program per die. A trial build that allowed two gave the same rate on an earlier version of this test | `make test` (`top_program_rate`) |
 | 64 mapping lookups that all miss the mapping cache, DRAM round trip 100 cycles | none given | 463 cycles | `make test` (`map_rate`) |
-| Steady random 4 KiB writes at 90 % fill with 12 % spare area, 8 dies of 32 blocks of 4 pages | no die at GC_RESERVE after warm-up | missed: a die at the reserve for all 1,093,235 measured cycles; host writes 5.62 bytes per cycle, write amplification 3.91, per-die free counts 1 to 3 (Known issues) | `make test-long` (`top_gc_steady`) |
-| Write amplification, 8 dies of 16 blocks of 8 pages, random writes with the collector running | none given | 1.069 from the NAND ports, 1.153 from the GC counters (not at the acceptance fill) | `make test-long` (`top_write_amp`) |
+| Steady random 4 KiB writes at 90 % fill with 12 % spare area, 8 dies of 32 blocks of 4 pages | no die at GC_RESERVE after warm-up | missed: a die at the reserve for 979,950 of 979,944 measured cycles; host writes 6.27 bytes per cycle, write amplification 3.617, per-die free counts 1 to 3 (Known issues) | `make test-long` (`top_gc_steady`) |
+| The same on 8 dies of 64 blocks of 4 pages, GC_LOW 4, GC_HIGH 6, GC_RESERVE 1 | no die at GC_RESERVE after warm-up | missed: a die at the reserve for 1,811,265 of 1,896,012 measured cycles; 6.48 bytes per cycle, write amplification 2.764, every die collected 19 to 27 blocks (Known issues) | `make test-long` (`top_gc_steady_64`) |
+| Write amplification, random writes with the collector running, 16 dies of 32 blocks of 32 pages | none given | 1.062 from the NAND ports, 1.136 from the GC counters (GC_FRAMES 2,032, HOST_FRAMES 14,966; not at the acceptance fill), on the RTL before this version's page writer and drain changes | `make test-long` (`top_write_amp`) |
 | Fill close after the packet's last beat | 150 cycles | 87 cycles worst (unit testbench, DRAM always ready) | `make test` (`miss_e8_s1`, `miss_e8_s2`, `miss_e32_rel`) |
 | Drain at D = 256, CI timings | 53,000 cycles | 47,311 cycles | `make test` (`top_drain_256`) |
 | Drain at D = 4,096, fast timings | 45,800 cycles | 20,201 cycles | `make test` (`top_power_fail`) |
-| Drain at D = 1,024 with cleaning in flight, fast timings | 17,000 cycles at every cut | 10,364 and 5,383 cycles (`top_power_cut_random`); 8,257 and 14,564 cycles around a cut during recovery (`top_power_fail_in_recovery_once`); 8,257, 12,649 and 14,044 cycles with the DRAM stalling during recovery (`top_power_fail_in_reload`); 14,895 and 15,615 cycles in the acceptance mix on 1,024 frames (`top_accept_power_short`); 15,733 cycles with uneven dirty lines per set (`top_drain_uneven_1024_fast`) | `make test` |
-| Drains with the collector running, 8 dies of 16 blocks of 8 pages, fast timings | the specification's bound | 6,273 cycles against 12,200 after GC relocated frames (`top_r2_3_no_stale_copy_small`); 7,736 against 12,200 with a merge after an older image (`top_dr15_image_vs_merge_small`); 7,830 against 12,200 with a suspended program and a relocation in flight (`top_power_suspended_relocation_short`); 3,871 against 9,800 with the free pool at the reserve (`top_power_reserve_budget_small`) | `make test` |
+| Drain at D = 1,024 with cleaning in flight, fast timings | 17,000 cycles at every cut | 10,364 and 5,383 cycles (`top_power_cut_random`); 8,257 and 14,564 cycles around a cut during recovery (`top_power_fail_in_recovery_once`); 8,257, 12,649 and 14,044 cycles with the DRAM stalling during recovery (`top_power_fail_in_reload`); 15,066 and 15,193 cycles in the acceptance mix on 256 frames (`top_accept_power_short`); 15,733 cycles with uneven dirty lines per set (`top_drain_uneven_1024_fast`) | `make test` |
+| Drains with the collector running, 8 dies of 16 blocks of 8 pages, fast timings | the specification's bound | 5,266 cycles against 12,200 after GC relocated frames (`top_r2_3_no_stale_copy_small`); 5,873 against 12,200 with a merge after an older image (`top_dr15_image_vs_merge_small`); 7,830 against 12,200 with a suspended program and a relocation in flight (`top_power_suspended_relocation_short`); 3,871 against 9,800 with the free pool at the reserve (`top_power_reserve_budget_small`) | `make test` |
+| Drain after an image page pair's program fails, D = 384, tPROG 60,000, 8 dies of 16 blocks of 8 pages | 305,000 cycles | 247,443 cycles, no program of the failed block, the other 376 frames read back | `make test` (`top_drain_image_fail`) |
 | Drain at D = 256 after a frame is written again while its page pair programs (DR-21), fast timings, 8 dies of 16 blocks of 8 pages | 9,800 cycles in every round | 7,828 and 9,163 cycles | `make test` (`top_dr21_redirty_cleaning`) |
 | Drain with a program in every array and the collector busy (DR-22), 8 dies, tPROG 40,000 | 165,000 cycles at D = 256, 1,365,000 at D = 4,096 | 81,062 cycles at D = 256 (16 blocks of 8 pages); 437,873 and 434,129 cycles at D = 4,096 (32 blocks of 16 pages, two seeds); all measured on the RTL before pacing per die was merged, after which the D = 256 row no longer reaches its case (Known issues) | `make test` (`top_dr22_drain_gc_busy_256_dies8`), `make test-long` (`top_dr22_drain_gc_busy_4096_dies8`, `_seed4`) |
 | Drains of sparse and uneven frames | the specification's bound | 38,650 cycles against 45,800 at D = 4,096 (`top_drain_sparse_4096_short`, fast timings); 24,643 against 26,600 at D = 2,048 (`top_drain_uneven_2048_fast`) | `make test` |
 | Drains at the test geometry, fast timings | the specification's bound | 5,686 cycles against 12,200 with a suspended program and a relocation in flight (`top_power_suspended_relocation`); 15,056 and 15,425 against 17,000 in the acceptance mix (`top_accept_power`) | `make test-long` |
-| Drains at D = 1,024, 2,048 and 4,096, CI timings | 125,000, 221,000 and 413,000 cycles | 111,425 cycles with uneven lines at D = 1,024 (`top_drain_uneven_1024`), 197,239 at D = 2,048 (`top_drain_uneven_2048`), 49,447 with sparse frames at D = 4,096 (`top_drain_sparse_4096`), on the RTL before this version's collector and page writer changes; 366,474 at D = 4,096 with whole frames on the previous version (`top_drain_4096`, not rerun) | `make test-long` |
+| Drains at D = 1,024, 2,048 and 4,096, CI timings | 125,000, 221,000 and 413,000 cycles | 111,425 cycles with uneven lines at D = 1,024 (`top_drain_uneven_1024`), 197,239 at D = 2,048 (`top_drain_uneven_2048`), 49,447 with sparse frames at D = 4,096 (`top_drain_sparse_4096`), on the RTL of an earlier version; 364,825 at D = 4,096 with whole frames on this version's drain (`top_drain_4096`) | `make test-long` |
 | Recovery after a drain of 256 frames, CI timings | none given | 764,934 cycles | `make test` (`top_drain_256`) |
 | Recovery after a drain at D = 4,096, fast timings | none given | 449,003 cycles | `make test` (`top_power_fail`) |
 | Recovery of a blank NAND | none given | 96,046 cycles (fast timings) | `make test` (`top_flush`) |
 | Recovery after a flush of 1,140 frames | none given | 322,701 cycles; the flush itself took 379,744 cycles, and 187,716 cycles with the evictor's revisit queue, which landed after the CI run | `make test` (`top_flush`) |
 | Erase count spread with wear leveling, 8 dies of 16 blocks of 8 pages | the rule of the specification | CI version (WEAR_DELTA 1, 32 passes): peak spread 2 on every die during the hot traffic; the full run (WEAR_DELTA 2, 100 passes) passes its checks at rest, with a peak spread of 6 during the hot traffic (missed, Known issues) | `make test` (`top_wear_level`), `make test-long` (`top_wear_level_full`) |
 | Synthesis at the product size, slow corner | 2.5 ns | met by the estimate before placement with 126 ps to spare; 950,021 cells, 201,910 flops, 2,774 register-file macros | `make synth` |
-| Proofs | every proof passes | block manager to depth 34 (154 CPU s), miss replay unbounded (148 CPU s), die scheduler read bound unbounded (79 CPU s), beside the tests, each under a limit of 1,200 CPU s | `make ci` (`formal`), `make formal` |
+| Proofs | every proof passes | block manager to depth 34 (106 CPU s), miss replay unbounded (158 CPU s), die scheduler read bound unbounded (63 CPU s), beside the tests, each under a limit of 900 CPU s a process and 2,400 s of wall time |  `make ci` (`formal`), `make formal` |
 | Protocol models | no error | 19 of 20 configurations as expected in the last run, which was not repeated for this version because no model changed, on a machine at a load of about 28: the host line and mapping cache models and every counterexample passed (mapping cache 409,075 states in 45 s), and `dir_pipe` ran into the 300-second limit (80 s on an idle machine in the previous version; its model did not change) | `make model` |
-| Top-level simulation speed | none given | 4,225 to 4,718 cycles per CPU second with coverage over the top-level rows of the last CI run, on 8 cores shared by the CI steps | the binaries of `make test COVERAGE=1` (summary line of each run) |
+| Top-level simulation speed | none given | about 7,000 to 8,100 cycles per CPU second with coverage (loops unrolled at most eight deep in coverage builds), against 4,225 to 4,718 before | the binaries of `make test COVERAGE=1` (summary line of each run) |
 
 | Coverage | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -171,7 +173,7 @@ In short:
 | Journal pages and checkpoints in NAND are not built | recovery scans every used block, so its time grows with the data in NAND (about three minutes for a full NAND at the product size, by arithmetic), and the tests written for the journal and checkpoints (`top_flush_durable`, `top_ckpt_cycle`, `top_recovery_after_drain_ckpt`, `top_power_fail_early`, `top_recovery_fill` and their long versions) fail. A journal writer, a checkpoint writer and a recovery from them were built apart from this version and not merged, because with them two collector tests never settled, a system block was programmed out of order, a drain missed its bound and the recovery lost data in two power tests (`power_journal`). The block table is kept in NAND copies of its own instead of in a checkpoint; a drain writes no copy, so erases after the last flush are not counted after a reset |
 | Acceptance fill at 12 % spare area | `top_accept_power_spare` (8 dies of 16 blocks of 4 page pairs, 90 % of the logical capacity filled one line a frame) stops host writes for 100,000 cycles during the fill, before its power cut. Not traced |
 | Read-miss bound at the CI timings | missed in `top_miss_bound`, `top_miss_gc` and the acceptance run `top_miss_gc_full` (Measured results). Most late reads wait only for an older read of the same AXI ID, whose R must go first; the others were reached first by reads that the harness does not count ahead of them |
-| Steady state at the reserve | `top_gc_steady` and `top_gc_steady_64` (dies of 64 blocks, where the spare area is not the limit): a die still reaches GC_RESERVE after the warm-up. Holding host page pairs on a die that waits for a collector slot raised the free pool of the 64-block dies by about one block and cut the time at the reserve from 95 % to 38 % of the measurement, at a write amplification of 4.26 instead of 2.76. Not traced further |
+| Steady state at the reserve | `top_gc_steady` and `top_gc_steady_64` (dies of 64 blocks, where the spare area is not the limit): a die still reaches GC_RESERVE after the warm-up; on the 64-block dies the free pool settles one to two blocks below GC_LOW and a die is at the reserve for 95 % of the measurement. A trial that also held host page pairs on a die waiting for a collector slot cut that to 38 % at a higher write amplification, but kept the collector moving frames at rest in `top_write_amp_small`, so it was taken out. Not traced further |
 | DR-22 | since pacing per die was merged, the CI row on 8 dies at D = 256 no longer reaches its case (no cycle with the collector moving frames while all dies program); before the merge it was reached on 8 dies at D = 256 and D = 4,096, and it was never reached on 16 dies: the page writer gives the host stream at most 12 of its 16 page-pair descriptors, and host cleaning slows to a few dies while the collector holds victims |
 | Wear leveling while hot traffic runs | `top_wear_level_full` passes its checks at rest, but the erase count spread peaked at 6 against WEAR_DELTA 2 during the hot traffic |
 | Found by reasoning, not reached by a test | the abort of a running image reload is reached by no test, because a power failure during recovery lets the reload finish (`power_reload_abort`) |
@@ -182,4 +184,4 @@ In short:
 | Sequence limit | the page writer has the input that holds fresh sequence numbers below the journal's durable limit, tied to all ones until the journal writer exists |
 | Area | the directory's and mapping's two-port RAMs and the wear-leveling shadow table map to 2,774 small register-file macros at the product size |
 | Place and route | `make pnr` is not built, so no routed timing, equivalence check of the routed netlist or gate-level test exists |
-| CI time | The last `.ci/run`, on a fresh clone with an empty HOME on 8 cores, took 46 minutes against the half hour aimed at, and ended with 215 passed and 3 failed: lint 26 in 26 s (25 CPU s); test 119 passed and 3 failed in 2,479 s (14,112 CPU s); planted faults 28 in 630 s beside the other steps (1,774 CPU s); proofs 3 in 703 s beside the tests (381 CPU s); coverage report 38 in 15 s; elab 1 in 2 s. It took 16,300 CPU s, so 2 cores would need at least about 135 minutes, above CI's 120-minute limit. The longest step was the run of `top_wear_level`, 720 s, 20 % of the runner's 3,600-second step limit. Two of the failures were page writer testbench runs (`pgw_seed1`, `pgw_gc_refused`) whose checks of two changes of this version did not agree; the testbench was fixed after the run, and both tests, and the planted faults M26 and M27 that use `pgw_seed1`, passed when run alone. The third, `top_dr22_drain_gc_busy_256_dies8`, no longer reaches its case (listed). The evictor's revisit queue for flush sets landed after the run; the evictor unit tests, `top_eviction`, `top_flush`, `top_dr13_journal_gate_small`, `top_dr15_merge_seq_small`, `top_block_table_reset_small` and the planted faults M12 and M13 were run on it alone, and the full `.ci/run` was not repeated |
+| CI time | The last `.ci/run`, on a fresh clone with an empty HOME on 8 cores, took 33 minutes against the half hour aimed at, and ended with 219 passed and 2 failed: lint 26 in 32 s (32 CPU s); test 123 passed and 2 failed in 1,939 s (10,201 CPU s); planted faults 28 in 837 s beside the other steps (2,517 CPU s, M07 survives under its waiver, M05, M09, M12, M17 and M25 proved equivalent); proofs 3 in 745 s beside the tests (390 CPU s); coverage report 38 in 9 s; elab 1 in 3 s. It took 13,148 CPU s, so 2 cores need at least about 109 minutes, inside CI's 120-minute limit but close to it. The longest step was the run of `top_write_amp_small`, 710 s. That run, on the commit with a trial hold of dies that wait for a collector slot, failed because the collector never settled at rest; the hold was taken out after the run, and `top_write_amp_small`, `top_gc_small`, `top_smoke` and the block manager's unit tests were then run alone on the final commit. The other failure, `top_dr15_merge_seq_line_reads`, is listed since. The full `.ci/run` was not repeated on the final commit |
