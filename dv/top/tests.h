@@ -1,7 +1,9 @@
 // Top-level test list
 #pragma once
 
+#include <cstdio>
 #include <cstdlib>
+#include <set>
 
 #include "env.h"
 
@@ -29,6 +31,32 @@ inline uint64_t plusarg_number(const Env& env, const char* name, uint64_t fallba
   return it == env.config.plusargs.end() ? fallback : std::strtoull(it->second.c_str(), nullptr, 0);
 }
 inline bool plusarg_flag(const Env& env, const char* name) { return env.config.plusargs.count(name) != 0; }
+
+// Read back every frame in lfns, or with +whole_reads that many whole frames
+// spread over them and one random line of each of the others. The reader gives
+// read_frame, read_line, rng and idle.
+template <class Reader>
+void read_back_sampled(Env& env, Reader& reader, const std::set<uint64_t>& lfns, const char* what) {
+  size_t whole = size_t(plusarg_number(env, "whole_reads", 0));
+  if (!whole || lfns.size() <= 2 * whole) {
+    std::printf("cycle %llu: reading back %zu frames (%s)\n", (unsigned long long)env.now(), lfns.size(), what);
+    for (uint64_t lfn : lfns) reader.read_frame(lfn);
+    reader.idle();
+    return;
+  }
+  size_t every = lfns.size() / whole;
+  size_t sampled = (lfns.size() + every - 1) / every;
+  std::printf("cycle %llu: reading back %zu whole frames and one line of the other %zu (%s)\n",
+              (unsigned long long)env.now(), sampled, lfns.size() - sampled, what);
+  size_t index = 0;
+  for (uint64_t lfn : lfns) {
+    if (index++ % every == 0)
+      reader.read_frame(lfn);
+    else
+      reader.read_line(lfn, int(reader.rng().below(64)));
+  }
+  reader.idle();
+}
 
 // Geometry of a test row (+dies, +blocks, +pages, +logical_frames): rebuild the
 // models before the first cycle, and compare the registers once the port is open

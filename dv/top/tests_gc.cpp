@@ -69,27 +69,7 @@ class Bench {
 
   // Read back every frame the test wrote, or with +whole_reads that many whole
   // frames spread over them and one random line of each of the others
-  void verify(const char* what) {
-    size_t whole = size_t(plusarg_number(env, "whole_reads", 0));
-    if (!whole || lfns.size() <= 2 * whole) {
-      std::printf("cycle %llu: reading back %zu frames (%s)\n", (unsigned long long)env.now(), lfns.size(), what);
-      for (uint64_t lfn : lfns) read_frame(lfn);
-      idle();
-      return;
-    }
-    size_t every = lfns.size() / whole;
-    size_t sampled = (lfns.size() + every - 1) / every;
-    std::printf("cycle %llu: reading back %zu whole frames and one line of the other %zu (%s)\n",
-                (unsigned long long)env.now(), sampled, lfns.size() - sampled, what);
-    size_t index = 0;
-    for (uint64_t lfn : lfns) {
-      if (index++ % every == 0)
-        read_frame(lfn);
-      else
-        read_line(lfn, int(rng().below(64)));
-    }
-    idle();
-  }
+  void verify(const char* what) { read_back_sampled(env, *this, lfns, what); }
 
   // Read one line of mapped frames so the cache drops older clean ones. Reads
   // of never-written frames are not used, because the bridge can answer them
