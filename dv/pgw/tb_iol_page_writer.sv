@@ -1148,6 +1148,22 @@ module tb_iol_page_writer;
     );
   endfunction
 
+  // Offer frame f to the page writer as a GC job on the given die
+  task automatic offer_gc_job(int f, int die);
+    gc_frame = f;
+    gc_job_valid <= 1;
+    gc_job_lfn <= LFN_W'(frame_lfn[f]);
+    gc_job_way <= WAY_W'(frame_way(f));
+    gc_job_vmask <= jobs[f].vmask;
+    gc_job_src_valid <= 1;
+    gc_job_src_pfa <= PFA_W'(jobs[f].old_pfa);
+    gc_job_seq_valid <= !jobs[f].fresh;
+    gc_job_seq <= jobs[f].fresh ? '0 : jobs[f].src_seq;
+    gc_job_die <= DIE_W'(die);
+    gc_job_clean <= jobs[f].clean;
+    gc_job_poison <= jobs[f].poisoned;
+  endtask
+
   // Stand-ins for every neighbour
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -1226,18 +1242,7 @@ module tb_iol_page_writer;
         jobs[f].vmask = !job.fresh ? '0 : (jobs[f].vmask == '0) ? '1 : jobs[f].vmask;
         jobs[f].fresh = job.fresh;
         active_gc++;
-        gc_frame = f;
-        gc_job_valid <= 1;
-        gc_job_lfn <= LFN_W'(frame_lfn[f]);
-        gc_job_way <= WAY_W'(frame_way(f));
-        gc_job_vmask <= jobs[f].vmask;
-        gc_job_src_valid <= 1;
-        gc_job_src_pfa <= PFA_W'(jobs[f].old_pfa);
-        gc_job_seq_valid <= !jobs[f].fresh;
-        gc_job_seq <= jobs[f].fresh ? '0 : jobs[f].src_seq;
-        gc_job_die <= DIE_W'(forced_die);
-        gc_job_clean <= jobs[f].clean;
-        gc_job_poison <= jobs[f].poisoned;
+        offer_gc_job(f, forced_die);
       end else if ((!gc_job_valid || pgw_gc_job_ready) && gc_enable && gc_budget != 0 &&
           (gc_burst > 0 || $urandom_range(
               0, gc_rate
@@ -1259,18 +1264,7 @@ module tb_iol_page_writer;
           end
           gc_burst = gc_burst > 0 ? gc_burst - 1 : $urandom_range(0, 4);
           if (gc_budget > 0) gc_budget--;
-          gc_frame = f;
-          gc_job_valid <= 1;
-          gc_job_lfn <= LFN_W'(frame_lfn[f]);
-          gc_job_way <= WAY_W'(frame_way(f));
-          gc_job_vmask <= jobs[f].vmask;
-          gc_job_src_valid <= 1;
-          gc_job_src_pfa <= PFA_W'(jobs[f].old_pfa);
-          gc_job_seq_valid <= !jobs[f].fresh;
-          gc_job_seq <= jobs[f].fresh ? '0 : jobs[f].src_seq;
-          gc_job_die <= DIE_W'(gc_burst_die);
-          gc_job_clean <= jobs[f].clean;
-          gc_job_poison <= jobs[f].poisoned;
+          offer_gc_job(f, gc_burst_die);
         end
       end
 
