@@ -243,6 +243,13 @@ module iol_top (
   wire [BLOCK_ID_W:0] blk_free_blocks;
   wire map_ready;
   wire evc_flush_ack;
+  wire drm_rd_err_valid;
+  wire [ERR_INFO_W-1:0] drm_rd_err_info;
+  wire drm_wr_err_valid;
+  wire [ERR_INFO_W-1:0] drm_wr_err_info;
+  wire pwr_err_valid;
+  wire [ERR_CODE_W-1:0] pwr_err_code;
+  wire [ERR_INFO_W-1:0] pwr_err_info;
   wire hst_err_valid;
   wire [ERR_CODE_W-1:0] hst_err_code;
   wire [ERR_INFO_W-1:0] hst_err_info;
@@ -898,7 +905,10 @@ module iol_top (
       .pwr_wd_last(pwr_wd_last),
       .sch_pwr_cpl_valid(sch_pwr_cpl_valid),
       .sch_pwr_cpl_tag(sch_pwr_cpl_tag),
-      .sch_pwr_cpl_pass(sch_pwr_cpl_pass)
+      .sch_pwr_cpl_pass(sch_pwr_cpl_pass),
+      .pwr_err_valid(pwr_err_valid),
+      .pwr_err_code(pwr_err_code),
+      .pwr_err_info(pwr_err_info)
   );
 
   iol_regs #(
@@ -949,7 +959,7 @@ module iol_top (
       .map_ready(map_ready),
       .hst_open(hst_open),
       .pwr_stop(pwr_stop),
-      .evc_flush_ack(evc_flush_ack),
+      .flush_ack(flush_ack),
       .hst_err_valid(hst_err_valid),
       .hst_err_code(hst_err_code),
       .hst_err_info(hst_err_info),
@@ -968,6 +978,13 @@ module iol_top (
       .map_err_valid(map_err_valid),
       .map_err_code(map_err_code),
       .map_err_info(map_err_info),
+      .drm_rd_err_valid(drm_rd_err_valid),
+      .drm_rd_err_info(drm_rd_err_info),
+      .drm_wr_err_valid(drm_wr_err_valid),
+      .drm_wr_err_info(drm_wr_err_info),
+      .pwr_err_valid(pwr_err_valid),
+      .pwr_err_code(pwr_err_code),
+      .pwr_err_info(pwr_err_info),
       .blk_reserve_low(blk_reserve_low),
       .pwr_drain_done(pwr_drain_done),
       .pwr_drain_error(pwr_drain_error),
@@ -1415,7 +1432,11 @@ module iol_top (
       .drm_pwr_dmr_last(drm_pwr_dmr_last),
       .drm_pwr_dmr_tag(drm_pwr_dmr_tag),
       .drm_pwr_dmb_valid(drm_pwr_dmb_valid),
-      .drm_pwr_dmb_tag(drm_pwr_dmb_tag)
+      .drm_pwr_dmb_tag(drm_pwr_dmb_tag),
+      .drm_rd_err_valid(drm_rd_err_valid),
+      .drm_rd_err_info(drm_rd_err_info),
+      .drm_wr_err_valid(drm_wr_err_valid),
+      .drm_wr_err_info(drm_wr_err_info)
   );
 
   iol_evict #(

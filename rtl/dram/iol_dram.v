@@ -148,7 +148,12 @@ module iol_dram (
     drm_pwr_dmr_last,
     drm_pwr_dmr_tag,
     drm_pwr_dmb_valid,
-    drm_pwr_dmb_tag
+    drm_pwr_dmb_tag,
+    // error responses
+    drm_rd_err_valid,
+    drm_rd_err_info,
+    drm_wr_err_valid,
+    drm_wr_err_info
 );
 
   parameter DRAM_ID_W = 8;
@@ -310,6 +315,11 @@ module iol_dram (
   output [TAG_W-1:0] drm_pwr_dmr_tag;
   output drm_pwr_dmb_valid;
   output [TAG_W-1:0] drm_pwr_dmb_tag;
+
+  output drm_rd_err_valid;
+  output [ERR_INFO_W-1:0] drm_rd_err_info;
+  output drm_wr_err_valid;
+  output [ERR_INFO_W-1:0] drm_wr_err_info;
 
   localparam BG_REQ_W = 1 + DRAM_ADDR_W + DLEN_W + TAG_W;
   localparam HOST_DEPTH = 8;
@@ -721,6 +731,11 @@ module iol_dram (
   assign drm_map_dmb_tag = b_bg_tag_q;
   assign drm_gc_dmb_tag = b_bg_tag_q;
   assign drm_pwr_dmb_tag = b_bg_tag_q;
+
+  assign drm_rd_err_valid = 1'b0;
+  assign drm_rd_err_info = {ERR_INFO_W{1'b0}};
+  assign drm_wr_err_valid = 1'b0;
+  assign drm_wr_err_info = {ERR_INFO_W{1'b0}};
 
   // Room is checked before every push, and a DRAM error response is taken as data
   /* verilator lint_off UNUSEDSIGNAL */

@@ -153,4 +153,16 @@ localparam [ERR_CODE_W-1:0] ERR_CRC = 4'd5;
 localparam [ERR_CODE_W-1:0] ERR_STALE = 4'd6;
 localparam [ERR_CODE_W-1:0] ERR_HOST_SLVERR = 4'd7;
 localparam [ERR_CODE_W-1:0] ERR_HOST_DECERR = 4'd8;
+localparam [ERR_CODE_W-1:0] ERR_DRAM_RESP = 4'd9;
+
+// Error log sources
+localparam ERR_SOURCE_W = 4;
+localparam [ERR_SOURCE_W-1:0] ERR_SRC_HOST = 4'd1;
+localparam [ERR_SOURCE_W-1:0] ERR_SRC_MISS = 4'd2;
+localparam [ERR_SOURCE_W-1:0] ERR_SRC_SCHED = 4'd3;
+localparam [ERR_SOURCE_W-1:0] ERR_SRC_PGW = 4'd4;
+localparam [ERR_SOURCE_W-1:0] ERR_SRC_BLOCK = 4'd5;
+localparam [ERR_SOURCE_W-1:0] ERR_SRC_MAP = 4'd6;
+localparam [ERR_SOURCE_W-1:0] ERR_SRC_DRAM = 4'd7;
+localparam [ERR_SOURCE_W-1:0] ERR_SRC_POWER = 4'd8;
 /* verilator lint_on UNUSEDPARAM */

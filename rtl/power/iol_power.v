@@ -131,7 +131,11 @@ module iol_power (
     pwr_wd_last,
     sch_pwr_cpl_valid,
     sch_pwr_cpl_tag,
-    sch_pwr_cpl_pass
+    sch_pwr_cpl_pass,
+    // error log
+    pwr_err_valid,
+    pwr_err_code,
+    pwr_err_info
 );
 
   parameter NUM_DIES = 16;
@@ -276,6 +280,10 @@ module iol_power (
   input sch_pwr_cpl_valid;
   input [NTAG_W-1:0] sch_pwr_cpl_tag;
   input sch_pwr_cpl_pass;
+
+  output pwr_err_valid;
+  output [ERR_CODE_W-1:0] pwr_err_code;
+  output [ERR_INFO_W-1:0] pwr_err_info;
 
   // Recovery steps
   localparam RS_W = 3;
@@ -992,6 +1000,10 @@ module iol_power (
 
   assign pwr_rd_ready = sch_pwr_rd_user[NRD_TAG_LSB+NTAG_IMAGE_BIT] ? img_rd_ready :
       restore_busy ? tab_rd_ready : scn_rd_ready;
+
+  assign pwr_err_valid = 1'b0;
+  assign pwr_err_code = {ERR_CODE_W{1'b0}};
+  assign pwr_err_info = {ERR_INFO_W{1'b0}};
 
   // Fields the wrapper does not use
   wire unused_inputs = ^{

@@ -43,7 +43,7 @@ module iol_regs (
     map_ready,
     hst_open,
     pwr_stop,
-    evc_flush_ack,
+    flush_ack,
     reg_query_block,
     map_query_vcount,
     blk_query_state,
@@ -67,6 +67,13 @@ module iol_regs (
     map_err_valid,
     map_err_code,
     map_err_info,
+    drm_rd_err_valid,
+    drm_rd_err_info,
+    drm_wr_err_valid,
+    drm_wr_err_info,
+    pwr_err_valid,
+    pwr_err_code,
+    pwr_err_info,
     // interrupt sources
     blk_reserve_low,
     pwr_drain_done,
@@ -143,7 +150,7 @@ module iol_regs (
   input map_ready;
   input hst_open;
   input pwr_stop;
-  input evc_flush_ack;
+  input flush_ack;
   output [BLOCK_ID_W-1:0] reg_query_block;
   input [VCOUNT_W-1:0] map_query_vcount;
   input [3:0] blk_query_state;
@@ -167,6 +174,13 @@ module iol_regs (
   input map_err_valid;
   input [ERR_CODE_W-1:0] map_err_code;
   input [ERR_INFO_W-1:0] map_err_info;
+  input drm_rd_err_valid;
+  input [ERR_INFO_W-1:0] drm_rd_err_info;
+  input drm_wr_err_valid;
+  input [ERR_INFO_W-1:0] drm_wr_err_info;
+  input pwr_err_valid;
+  input [ERR_CODE_W-1:0] pwr_err_code;
+  input [ERR_INFO_W-1:0] pwr_err_info;
 
   input blk_reserve_low;
   input pwr_drain_done;
@@ -205,6 +219,12 @@ module iol_regs (
   wire access = psel && penable;
   wire wr_access = access && pwrite;
   wire [REG_ADDR_W-1:0] addr = {paddr[REG_ADDR_W-1:2], 2'b00};
+
+  // Sources not yet logged
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_sources = &{1'b0, drm_rd_err_valid, drm_rd_err_info, drm_wr_err_valid, drm_wr_err_info,
+      pwr_err_valid, pwr_err_code, pwr_err_info};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Ignore protection and the byte offset
   /* verilator lint_off UNUSEDSIGNAL */
@@ -422,7 +442,7 @@ module iol_regs (
   integer code_source;
   wire log_overflow = (|held_drop) || (|held_q && !log_in_ready && |source_valid);
   wire rec_failed = (pwr_rec_state == REC_ERROR) && (rec_state_q != REC_ERROR);
-  wire flush_done = evc_flush_ack && !flush_ack_q;
+  wire flush_done = flush_ack && !flush_ack_q;
   wire irq_clear_write = wr_access && (addr == REG_IRQ_STATUS);
   wire [IRQ_W-1:0] irq_clear = irq_clear_write ? (pwdata[IRQ_W-1:0] & wmask[IRQ_W-1:0]) :
       {IRQ_W{1'b0}};
@@ -457,7 +477,7 @@ module iol_regs (
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_event;
       irq_status_q[IRQ_ERRLOG] <= log_out_valid;
       irq_status_q[IRQ_RESERVE] <= blk_reserve_low;
-      flush_ack_q <= evc_flush_ack;
+      flush_ack_q <= flush_ack;
       rec_state_q <= pwr_rec_state;
     end
   end
@@ -547,7 +567,7 @@ module iol_regs (
       REG_ID: read_value = RST_ID;
       REG_VERSION: read_value = RST_VERSION;
       REG_CTRL: read_value = ctrl_q;
-      REG_STATUS: read_value = {28'd0, evc_flush_ack, pwr_stop, map_ready, hst_open};
+      REG_STATUS: read_value = {28'd0, flush_ack, pwr_stop, map_ready, hst_open};
       REG_IRQ_STATUS: read_value = {{(32 - IRQ_W) {1'b0}}, irq_status_q};
       REG_IRQ_ENABLE: read_value = irq_enable_q;
       REG_FRAME_BUDGET: read_value = frame_budget_q;
