@@ -104,7 +104,8 @@ complete in issue order. Reads use several IDs, and the DRAM can return reads
 with different IDs in any order. A read on behalf of a host read hit has the top
 ID bit clear, and every other read (fills, cleaning, mapping, poison map and the
 power-loss unit) has it set, so a DRAM controller can serve host reads first. A burst that gets a non-OKAY response is
-treated as a fatal DRAM error and logged; its data is used as is.
+treated as a fatal DRAM error and logged with code 9 (see Error log and
+interrupt). Its data is used as is.
 
 NAND channels
 ~~~~~~~~~~~~~
@@ -284,7 +285,9 @@ the DRAM's own latency, measured from the AR handshake on the host port to the
 first R beat valid, less the time from the DRAM AR handshake to its first R beat
 valid. The bound also holds while write bursts to other lines wait for buffer
 space or for the cache. Random 64-byte read hits sustain at least 90 % of the
-port's 32 bytes per cycle.
+port's 32 bytes per cycle with a DRAM whose latency is up to 100 cycles and
+which returns each burst whole. A DRAM that interleaves beats of different
+bursts, as AXI allows, gives 0.90 to 0.97 beats per cycle on the same traffic.
 
 A read miss on a die with ``q`` host reads queued ahead of it completes
 within ``tR x (1 + q) + tSUS + MIN_RUN + 1500`` cycles with the default
@@ -312,7 +315,9 @@ were acknowledged before ``flush_req`` rose to NAND, writes the mapping journal
 tail, writes a copy of the block table of every die (see Block table below),
 and then raises ``flush_ack``. You then lower ``flush_req`` and the bridge
 lowers ``flush_ack``. Host traffic continues during a flush. A write
-acknowledged after ``flush_req`` rose may or may not be part of the flush.
+acknowledged after ``flush_req`` rose may or may not be part of the flush. A
+flush requested before the host port opens is acknowledged after it has
+opened.
 
 Power failure
 ~~~~~~~~~~~~~
@@ -344,9 +349,12 @@ may hold when ``power_fail`` rises, one for every 128 image frames and one for
 the commit record.
 
 If ``power_fail`` rises after a reset but before the host port has opened,
-recovery stops and ``drain_done`` rises within a few cycles. NAND is left as
-recovery found it, apart from erases of blocks that held no data, so the next
-recovery starts from the same state.
+recovery stops and ``drain_done`` rises within four cycles. A ``power_fail``
+that is still high when ``rst_n`` rises counts as such a power failure. Only
+the NAND commands stop: the L2P initialization in DRAM goes on,
+RECOVERY_STATUS stays 1 and RECOVERY_CYCLES keeps counting until reset. NAND
+is left as recovery found it, apart from erases of blocks that held no data,
+so the next recovery starts from the same state.
 
 Reset
 ~~~~~
@@ -354,9 +362,10 @@ Reset
 Reset is the only reset of the block and can be asserted at any time, also in
 mid-traffic. All cache, directory, queue and buffer state is lost. NAND keeps
 its contents, and the bridge keeps nothing of DRAM except what recovery reads
-back from NAND. While ``rst_n`` is low and until recovery has finished, AWREADY,
-ARREADY, WREADY, ``pready`` and every valid output are low, and every ready
-output toward the NAND channels and DRAM is low. Transfers on the NAND and DRAM
+back from NAND. While ``rst_n`` is low, every valid and ready output,
+``pready``, ``irq``, ``drain_done`` and ``flush_ack`` are low. AWREADY, ARREADY
+and WREADY stay low until recovery has finished, while recovery drives the
+NAND and DRAM ports and the registers answer. Transfers on the NAND and DRAM
 ports that were in flight at reset are abandoned, so the harness must drop
 them too.
 
@@ -371,8 +380,17 @@ Recovery runs after every reset. It reads the spare beats of every block that
 holds data, rebuilds the mapping, the valid counts and the block states,
 restores the erase counts and the retiring and bad blocks from the newest
 block table copy of each die, and then reloads the newest committed drain
-image. RECOVERY_STATUS and
-RECOVERY_CYCLES show its outcome and time. The scan reads whole frame
+image. The scan ignores a frame that fails its CRC and logs nothing for it.
+
+After reset release the bridge first clears its block tables, about one cycle
+per block of a die, while RECOVERY_STATUS still reads 0. RECOVERY_STATUS reads
+1 from the start of the scan until recovery ends, and RECOVERY_CYCLES counts
+only those cycles. At the same time the bridge writes every word of the L2P
+table with an unmapped entry, one beat per cycle, which takes
+``LOGICAL_FRAMES / 8`` cycles. The scan takes frames into the mapping only
+after that, and holds its NAND reads once it has 16 frames waiting, so a
+recovery never takes less than about ``LOGICAL_FRAMES / 8`` cycles (about 59
+million at the product size). The scan reads whole frame
 packets, one beat per cycle over all channels together, so it takes about 130
 cycles per block plus 1,040 cycles per programmed page pair. Restoring the
 block table adds one frame read per die and two cycles per block. The table below
@@ -578,8 +596,8 @@ and a copy relocated by garbage collection keeps the number of its source.
 DRAM layout
 -----------
 
-The bridge owns the whole DRAM behind its master port. Region bases are
-registers in 4 KiB units.
+The bridge owns the whole DRAM behind its master port. The regions start at
+fixed bases, which the BASE registers show in 4 KiB units.
 
 ================ =============== =============================================================
 Region           Default base    Contents
@@ -617,9 +635,14 @@ Registers
 ---------
 
 Registers are 32 bits on APB4. Accesses complete with ``pready`` high in the
-access phase, with no wait states. An access to an address not listed gets
+first cycle of the access phase, with no wait states. The one exception is an
+access whose setup phase comes before the bridge has left reset, for example
+in the first cycle after ``rst_n`` rises. It gets one wait state and then
+completes with the register's value. A write takes effect once, in the cycle
+in which ``pready`` is high. An access to an address not listed gets
 ``pslverr`` and has no effect. Writes to read-only registers are ignored
-without error. Reserved bits read as zero.
+without error. Each register keeps only the bits of its fields, and every
+other bit is reserved, ignored when written and read as zero.
 
 ================== ======= ====== ============ =====================================================
 Name               Offset  Access Reset        Description
@@ -629,27 +652,34 @@ VERSION            004h    RO     00010000h    major 31:16, minor 15:0
 CTRL               008h    RW     00000001h    bit 0 GC enable, bit 1 GC cost-benefit policy,
                                                bit 2 static wear leveling enable
 STATUS             00Ch    RO     0            bit 0 host port open, bit 1 mapping ready,
-                                               bit 2 power fail seen, bit 3 flush acknowledged
+                                               bit 2 power fail seen, bit 3 ``flush_ack``
 IRQ_STATUS         010h    RW1C   0            interrupt sources, bits 7:0 (see Interrupts)
-IRQ_ENABLE         014h    RW     0            same bits; ``irq`` is the OR of enabled status
-FRAME_BUDGET       020h    RW     4096         dirty frame budget ``D``
-FRAME_HIGH         024h    RW     3584         dirty frames that start background cleaning
-LINE_BUDGET        028h    RW     163840       dirty line budget
-LINE_HIGH          02Ch    RW     143360       dirty lines that start background cleaning
-GC_LOW             040h    RW     8            free blocks per die that start GC
-GC_HIGH            044h    RW     16           free blocks per die that stop GC
-GC_RESERVE         048h    RW     4            free blocks per die kept for GC and system writes
-WEAR_DELTA         04Ch    RW     256          erase count spread that starts static wear leveling
-MIN_RUN            050h    RW     3000         minimum resumed run of a program or erase, cycles
-RETRY_LIMIT        054h    RW     7            highest read-retry level, 0 to 7
-CKPT_RATE          058h    RW     1024         cycles between checkpoint segment copies
-BASE_L2P           060h    RW     00000000h    L2P base, 4 KiB units (bits 21:0)
-BASE_P2L           064h    RW     00080000h    P2L base
-BASE_CACHE         068h    RW     00100000h    cache frames base
-BASE_STAGING       06Ch    RW     00108000h    staging base
-BASE_JOURNAL       070h    RW     00108200h    journal base
-BASE_POISON        074h    RW     00108400h    poison map base
-BASE_SEQ           078h    RW     00200000h    recovery sequence table base
+IRQ_ENABLE         014h    RW     0            bits 7:0 as IRQ_STATUS; ``irq`` is the OR of
+                                               enabled status
+FRAME_BUDGET       020h    RW     4096         dirty frame budget ``D``, bits 15:0
+FRAME_HIGH         024h    RW     3584         dirty frames that start background cleaning,
+                                               bits 15:0
+LINE_BUDGET        028h    RW     163840       dirty line budget, bits 21:0
+LINE_HIGH          02Ch    RW     143360       dirty lines that start background cleaning,
+                                               bits 21:0
+GC_LOW             040h    RW     8            free blocks per die that start GC, bits 11:0
+GC_HIGH            044h    RW     16           free blocks per die that stop GC, bits 11:0
+GC_RESERVE         048h    RW     4            free blocks per die kept for GC and system
+                                               writes, bits 11:0
+WEAR_DELTA         04Ch    RW     256          erase count spread that starts static wear
+                                               leveling, bits 15:0
+MIN_RUN            050h    RW     3000         minimum resumed run of a program or erase,
+                                               cycles, bits 15:0
+RETRY_LIMIT        054h    RW     7            highest read-retry level, bits 2:0 (see below)
+CKPT_RATE          058h    RW     1024         cycles between checkpoint segment copies,
+                                               bits 15:0
+BASE_L2P           060h    RO     00000000h    L2P base, 4 KiB units, bits 21:0
+BASE_P2L           064h    RO     00080000h    P2L base
+BASE_CACHE         068h    RO     00100000h    cache frames base
+BASE_STAGING       06Ch    RO     00108000h    staging base
+BASE_JOURNAL       070h    RO     00108200h    journal base
+BASE_POISON        074h    RO     00108400h    poison map base
+BASE_SEQ           078h    RO     00200000h    recovery sequence table base
 DIRTY_FRAMES       080h    RO     0            frames with a dirty or pending line
 DIRTY_LINES        084h    RO     0            dirty lines, pending byte-mask lines included
 FREE_BLOCKS        088h    RO     0            free blocks over all dies
@@ -658,7 +688,7 @@ GEOMETRY           090h    RO     parameter    dies 7:0, channels 11:8, log2 blo
                                                log2 pages 27:24
 CACHE_GEOMETRY     094h    RO     parameter    log2 sets 7:0, ways 15:8, miss entries 23:16
 BLOCK_SELECT       098h    RW     0            block shown by BLOCK_INFO: die 14:11, block 10:0
-BLOCK_INFO         09Ch    RO     0            selected block: valid count 15:0, state 19:16
+BLOCK_INFO         09Ch    RO     undefined    selected block: valid count 15:0, state 19:16
                                                (0 free, 1 open, 2 closed, 3 erasing, 4 retiring,
                                                5 bad, 6 not yet erased), erase count 31:20
                                                (saturates at FFFh)
@@ -680,9 +710,16 @@ HIST_BASE          400h    RO     0            bin ``b`` of path ``p`` at 400h +
                                                snapshot copy
 ================== ======= ====== ============ =====================================================
 
-Change the region bases and the geometry-dependent budgets only while the host
-port is idle. Addresses from 200h to 7FCh that the table does not list read as
-zero and get no ``pslverr``.
+Change the geometry-dependent budgets only while the host port is idle. The
+region bases are fixed because every unit uses its region from reset on and
+the bridge initializes DRAM only once after reset. BLOCK_INFO is undefined
+until the host port opens. Addresses from 200h to 7FCh that the table does
+not list read as zero and get no ``pslverr``.
+
+RETRY_LIMIT is read when the first beat of an uncorrectable read's packet
+arrives. The read is then retried at the next level if that level is at most
+the value in that cycle, and otherwise ends uncorrectable. A retry decided
+before a write of RETRY_LIMIT still goes out at its level.
 
 Dirty budgets
 ~~~~~~~~~~~~~
@@ -833,12 +870,41 @@ reset as described under Block table.
 Error log and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The error log is a 16-entry FIFO. Each entry has a source (1 host interface,
-2 miss handler, 3 die scheduler, 4 page writer, 5 block manager, 6 mapping), a
-code (1 uncorrectable after all retries, 2 read corrected by retry, 3 program
-failure, 4 erase failure, 5 CRC mismatch, 6 stale mapping, 7 host SLVERR,
-8 host DECERR) and an information word (the LFN or PFA concerned). An entry that
-arrives when the log is full is dropped and sets the overflow bit.
+The error log is a 16-entry FIFO. Each entry has a source, a code and an
+information word.
+
+================== ====== ============================================== ======================
+Source             Code   Event                                          Information word
+================== ====== ============================================== ======================
+1 host interface   7, 8   a burst refused by its decode (SLVERR, DECERR) host address 43:12
+1 host interface   7      a line answered with SLVERR (a poisoned beat   LFN
+                          read, or a partial write to a poisoned beat)
+2 miss handler     1, 5   a fill or read-around packet uncorrectable     LFN
+                          after every retry (1) or failing its CRC (5)
+2 miss handler     6      a stale mapping on the fourth read in a row    LFN
+3 die scheduler    1, 2   a frame read uncorrectable at its last level   PFA of the frame
+                          (1), or corrected by a retry (2)
+4 page writer      1, 5   a hole read lost (1) or failing its CRC (5)    LFN
+4 page writer      3      a page pair of cleaning or collection failed   PFA of the page pair
+                          its program
+5 block manager    4      an erase failed                                PFA of the block
+7 DRAM port        9      a DRAM burst got a non-OKAY response           DRAM byte address
+                                                                         33:2 of the burst
+8 power-loss unit  3      a block table copy, drain image page pair or   PFA of the page pair
+                          commit record failed its program
+================== ====== ============================================== ======================
+
+Source 6 is the mapping, which logs nothing. The die scheduler logs one entry for every
+read of a frame that ended uncorrectable or needed a retry, and a fill or
+hole read that ends uncorrectable also leaves an entry from source 2 or 4, so
+one bad frame can leave several entries. A PFA of a page pair has its plane
+and slot bits zero, and that of a block its page bits as well.
+
+The log takes every entry in the cycle in which it arrives. Entries that
+arrive in one cycle enter in source order, the DRAM port's read bursts before
+its write bursts. An entry that arrives when the log holds 16 entries,
+counting those entered earlier in the same cycle, is dropped and sets the
+overflow bit. A pop frees its place from the next cycle on.
 
 A read miss that finds a stale mapping (the NAND frame holds another LFN or is
 erased) looks the address up again and logs nothing. Only when four reads of
@@ -863,7 +929,8 @@ Bit Name              Kind    Set by
 3   BLOCK_RETIRED     event   an error-log entry with code 3 arrived (a program failed, so
                               its block is retired), also when the full log dropped it
 4   POWER_ERROR       event   a drain ended with an error, or RECOVERY_STATUS became 4
-5   RESERVE           level   the free pool of some die is at or below GC_RESERVE
+5   RESERVE           level   the free pool of some die is at or below GC_RESERVE, from the
+                              opening of the host port on
 6   UNCORRECTABLE     event   an error-log entry with code 1 arrived at the log, also when
                               the full log dropped it
 7   FLUSH_DONE        event   ``flush_ack`` rose

@@ -34,6 +34,26 @@ reserved room for it before it sent the request. Responses on one channel come
 back in request order. Every unit resets its control state with the common
 active-low reset and takes no request until its own initialization is done.
 
+Common blocks
+-------------
+
+The RAMs sit behind wrappers in ``rtl/common``. An array of up to 4,096 bits
+is built from flops and a larger one is tiled from the PDK's macros, with the
+same port behaviour either way.
+
+================== ==========================================================
+Block              Port behaviour
+================== ==========================================================
+``iol_ram_sp``     one port; a cycle with ``en`` high and ``we`` low reads
+                   ``addr``, and ``rdata`` shows the word in the next cycle.
+                   ``rdata`` then holds while ``en`` is low and in a write cycle
+``iol_ram_sp_mask`` as ``iol_ram_sp``, and a write changes only the bits whose
+                   ``wmask`` bit is 1
+``iol_ram_1r1w``   one read port and one write port, read data in the cycle
+                   after ``rd_en``. A read of the address written in the same
+                   cycle returns the old word
+================== ==========================================================
+
 Host interface
 --------------
 

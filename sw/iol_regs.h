@@ -79,6 +79,21 @@
 #define IOL_ERRLOG_CODE(entry) ((entry) & 0xFu)
 #define IOL_ERRLOG_SOURCE(entry) (((entry) >> 4) & 0xFu)
 #define IOL_BLOCK_INFO_VALID(info) ((info) & 0xFFFFu)
+#define IOL_BLOCK_SELECT(die, block) ((((uint32_t)(die) & 0xFu) << 11) | ((uint32_t)(block) & 0x7FFu))
+
+/* Bits kept by each read-write register */
+#define IOL_CTRL_MASK 0x00000007u
+#define IOL_IRQ_ENABLE_MASK 0x000000FFu
+#define IOL_FRAME_BUDGET_MASK 0x0000FFFFu
+#define IOL_LINE_BUDGET_MASK 0x003FFFFFu
+#define IOL_GC_WATERMARK_MASK 0x00000FFFu
+#define IOL_WEAR_DELTA_MASK 0x0000FFFFu
+#define IOL_MIN_RUN_MASK 0x0000FFFFu
+#define IOL_RETRY_LIMIT_MASK 0x00000007u
+#define IOL_CKPT_RATE_MASK 0x0000FFFFu
+#define IOL_BASE_MASK 0x003FFFFFu
+#define IOL_BLOCK_SELECT_MASK 0x00007FFFu
+#define IOL_HIST_CTRL_MASK 0x00000002u
 #define IOL_BLOCK_INFO_STATE(info) (((info) >> 16) & 0xFu)
 
 /* Recovery states */
@@ -109,12 +124,28 @@ enum iol_error_code {
   IOL_ERR_CRC = 5,
   IOL_ERR_STALE = 6,
   IOL_ERR_HOST_SLVERR = 7,
-  IOL_ERR_HOST_DECERR = 8
+  IOL_ERR_HOST_DECERR = 8,
+  IOL_ERR_DRAM_RESPONSE = 9
 };
 
-/* Largest line budget for a frame budget d and a program time in cycles */
+/* Error log sources */
+enum iol_error_source {
+  IOL_SRC_HOST = 1,
+  IOL_SRC_MISS = 2,
+  IOL_SRC_SCHEDULER = 3,
+  IOL_SRC_PAGE_WRITER = 4,
+  IOL_SRC_BLOCK = 5,
+  IOL_SRC_MAPPING = 6,
+  IOL_SRC_DRAM = 7,
+  IOL_SRC_POWER = 8
+};
+
+/* Largest line budget for a frame budget d and a program time in cycles, zero when none fits */
 static inline uint32_t iol_line_budget_max(uint32_t d, uint32_t t_prog) {
-  return (uint32_t)((((uint64_t)d + 127u) / 128u + 1u) * t_prog / 2u);
+  uint64_t window = (((uint64_t)d + 127u) / 128u + 1u) * t_prog + 3000u;
+  uint64_t pairs = window / 1040u;
+  if (pairs < 2u) return 0u;
+  return (uint32_t)(56u * (8u * (pairs - 1u) - 1u));
 }
 
 /* Histogram bin of a latency in cycles */
