@@ -41,18 +41,19 @@ The RAMs sit behind wrappers in ``rtl/common``. An array of up to 4,096 bits
 is built from flops and a larger one is tiled from the PDK's macros, with the
 same port behaviour either way.
 
-================== ==========================================================
-Block              Port behaviour
-================== ==========================================================
-``iol_ram_sp``     one port; a cycle with ``en`` high and ``we`` low reads
-                   ``addr``, and ``rdata`` shows the word in the next cycle.
-                   ``rdata`` then holds while ``en`` is low and in a write cycle
-``iol_ram_sp_mask`` as ``iol_ram_sp``, and a write changes only the bits whose
-                   ``wmask`` bit is 1
-``iol_ram_1r1w``   one read port and one write port, read data in the cycle
-                   after ``rd_en``. A read of the address written in the same
-                   cycle returns the old word
-================== ==========================================================
+==================== ========================================================
+Block                Port behaviour
+==================== ========================================================
+``iol_ram_sp``       One port. A cycle with ``en`` high and ``we`` low reads
+                     ``addr``, and ``rdata`` shows the word in the next cycle.
+                     ``rdata`` then holds while ``en`` is low and in a write
+                     cycle.
+``iol_ram_sp_mask``  As ``iol_ram_sp``, and a write changes only the bits
+                     whose ``wmask`` bit is 1.
+``iol_ram_1r1w``     One read port and one write port, with read data in the
+                     cycle after ``rd_en``. A read of the address written in
+                     the same cycle returns the old word.
+==================== ========================================================
 
 Host interface
 --------------
