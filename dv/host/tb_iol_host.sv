@@ -720,7 +720,8 @@ module tb_iol_host;
             bt.due = cycle + lat;
             bt.beat = 0;
             drm_beats.push_back(bt);
-            bt.due  = cycle + lat + $urandom_range(0, 2);
+            // The DRAM sends the second beat of a line right after the first in directed mode
+            bt.due  = cycle + lat + (directed_mode ? 1 : $urandom_range(0, 2));
             bt.beat = 1;
             drm_beats.push_back(bt);
           end else if (r.code == DRSP_AROUND) begin
@@ -1115,6 +1116,32 @@ module tb_iol_host;
     while (arvalid) @(posedge clk);
   endtask
 
+  // One read hit on an idle port, timed from the line's first DRAM beat to the first R beat
+  task automatic directed_hit(input logic [HOST_ID_W-1:0] id, input logic [47:0] addr,
+                              input logic [7:0] len, input logic [1:0] burst);
+    hit_lat_ar  = -1;
+    hit_lat_dop = -1;
+    hit_lat_hrd = -1;
+    hit_lat_r   = -1;
+    @(negedge clk);
+    arvalid = 1'b1;
+    arid = id;
+    araddr = addr;
+    arlen = len;
+    arsize = 3'd5;
+    arburst = burst;
+    @(posedge clk);
+    while (arvalid) @(posedge clk);
+    wait (rd_q[id].size() == 0 && hit_lat_r >= 0);
+    repeat (5) @(posedge clk);
+    $display("directed hit at %0h, %s of %0d beats: AR to operation %0d, DRAM data to R %0d cycles",
+             addr, (burst == 2'd2) ? "WRAP" : "INCR", len + 1, hit_lat_dop - hit_lat_ar,
+             hit_lat_r - hit_lat_hrd);
+    if (hit_lat_dop - hit_lat_ar > 2) fail("AR to directory operation over 2 cycles");
+    if (hit_lat_r - hit_lat_hrd > 2)
+      fail($sformatf("DRAM data to R over 2 cycles for a read at %0h", addr));
+  endtask
+
   // Test sequence
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1176,6 +1203,11 @@ module tb_iol_host;
              hit_lat_dop - hit_lat_ar, hit_lat_r - hit_lat_hrd);
     if (hit_lat_dop - hit_lat_ar > 2) fail("AR to directory operation over 2 cycles");
     if (hit_lat_r - hit_lat_hrd > 2) fail("DRAM data to R over 2 cycles");
+
+    // Directed hits that start at the second beat of a line, which the DRAM returns second
+    directed_hit(8'd0, 48'h0000_0000_0260, 8'd0, 2'd1);
+    directed_hit(8'd0, 48'h0000_0000_0360, 8'd1, 2'd2);
+    directed_hit(8'd0, 48'h0000_0000_0460, 8'd3, 2'd2);
 
     // Directed write to an idle port, then a read of it
     @(negedge clk);

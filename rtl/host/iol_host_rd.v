@@ -163,7 +163,10 @@ module iol_host_rd (
   reg [DATA_W-1:0] s1_data_q;
   reg s1_err_q;
   reg s1_mis_q;
+  reg [BURST_IDX_W-1:0] s1_owner_q;
+  wire [RTAG_W-1:0] skid_tag = skid_data[HRD_W-1-:RTAG_W];
 
+  // Look up the owner burst on the way in, to keep it off the R outputs
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid_q <= 1'b0;
@@ -171,17 +174,20 @@ module iol_host_rd (
       s1_beat_q  <= 1'b0;
       s1_err_q   <= 1'b0;
       s1_mis_q   <= 1'b0;
+      s1_owner_q <= {BURST_IDX_W{1'b0}};
     end else begin
       s1_valid_q <= drm_hrd_valid || skid_valid;
       s1_mis_q   <= !drm_hrd_valid;
       if (drm_hrd_valid) begin
-        s1_tag_q  <= drm_hrd_tag;
-        s1_beat_q <= drm_hrd_beat;
-        s1_err_q  <= drm_hrd_poison;
+        s1_tag_q   <= drm_hrd_tag;
+        s1_beat_q  <= drm_hrd_beat;
+        s1_err_q   <= drm_hrd_poison;
+        s1_owner_q <= l_owner_q[drm_hrd_tag];
       end else begin
-        s1_tag_q  <= skid_data[HRD_W-1-:RTAG_W];
-        s1_beat_q <= skid_data[DATA_W+1];
-        s1_err_q  <= skid_data[0];
+        s1_tag_q   <= skid_tag;
+        s1_beat_q  <= skid_data[DATA_W+1];
+        s1_err_q   <= skid_data[0];
+        s1_owner_q <= l_owner_q[skid_tag];
       end
     end
   end
@@ -250,7 +256,9 @@ module iol_host_rd (
   end
 
   // Straight-through beat for the oldest line of its ID
-  wire [BURST_IDX_W-1:0] byp_idx = l_owner_q[s1_tag_q];
+  // A line's owner is set only when the line is allocated, before any of its data, so the owner
+  // registered with the beat is current.
+  wire [BURST_IDX_W-1:0] byp_idx = s1_owner_q;
   wire bypass = s1_valid_q && bypass_room && b_valid_q[byp_idx] && b_info_q[byp_idx] &&
       b_head_q[byp_idx] && (b_resp_q[byp_idx] == RESP_OKAY) &&
       ({1'b0, b_k_q[byp_idx]} < b_alloc_q[byp_idx]) && (b_line_q[byp_idx] == s1_tag_q) &&
@@ -404,9 +412,14 @@ module iol_host_rd (
     end
   end
 
-  wire [OUTQ_W-1:0] outq_head = outq_q[outq_rd_q];
+  // Show a straight-through beat on R at once when nothing is queued ahead of it
+  // It still enters the queue, where it stays as the head if R is stalled. This saves the cycle
+  // that a read starting at the second beat of a line needs to meet the hit latency, because the
+  // DRAM returns that beat second.
+  wire direct = bypass && (outq_count_q == {OUTQ_CNT_W{1'b0}}) && !p1_valid_q;
+  wire [OUTQ_W-1:0] outq_head = direct ? byp_entry : outq_q[outq_rd_q];
 
-  assign s_axi_rvalid = (outq_count_q != {OUTQ_CNT_W{1'b0}});
+  assign s_axi_rvalid = (outq_count_q != {OUTQ_CNT_W{1'b0}}) || direct;
   assign s_axi_rid = outq_head[HOST_ID_W+DATA_W+2:DATA_W+3];
   assign s_axi_rdata = outq_head[3+:DATA_W];
   assign s_axi_rresp = outq_head[2:1];
