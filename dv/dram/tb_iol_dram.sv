@@ -419,6 +419,7 @@ module tb_iol_dram;
   int bg_ops = 0;
   int poison_hits = 0;
   int dropped_writes = 0;
+  int empty_poisoned = 0;
   bit stimulus_on;
 
   // Stimulus
@@ -482,10 +483,13 @@ module tb_iol_dram;
           for (int b = 0; b < 2; b++) begin
             automatic bit hit = poisoned_frame(frame) && poison_map[frame][line*2+b];
             automatic bit full = wbuf_strb[tag][b] == '1;
-            // Partial writes into poisoned beats are dropped; full beats clear poison
-            if (hit && !full) wtag_expect_err[tag] = 1;
+            automatic bit empty = wbuf_strb[tag][b] == '0;
+            // Partial writes into poisoned beats are dropped; full beats clear poison; a beat
+            // with no strobe writes nothing, keeps its poison and is no error
+            if (hit && !full && !empty) wtag_expect_err[tag] = 1;
             else model[beat+b] = merge(model_read(beat + b), wbuf_data[tag][b], wbuf_strb[tag][b]);
             if (hit && full) poison_map[frame][line*2+b] = 1'b0;
+            if (hit && empty) empty_poisoned++;
           end
           if (poisoned_frame(frame)) store_map(frame);
           mark(beat, 2, 1);
@@ -705,9 +709,12 @@ module tb_iol_dram;
     last_progress = cycle;
     repeat (3000) @(posedge clk);
     drain_and_compare();
+    $display("tb_iol_dram: %0d beats with no strobe over a poisoned beat", empty_poisoned);
+
     if (host_reads < 100 || host_writes < 50 || bg_ops < 50) fail("too little traffic");
     if (poison_hits == 0) fail("no poisoned beat seen");
     if (dropped_writes == 0) fail("no dropped partial write seen");
+    if (empty_poisoned == 0) fail("no beat with no strobe over a poisoned beat");
     if (errors == 0) $display("PASS tb_iol_dram: %0d checks", checks);
     else $fatal(1, "FAIL tb_iol_dram: %0d errors", errors);
     $finish;

@@ -205,11 +205,14 @@ module iol_dram_wdata (
   end
 
   // Drop partial writes into poisoned beats; full beats clear poison
+  // A beat with no strobe writes nothing, so it keeps its poison and is no error. The host writes
+  // whole lines, and the other beat of a one-beat write reaches this point with no strobe.
   reg host_poison_q;
   reg [1:0] host_bits_q;
   wire beat_poisoned = host_poison_q && host_bits_q[host_beat_q];
   wire beat_full = hst_wbuf_rd_strb == FULL_STRB;
-  wire beat_drop = beat_poisoned && !beat_full;
+  wire beat_partial = !beat_full && (|hst_wbuf_rd_strb);
+  wire beat_drop = beat_poisoned && beat_partial;
   wire [STRB_W-1:0] host_strb = beat_drop ? {STRB_W{1'b0}} : hst_wbuf_rd_strb;
 
   always @(posedge clk or negedge rst_n) begin
