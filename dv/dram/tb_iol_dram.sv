@@ -52,6 +52,8 @@ module tb_iol_dram;
   logic [TAG_W-1:0] q_tag[NUM_BG], r_tag[NUM_BG], b_tag[NUM_BG];
   logic [DATA_W-1:0] w_data[NUM_BG], r_data[NUM_BG];
   logic [STRB_W-1:0] w_strb[NUM_BG];
+  logic rd_err_valid, wr_err_valid;
+  logic [ERR_INFO_W-1:0] rd_err_info, wr_err_info;
 
   iol_dram dut (
       .clk(clk),
@@ -196,7 +198,11 @@ module tb_iol_dram;
       .drm_pwr_dmr_last(r_last[4]),
       .drm_pwr_dmr_tag(r_tag[4]),
       .drm_pwr_dmb_valid(b_valid[4]),
-      .drm_pwr_dmb_tag(b_tag[4])
+      .drm_pwr_dmb_tag(b_tag[4]),
+      .drm_rd_err_valid(rd_err_valid),
+      .drm_rd_err_info(rd_err_info),
+      .drm_wr_err_valid(wr_err_valid),
+      .drm_wr_err_info(wr_err_info)
   );
 
   int errors = 0;
@@ -239,6 +245,30 @@ module tb_iol_dram;
   burst_t sending;
   bit sending_valid;
   int send_index;
+  bit sending_err;
+
+  // Error responses: a beat of a read or a write burst gets SLVERR or DECERR now and then, and
+  // the port must log one entry per such burst with the burst's address bits 33:2
+  localparam int ERR_DEADLINE = 6;
+  typedef struct {
+    logic [ERR_INFO_W-1:0] info;
+    int due;
+  } err_t;
+  err_t rd_err_expect[$];
+  err_t wr_err_expect[$];
+  int rd_err_entries = 0;
+  int wr_err_entries = 0;
+  bit errors_on;
+  function automatic logic [1:0] error_resp(int one_in);
+    if (!errors_on || $urandom_range(0, one_in - 1) != 0) return 2'b00;
+    return $urandom_range(0, 1) ? 2'b10 : 2'b11;
+  endfunction
+  function automatic err_t error_entry(longint beat);
+    err_t entry;
+    entry.info = ERR_INFO_W'(beat << 3);
+    entry.due  = cycle + ERR_DEADLINE;
+    return entry;
+  endfunction
 
   function automatic bit overlaps(longint a_beat, int a_len, longint b_beat, int b_len);
     longint a_first = a_beat >> 1;
@@ -307,9 +337,11 @@ module tb_iol_dram;
         bvalid <= 1'b0;
       end else if (writes.size() > 0 && writes[0].done == writes[0].len &&
                    writes[0].due <= cycle) begin
+        automatic logic [1:0] resp = error_resp(12);
         bvalid <= 1'b1;
         bid <= writes[0].id;
-        bresp <= 2'b00;
+        bresp <= resp;
+        if (resp != 2'b00) wr_err_expect.push_back(error_entry(writes[0].beat));
       end
       // Read data: whole bursts, any due burst without an older one of its ID
       if (rvalid && rlast) sending_valid = 0;
@@ -325,14 +357,19 @@ module tb_iol_dram;
           reads.delete(pick);
           sending_valid = 1;
           send_index = 0;
+          sending_err = 0;
         end
       end
       if (sending_valid) begin
+        automatic logic [1:0] resp = error_resp(40);
         rvalid <= 1'b1;
         rid <= sending.id;
         rdata <= mem_read(sending.beat + send_index);
         rlast <= send_index == sending.len - 1;
-        rresp <= 2'b00;
+        rresp <= resp;
+        if (resp != 2'b00) sending_err = 1;
+        if (sending_err && send_index == sending.len - 1)
+          rd_err_expect.push_back(error_entry(sending.beat));
         send_index++;
       end else begin
         rvalid <= 1'b0;
@@ -344,6 +381,45 @@ module tb_iol_dram;
     awready <= $urandom_range(0, 3) != 0;
     arready <= $urandom_range(0, 3) != 0;
     wready  <= $urandom_range(0, 3) != 0;
+  end
+
+  // Check the error log entries against the bursts that got an error response
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_err_expect.delete();
+      wr_err_expect.delete();
+    end else begin
+      if (rd_err_valid) begin
+        if (rd_err_expect.size() == 0)
+          fail($sformatf("read error entry %h for no burst", rd_err_info));
+        else begin
+          automatic err_t entry = rd_err_expect.pop_front();
+          if (rd_err_info !== entry.info)
+            fail($sformatf("read error entry %h, expected %h", rd_err_info, entry.info));
+          rd_err_entries++;
+          checks++;
+        end
+      end
+      if (wr_err_valid) begin
+        if (wr_err_expect.size() == 0)
+          fail($sformatf("write error entry %h for no burst", wr_err_info));
+        else begin
+          automatic err_t entry = wr_err_expect.pop_front();
+          if (wr_err_info !== entry.info)
+            fail($sformatf("write error entry %h, expected %h", wr_err_info, entry.info));
+          wr_err_entries++;
+          checks++;
+        end
+      end
+      if (rd_err_expect.size() != 0 && rd_err_expect[0].due < cycle) begin
+        fail($sformatf("no error entry %h for a read burst", rd_err_expect[0].info));
+        void'(rd_err_expect.pop_front());
+      end
+      if (wr_err_expect.size() != 0 && wr_err_expect[0].due < cycle) begin
+        fail($sformatf("no error entry %h for a write burst", wr_err_expect[0].info));
+        void'(wr_err_expect.pop_front());
+      end
+    end
   end
 
   // Host write buffer
@@ -664,6 +740,7 @@ module tb_iol_dram;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
     rst_n = 1'b0;
     stimulus_on = 0;
+    errors_on = 1;
     // Poison map: random bits for the first eight frames
     for (int f = 0; f < RO_FRAMES + HW_FRAMES; f++) begin
       poison_map[f] = '0;
@@ -709,12 +786,14 @@ module tb_iol_dram;
     last_progress = cycle;
     repeat (3000) @(posedge clk);
     drain_and_compare();
+    $display("tb_iol_dram: %0d read and %0d write error entries", rd_err_entries, wr_err_entries);
     $display("tb_iol_dram: %0d beats with no strobe over a poisoned beat", empty_poisoned);
 
     if (host_reads < 100 || host_writes < 50 || bg_ops < 50) fail("too little traffic");
     if (poison_hits == 0) fail("no poisoned beat seen");
     if (dropped_writes == 0) fail("no dropped partial write seen");
     if (empty_poisoned == 0) fail("no beat with no strobe over a poisoned beat");
+    if (rd_err_entries == 0 || wr_err_entries == 0) fail("no read or no write error entry seen");
     if (errors == 0) $display("PASS tb_iol_dram: %0d checks", checks);
     else $fatal(1, "FAIL tb_iol_dram: %0d errors", errors);
     $finish;

@@ -583,6 +583,7 @@ module iol_dram (
       .r_valid(r_fire),
       .r_id(m_axi_rid),
       .r_last(m_axi_rlast),
+      .r_resp(m_axi_rresp),
       .r_host(r_host),
       .r_pmap(r_pmap),
       .r_tag(r_tag),
@@ -617,7 +618,9 @@ module iol_dram (
       .cand_page(cand_page),
       .cand_first(cand_first),
       .cand_last(cand_last),
-      .read_hazard_q(read_hazard_q)
+      .read_hazard_q(read_hazard_q),
+      .drm_rd_err_valid(drm_rd_err_valid),
+      .drm_rd_err_info(drm_rd_err_info)
   );
 
   iol_dram_wr #(
@@ -638,6 +641,7 @@ module iol_dram (
       .m_axi_wvalid(m_axi_wvalid),
       .m_axi_wready(m_axi_wready),
       .b_valid(b_fire),
+      .b_resp(m_axi_bresp),
       .hw_valid(hw_valid),
       .hw_poison(hw_poison),
       .hw_tag(hw_tag),
@@ -686,7 +690,9 @@ module iol_dram (
       .cand_page(cand_page),
       .cand_first(cand_first),
       .cand_last(cand_last),
-      .read_hazard_q(read_hazard_q)
+      .read_hazard_q(read_hazard_q),
+      .drm_wr_err_valid(drm_wr_err_valid),
+      .drm_wr_err_info(drm_wr_err_info)
   );
 
   // Pop the queue heads that were granted
@@ -732,15 +738,10 @@ module iol_dram (
   assign drm_gc_dmb_tag = b_bg_tag_q;
   assign drm_pwr_dmb_tag = b_bg_tag_q;
 
-  assign drm_rd_err_valid = 1'b0;
-  assign drm_rd_err_info = {ERR_INFO_W{1'b0}};
-  assign drm_wr_err_valid = 1'b0;
-  assign drm_wr_err_info = {ERR_INFO_W{1'b0}};
-
-  // Room is checked before every push, and a DRAM error response is taken as data
+  // Room is checked before every push, and writes all use one ID
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_dram = &{1'b0, hw_in_ready, hr_in_ready, m_axi_bid, m_axi_bresp, m_axi_rresp,
-      mis_dmw_last, pgw_dmw_last, map_dmw_last, gc_dmw_last, pwr_dmw_last};
+  wire unused_dram = &{1'b0, hw_in_ready, hr_in_ready, m_axi_bid, mis_dmw_last, pgw_dmw_last,
+      map_dmw_last, gc_dmw_last, pwr_dmw_last};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

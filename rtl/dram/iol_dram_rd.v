@@ -15,6 +15,7 @@ module iol_dram_rd (
     r_valid,
     r_id,
     r_last,
+    r_resp,
     r_host,
     r_pmap,
     r_tag,
@@ -54,7 +55,10 @@ module iol_dram_rd (
     cand_page,
     cand_first,
     cand_last,
-    read_hazard_q
+    read_hazard_q,
+    // error responses
+    drm_rd_err_valid,
+    drm_rd_err_info
 );
 
   parameter DRAM_ID_W = 8;
@@ -82,6 +86,7 @@ module iol_dram_rd (
   input r_valid;
   input [DRAM_ID_W-1:0] r_id;
   input r_last;
+  input [1:0] r_resp;
   output r_host;
   output r_pmap;
   output [RTAG_W-1:0] r_tag;
@@ -123,6 +128,9 @@ module iol_dram_rd (
   input [LINE_W-1:0] cand_last;
   output reg read_hazard_q;
 
+  output reg drm_rd_err_valid;
+  output reg [ERR_INFO_W-1:0] drm_rd_err_info;
+
   integer idx;
 
   // Split the background heads and find the last line of each
@@ -147,6 +155,7 @@ module iol_dram_rd (
   reg [DPAGE_W-1:0] rcam_bg_page_q[0:BG_IDS-1];
   reg [LINE_W-1:0] rcam_bg_first_q[0:BG_IDS-1];
   reg [LINE_W-1:0] rcam_bg_last_q[0:BG_IDS-1];
+  reg [BG_IDS-1:0] rcam_bg_beat_q;
   reg [SRC_W-1:0] bg_client_q[0:BG_IDS-1];
   reg [TAG_W-1:0] bg_tag_q[0:BG_IDS-1];
 
@@ -424,6 +433,7 @@ module iol_dram_rd (
       rcam_bg_page_q[PMAP_ID] <= pp_ar_addr[DRAM_ADDR_W-1:12];
       rcam_bg_first_q[PMAP_ID] <= pp_ar_addr[11:6];
       rcam_bg_last_q[PMAP_ID] <= pp_ar_addr[11:6];
+      rcam_bg_beat_q[PMAP_ID] <= pp_ar_addr[5];
       bg_client_q[PMAP_ID] <= SRC_PMAP;
       bg_tag_q[PMAP_ID] <= {TAG_W{1'b0}};
     end
@@ -431,8 +441,60 @@ module iol_dram_rd (
       rcam_bg_page_q[rd_bg_id] <= bg_rd_addr[DRAM_ADDR_W-1:12];
       rcam_bg_first_q[rd_bg_id] <= bg_rd_addr[11:6];
       rcam_bg_last_q[rd_bg_id] <= bg_rd_last;
+      rcam_bg_beat_q[rd_bg_id] <= bg_rd_addr[5];
       bg_client_q[rd_bg_id] <= bg_rd_client;
       bg_tag_q[rd_bg_id] <= bg_rd_tag;
+    end
+  end
+
+  // Error responses, one entry per burst
+  // Beats of different IDs interleave, so each ID keeps whether a beat of its burst failed. The
+  // entry leaves two cycles after the last beat. The burst's table entry still holds its address
+  // then, because a freed background ID is given out again one cycle after the last beat at the
+  // earliest and written a cycle later.
+  reg [HOST_TAGS-1:0] rerr_host_q;
+  reg [BG_IDS-1:0] rerr_bg_q;
+  reg rerr_end_q;
+  reg rerr_end_host_q;
+  reg [RTAG_W-1:0] rerr_end_id_q;
+  wire r_beat_err = r_valid && (r_resp != AXI_OKAY);
+  wire r_burst_err = r_beat_err || (r_host ? rerr_host_q[r_tag] : rerr_bg_q[r_bg_id]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rerr_host_q <= {HOST_TAGS{1'b0}};
+      rerr_bg_q <= {BG_IDS{1'b0}};
+      rerr_end_q <= 1'b0;
+      rerr_end_host_q <= 1'b0;
+      rerr_end_id_q <= {RTAG_W{1'b0}};
+      drm_rd_err_valid <= 1'b0;
+      drm_rd_err_info <= {ERR_INFO_W{1'b0}};
+    end else begin
+      // Gather the beats of each burst
+      if (r_host) begin
+        rerr_host_q[r_tag] <= r_burst_err && !r_last;
+      end
+      if (r_bg) begin
+        rerr_bg_q[r_bg_id] <= r_burst_err && !r_last;
+      end
+
+      // Note the burst that ended with an error
+      rerr_end_q <= r_valid && r_last && r_burst_err;
+      if (r_valid && r_last) begin
+        rerr_end_host_q <= r_host;
+        rerr_end_id_q   <= r_tag;
+      end
+
+      // Look up its address
+      drm_rd_err_valid <= rerr_end_q;
+      if (rerr_end_q) begin
+        drm_rd_err_info <= rerr_end_host_q ? {rcam_host_line_q[rerr_end_id_q], 4'd0} : {
+          rcam_bg_page_q[rerr_end_id_q[BG_ID_W-1:0]],
+          rcam_bg_first_q[rerr_end_id_q[BG_ID_W-1:0]],
+          rcam_bg_beat_q[rerr_end_id_q[BG_ID_W-1:0]],
+          3'd0
+        };
+      end
     end
   end
 

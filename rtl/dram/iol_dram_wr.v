@@ -17,6 +17,7 @@ module iol_dram_wr (
     m_axi_wvalid,
     m_axi_wready,
     b_valid,
+    b_resp,
     // host queue head and write data
     hw_valid,
     hw_poison,
@@ -71,7 +72,10 @@ module iol_dram_wr (
     cand_page,
     cand_first,
     cand_last,
-    read_hazard_q
+    read_hazard_q,
+    // error responses
+    drm_wr_err_valid,
+    drm_wr_err_info
 );
 
   parameter DRAM_ID_W = 8;
@@ -106,6 +110,7 @@ module iol_dram_wr (
   output m_axi_wvalid;
   input m_axi_wready;
   input b_valid;
+  input [1:0] b_resp;
 
   input hw_valid;
   input hw_poison;
@@ -162,6 +167,9 @@ module iol_dram_wr (
   output [LINE_W-1:0] cand_last;
   input read_hazard_q;
 
+  output reg drm_wr_err_valid;
+  output reg [ERR_INFO_W-1:0] drm_wr_err_info;
+
   integer idx;
 
   // Split the background heads
@@ -182,6 +190,7 @@ module iol_dram_wr (
   reg [DPAGE_W-1:0] wcam_page_q[0:WCAM_DEPTH-1];
   reg [LINE_W-1:0] wcam_first_q[0:WCAM_DEPTH-1];
   reg [LINE_W-1:0] wcam_last_q[0:WCAM_DEPTH-1];
+  reg [WCAM_DEPTH-1:0] wcam_beat_q;
   reg [WCAM_PTR_W-1:0] wcam_head_q;
   reg [WCAM_PTR_W-1:0] wcam_tail_q;
   wire wcam_full = wcam_valid_q[wcam_tail_q];
@@ -389,6 +398,22 @@ module iol_dram_wr (
       wcam_page_q[wcam_tail_q]  <= cand_page;
       wcam_first_q[wcam_tail_q] <= cand_first;
       wcam_last_q[wcam_tail_q]  <= cand_last;
+      wcam_beat_q[wcam_tail_q]  <= aw_cand_addr_q[5];
+    end
+  end
+
+  // Log a write burst with an error response, found at the head of the writes in flight
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drm_wr_err_valid <= 1'b0;
+      drm_wr_err_info  <= {ERR_INFO_W{1'b0}};
+    end else begin
+      drm_wr_err_valid <= b_valid && (b_resp != AXI_OKAY);
+      if (b_valid) begin
+        drm_wr_err_info <= {
+          wcam_page_q[wcam_head_q], wcam_first_q[wcam_head_q], wcam_beat_q[wcam_head_q], 3'd0
+        };
+      end
     end
   end
 

@@ -31,6 +31,7 @@ localparam [DLEN_W-1:0] LINE_LEN = 4'd1;
 localparam [DLEN_W-1:0] BEAT_LEN = 4'd0;
 localparam [2:0] AXI_SIZE_32 = 3'd5;
 localparam [1:0] AXI_INCR = 2'b01;
+localparam [1:0] AXI_OKAY = 2'b00;
 /* verilator lint_on UNUSEDPARAM */
 
 // Last line of a burst within its 4 KiB page
