@@ -270,6 +270,15 @@ module tb_iol_dram;
     return entry;
   endfunction
 
+  // Directed phase: every AR handshake with its cycle, and a fixed DRAM latency
+  localparam int DIRECTED_LATENCY = 10;
+  bit directed;
+  int ar_log_cycle[$];
+  logic [DRAM_ID_W-1:0] ar_log_id[$];
+  logic [DRAM_ADDR_W-1:0] ar_log_addr[$];
+  int r_log_cycle[$];
+  logic [DRAM_ID_W-1:0] r_log_id[$];
+
   function automatic bit overlaps(longint a_beat, int a_len, longint b_beat, int b_len);
     longint a_first = a_beat >> 1;
     longint a_last = (a_beat + a_len - 1) >> 1;
@@ -298,7 +307,12 @@ module tb_iol_dram;
         burst.beat = longint'(araddr) >> 5;
         burst.len  = int'(arlen) + 1;
         burst.done = 0;
-        burst.due  = cycle + 10 + $urandom_range(0, 40);
+        burst.due  = cycle + (directed ? DIRECTED_LATENCY : 10 + $urandom_range(0, 40));
+        if (directed) begin
+          ar_log_cycle.push_back(cycle);
+          ar_log_id.push_back(arid);
+          ar_log_addr.push_back(araddr);
+        end
         foreach (writes[i])
         if (overlaps(burst.beat, burst.len, writes[i].beat, writes[i].len))
           fail($sformatf("read %h issued over a write in flight", araddr));
@@ -370,6 +384,10 @@ module tb_iol_dram;
         if (resp != 2'b00) sending_err = 1;
         if (sending_err && send_index == sending.len - 1)
           rd_err_expect.push_back(error_entry(sending.beat));
+        if (directed && send_index == 0) begin
+          r_log_cycle.push_back(cycle + 1);
+          r_log_id.push_back(sending.id);
+        end
         send_index++;
       end else begin
         rvalid <= 1'b0;
@@ -378,9 +396,9 @@ module tb_iol_dram;
   end
 
   always @(negedge clk) begin
-    awready <= $urandom_range(0, 3) != 0;
-    arready <= $urandom_range(0, 3) != 0;
-    wready  <= $urandom_range(0, 3) != 0;
+    awready <= directed || $urandom_range(0, 3) != 0;
+    arready <= directed || $urandom_range(0, 3) != 0;
+    wready  <= directed || $urandom_range(0, 3) != 0;
   end
 
   // Check the error log entries against the bursts that got an error response
@@ -496,7 +514,49 @@ module tb_iol_dram;
   int poison_hits = 0;
   int dropped_writes = 0;
   int empty_poisoned = 0;
+  int line_rereads = 0;
+  int rtag_line_reads[128];
   bit stimulus_on;
+
+  // Start a host read hit of one line
+  task automatic start_read(input int tag, input int frame, input int line);
+    automatic longint beat = cache_beat(frame, line, 0);
+    automatic bit poison = poisoned_frame(frame);
+    drd_valid <= 1'b1;
+    drd_frame <= FRAME_ID_W'(frame);
+    drd_line <= LINE_W'(line);
+    drd_tag <= RTAG_W'(tag);
+    drd_poison <= poison;
+    rtag_busy[tag] = 1;
+    rtag_beat[tag] = beat;
+    rtag_beats[tag] = 0;
+    rtag_line_reads[tag] = 0;
+    for (int b = 0; b < 2; b++) begin
+      rtag_expect[tag][b] = model_read(beat + b);
+      rtag_poison[tag][b] = poison && poison_map[frame][line*2+b];
+    end
+    mark(beat, 2, 1);
+  endtask
+
+  // A poisoned line whose data came back before its map is read again
+  always @(posedge clk)
+    if (rst_n && arvalid && arready && !arid[DRAM_ID_W-1]) begin
+      rtag_line_reads[arid[RTAG_W-1:0]]++;
+      if (rtag_line_reads[arid[RTAG_W-1:0]] > 1) line_rereads++;
+    end
+
+  // Directed request and its timing
+  bit directed_go;
+  int directed_tag;
+  int directed_frame;
+  int directed_line;
+  int directed_drd_cycle;
+  int directed_host_cycle;
+  always @(posedge clk)
+    if (rst_n && directed) begin
+      if (drd_valid) directed_drd_cycle = cycle;
+      if (hrd_valid && directed_host_cycle < 0) directed_host_cycle = cycle;
+    end
 
   // Stimulus
   always @(posedge clk) begin
@@ -508,27 +568,14 @@ module tb_iol_dram;
       // Host read
       // Hit requests are pulses, sent only while the port shows room
       drd_valid <= 1'b0;
-      if (stimulus_on && drd_ready && $urandom_range(0, 2) == 0) begin
+      if (directed_go) begin
+        directed_go = 0;
+        start_read(directed_tag, directed_frame, directed_line);
+      end else if (stimulus_on && drd_ready && $urandom_range(0, 2) == 0) begin
         automatic int tag = $urandom_range(0, 127);
         automatic int frame = $urandom_range(0, RO_FRAMES + HW_FRAMES - 1);
         automatic int line = $urandom_range(0, 63);
-        automatic longint beat = cache_beat(frame, line, 0);
-        if (!rtag_busy[tag] && line_free(beat)) begin
-          automatic bit poison = poisoned_frame(frame);
-          drd_valid <= 1'b1;
-          drd_frame <= FRAME_ID_W'(CACHE_BASE * 0 + frame);
-          drd_line <= LINE_W'(line);
-          drd_tag <= RTAG_W'(tag);
-          drd_poison <= poison;
-          rtag_busy[tag]  = 1;
-          rtag_beat[tag]  = beat;
-          rtag_beats[tag] = 0;
-          for (int b = 0; b < 2; b++) begin
-            rtag_expect[tag][b] = model_read(beat + b);
-            rtag_poison[tag][b] = poison && poison_map[frame][line*2+b];
-          end
-          mark(beat, 2, 1);
-        end
+        if (!rtag_busy[tag] && line_free(cache_beat(frame, line, 0))) start_read(tag, frame, line);
       end
       // Host write, with poison flag on the first two write frames
       dwr_valid <= 1'b0;
@@ -735,12 +782,63 @@ module tb_iol_dram;
       if (mem_read(beat) !== model[beat]) fail($sformatf("memory beat %0h differs", beat));
   endtask
 
+  task automatic directed_hit(input int tag, input int frame, input int line, input int budget);
+    int line_ar;
+    int line_r;
+    int start;
+    int extra;
+    string kind;
+    ar_log_cycle.delete();
+    ar_log_id.delete();
+    ar_log_addr.delete();
+    r_log_cycle.delete();
+    r_log_id.delete();
+    directed_drd_cycle = -1;
+    directed_host_cycle = -1;
+    directed_tag = tag;
+    directed_frame = frame;
+    directed_line = line;
+    directed_go = 1;
+    start = cycle;
+    @(posedge clk);
+    while (rtag_busy[tag] && cycle - start < 500) @(posedge clk);
+    if (rtag_busy[tag]) begin
+      fail($sformatf("directed read of frame %0d line %0d never answered", frame, line));
+      return;
+    end
+    line_ar = -1;
+    line_r  = -1;
+    foreach (ar_log_id[i])
+    if (ar_log_id[i] == DRAM_ID_W'(tag)) begin
+      line_ar = ar_log_cycle[i];
+      if (ar_log_addr[i] !== DRAM_ADDR_W'(cache_beat(frame, line, 0) << 5))
+        fail($sformatf("directed read of line %h at %h", cache_beat(frame, line, 0) << 5,
+                       ar_log_addr[i]));
+    end
+    foreach (r_log_id[i]) if (r_log_id[i] == DRAM_ID_W'(tag) && line_r < 0) line_r = r_log_cycle[i];
+    if (line_ar < 0 || line_r < 0 || directed_host_cycle < 0 || directed_drd_cycle < 0) begin
+      fail("directed read not seen on every port");
+      return;
+    end
+    extra = (line_ar - directed_drd_cycle) + (directed_host_cycle - line_r);
+    kind = poisoned_frame(frame) ? "poisoned way" : "plain way";
+    $display("directed hit, %s: request %0d, %0d DRAM reads, line read %0d, data %0d, host %0d",
+             kind, directed_drd_cycle, ar_log_id.size(), line_ar, line_r, directed_host_cycle);
+    $display("directed hit, %s: %0d cycles beyond the DRAM, budget %0d", kind, extra, budget);
+    if (extra > budget)
+      fail($sformatf("hit of frame %0d took %0d cycles beyond the DRAM, budget %0d", frame, extra,
+                     budget));
+    checks++;
+  endtask
+
   initial begin
     int cycles;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
     rst_n = 1'b0;
     stimulus_on = 0;
     errors_on = 1;
+    directed = 0;
+    directed_go = 0;
     // Poison map: random bits for the first eight frames
     for (int f = 0; f < RO_FRAMES + HW_FRAMES; f++) begin
       poison_map[f] = '0;
@@ -786,14 +884,27 @@ module tb_iol_dram;
     last_progress = cycle;
     repeat (3000) @(posedge clk);
     drain_and_compare();
-    $display("tb_iol_dram: %0d read and %0d write error entries", rd_err_entries, wr_err_entries);
+    $display("tb_iol_dram: %0d read and %0d write error entries, %0d poisoned lines read again",
+             rd_err_entries, wr_err_entries, line_rereads);
     $display("tb_iol_dram: %0d beats with no strobe over a poisoned beat", empty_poisoned);
+
+    // The port's share of the hit latency on a quiet port: one cycle from the request to the
+    // line read, the data passed on in the cycle it arrives, and for a poisoned way the map
+    // read first and the line read right after it
+    errors_on = 0;
+    directed  = 1;
+    repeat (20) @(posedge clk);
+    directed_hit(5, 20, 9, 1);
+    directed_hit(6, 3, 9, 2);
+    directed_hit(7, 3, 40, 2);
+    directed = 0;
 
     if (host_reads < 100 || host_writes < 50 || bg_ops < 50) fail("too little traffic");
     if (poison_hits == 0) fail("no poisoned beat seen");
     if (dropped_writes == 0) fail("no dropped partial write seen");
     if (empty_poisoned == 0) fail("no beat with no strobe over a poisoned beat");
     if (rd_err_entries == 0 || wr_err_entries == 0) fail("no read or no write error entry seen");
+    if (line_rereads == 0) fail("no poisoned line read again");
     if (errors == 0) $display("PASS tb_iol_dram: %0d checks", checks);
     else $fatal(1, "FAIL tb_iol_dram: %0d errors", errors);
     $finish;

@@ -17,7 +17,13 @@ module iol_dram_chk (
     input logic dir_drd_valid,
     input logic hr_in_ready,
     input logic dir_dwr_valid,
-    input logic hw_in_ready
+    input logic hw_in_ready,
+    input logic dir_drd_poison,
+    input logic hr_valid,
+    input logic ar_take_bypass,
+    input logic pp_take_bypass,
+    input logic r_host,
+    input logic pp_hrd_drop
 );
 
   // AXI requests hold until accepted
@@ -47,6 +53,44 @@ module iol_dram_chk (
   a_host_wr_room :
   assert property (@(posedge clk) disable iff (!rst_n) dir_dwr_valid |-> hw_in_ready);
 
+  // A request from the directory goes to at most one place, and only past an empty queue
+  a_bypass_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ar_take_bypass && pp_take_bypass));
+  a_poison_bypass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pp_take_bypass |-> dir_drd_valid && dir_drd_poison && !hr_valid);
+
+  // Only host read data is held back
+  a_drop_host :
+  assert property (@(posedge clk) disable iff (!rst_n) pp_hrd_drop |-> r_host);
+
 endmodule
 
 bind iol_dram iol_dram_chk u_iol_dram_chk (.*);
+
+// DRAM port poison path checker
+
+module iol_dram_poison_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic [2:0] pp_state_q,
+    input logic r_pmap,
+    input logic r_pp_line,
+    input logic pp_map_seen_q,
+    input logic pp_hrd_drop
+);
+
+  localparam logic [2:0] PP_IDLE = 3'd0;
+
+  // A map beat comes back only for an open access
+  a_map_open :
+  assert property (@(posedge clk) disable iff (!rst_n) r_pmap |-> pp_state_q != PP_IDLE);
+
+  // Line data reaches the host only after its map
+  a_line_after_map :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_pp_line && !pp_map_seen_q |-> pp_hrd_drop);
+
+endmodule
+
+bind iol_dram_poison iol_dram_poison_chk u_iol_dram_poison_chk (.*);

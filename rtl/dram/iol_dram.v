@@ -473,6 +473,7 @@ module iol_dram (
 
   // Poison path
   wire pp_take_read;
+  wire pp_take_bypass;
   wire pp_take_write;
   wire pp_ar_req;
   wire pp_ar_map;
@@ -486,6 +487,7 @@ module iol_dram (
   wire [1:0] pp_bits_q;
   wire pp_err_q;
   wire pp_hrd_poison;
+  wire pp_hrd_drop;
   wire [DATA_W-1:0] pmap_data;
   wire [STRB_W-1:0] pmap_strb;
   wire wr_poison_done;
@@ -537,7 +539,13 @@ module iol_dram (
       .hw_tag(hw_tag),
       .hw_addr(hw_addr),
       .hw_frame(hw_frame),
+      .dir_drd_valid(dir_drd_valid),
+      .dir_drd_poison(dir_drd_poison),
+      .dir_drd_tag(dir_drd_tag),
+      .dir_drd_frame(dir_drd_frame),
+      .drd_addr(drd_addr),
       .pp_take_read(pp_take_read),
+      .pp_take_bypass(pp_take_bypass),
       .pp_take_write(pp_take_write),
       .pp_ar_req(pp_ar_req),
       .pp_ar_map(pp_ar_map),
@@ -558,6 +566,7 @@ module iol_dram (
       .r_last(m_axi_rlast),
       .r_data(m_axi_rdata),
       .pp_hrd_poison(pp_hrd_poison),
+      .pp_hrd_drop(pp_hrd_drop),
       .pmap_data(pmap_data),
       .pmap_strb(pmap_strb),
       .wr_poison_done(wr_poison_done),
@@ -696,14 +705,14 @@ module iol_dram (
   );
 
   // Pop the queue heads that were granted
-  assign hr_in_valid = dir_drd_valid && !ar_take_bypass;
+  assign hr_in_valid = dir_drd_valid && !ar_take_bypass && !pp_take_bypass;
   assign hr_pop = ar_take_host || pp_take_read;
   assign hw_pop = sel_host || pp_take_write;
   assign bh_pop = (bg_rd_grant & {NUM_BG{ar_take_bg}}) | (bg_wr_grant & {NUM_BG{sel_bg}});
 
   // Read data goes on to its client in the cycle it arrives; every client
   // registers it, and the host's read hit budget has no cycle to spare here.
-  assign drm_hrd_valid = r_host;
+  assign drm_hrd_valid = r_host && !pp_hrd_drop;
   assign drm_hrd_tag = r_tag;
   assign drm_hrd_beat = m_axi_rlast;
   assign drm_hrd_data = m_axi_rdata;

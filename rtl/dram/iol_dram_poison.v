@@ -15,7 +15,13 @@ module iol_dram_poison (
     hw_tag,
     hw_addr,
     hw_frame,
+    dir_drd_valid,
+    dir_drd_poison,
+    dir_drd_tag,
+    dir_drd_frame,
+    drd_addr,
     pp_take_read,
+    pp_take_bypass,
     pp_take_write,
     // read issue
     pp_ar_req,
@@ -39,6 +45,7 @@ module iol_dram_poison (
     r_last,
     r_data,
     pp_hrd_poison,
+    pp_hrd_drop,
     // write data and responses
     pmap_data,
     pmap_strb,
@@ -79,7 +86,13 @@ module iol_dram_poison (
   input [WTAG_W-1:0] hw_tag;
   input [DRAM_ADDR_W-1:0] hw_addr;
   input [FRAME_ID_W-1:0] hw_frame;
+  input dir_drd_valid;
+  input dir_drd_poison;
+  input [RTAG_W-1:0] dir_drd_tag;
+  input [FRAME_ID_W-1:0] dir_drd_frame;
+  input [DRAM_ADDR_W-1:0] drd_addr;
   output pp_take_read;
+  output pp_take_bypass;
   output pp_take_write;
 
   output pp_ar_req;
@@ -103,6 +116,7 @@ module iol_dram_poison (
   input r_last;
   input [DATA_W-1:0] r_data;
   output pp_hrd_poison;
+  output pp_hrd_drop;
 
   output [DATA_W-1:0] pmap_data;
   output [STRB_W-1:0] pmap_strb;
@@ -118,23 +132,43 @@ module iol_dram_poison (
   reg [1:0] pp_pending_q;
   wire pp_idle = (pp_state_q == PP_IDLE) && (pp_pending_q == 2'd0);
   reg pp_prefer_write_q;
-  wire pp_read_want = hr_valid && hr_poison;
-  wire pp_write_want = hw_valid && hw_poison;
-  assign pp_take_read  = pp_idle && pp_read_want && !(pp_prefer_write_q && pp_write_want);
-  assign pp_take_write = pp_idle && pp_write_want && !pp_take_read;
   reg pp_write_q;
   reg pp_half_q;
   reg [LINE_W-1:0] pp_line_q;
   reg [DATA_W-1:0] pp_map_q;
+  reg pp_map_seen_q;
+  reg pp_drop_q;
   wire [7:0] pp_bit_index = {pp_half_q, pp_line_q, 1'b0};
 
+  // Pick a poisoned access, a read from the queue head or straight from the directory
+  // A read sends its map read in the cycle it is taken and its line read right after, so that it
+  // meets the hit latency. A write needs the map before its data, so its accesses stay in turn.
+  wire read_from_queue = hr_valid && hr_poison;
+  wire read_bypass = !hr_valid && dir_drd_valid && dir_drd_poison;
+  wire pp_read_want = read_from_queue || read_bypass;
+  wire pp_write_want = hw_valid && hw_poison;
+  wire pp_read_pick = pp_idle && pp_read_want && !(pp_prefer_write_q && pp_write_want);
+  wire pp_read_take = pp_read_pick && ar_take_pp;
+  assign pp_take_read   = pp_read_take && read_from_queue;
+  assign pp_take_bypass = pp_read_take && read_bypass;
+  assign pp_take_write  = pp_idle && pp_write_want && !pp_read_pick;
+
+  // Fields of the access being taken
+  wire [FRAME_ID_W-1:0] pp_frame = pp_read_pick ? (read_from_queue ? hr_frame : dir_drd_frame) :
+      hw_frame;
+  wire [RTAG_W-1:0] pp_read_tag = read_from_queue ? hr_tag : dir_drd_tag;
+  wire [DRAM_ADDR_W-1:0] pp_read_addr = read_from_queue ? hr_addr : drd_addr;
+  wire [DRAM_ADDR_W-1:0] pp_map_addr = {reg_base_poison, 12'd0} +
+      {{(DRAM_ADDR_W - FRAME_ID_W - 4) {1'b0}}, pp_frame[FRAME_ID_W-1:1], 5'd0};
+
   // Raise the requests of the read and write issue
-  assign pp_ar_req  = (pp_state_q == PP_MAP_AR) || (pp_state_q == PP_LINE_AR);
-  assign pp_ar_map  = pp_state_q == PP_MAP_AR;
-  assign pp_ar_addr = (pp_state_q == PP_MAP_AR) ? pp_map_addr_q : pp_addr_q;
-  assign pp_ar_len  = (pp_state_q == PP_MAP_AR) ? BEAT_LEN : LINE_LEN;
-  assign pp_aw_req  = (pp_state_q == PP_LINE_AW) || (pp_state_q == PP_MAP_AW);
-  assign pp_aw_map  = pp_state_q == PP_MAP_AW;
+  assign pp_ar_req = pp_read_pick || (pp_state_q == PP_MAP_AR) || (pp_state_q == PP_LINE_AR);
+  assign pp_ar_map = pp_read_pick || (pp_state_q == PP_MAP_AR);
+  assign pp_ar_addr = pp_read_pick ? pp_map_addr :
+      (pp_state_q == PP_MAP_AR) ? pp_map_addr_q : pp_addr_q;
+  assign pp_ar_len = pp_ar_map ? BEAT_LEN : LINE_LEN;
+  assign pp_aw_req = (pp_state_q == PP_LINE_AW) || (pp_state_q == PP_MAP_AW);
+  assign pp_aw_map = pp_state_q == PP_MAP_AW;
 
   // Poison bits of the line being served, two per line
   wire [1:0] pp_map_pair[0:DATA_W/2-1];
@@ -148,13 +182,15 @@ module iol_dram_poison (
   wire [DATA_W-1:0] pp_new_bits = {{(DATA_W - 2) {1'b0}}, wr_poison_bits} << pp_bit_index;
 
   // Mark the beats of the poisoned line being read
+  // Reads of other IDs can return in any order, so line data can come before its map. Such a
+  // burst is dropped whole and read again once the map is in, because the host takes each beat
+  // once and with its poison.
   wire r_pp_line = r_host && (pp_state_q == PP_LINE_R) && (r_tag == pp_tag_q[RTAG_W-1:0]);
+  wire r_pp_drop = pp_drop_q || !pp_map_seen_q;
   assign pp_hrd_poison = r_pp_line && pp_bits_q[r_last];
+  assign pp_hrd_drop   = r_pp_line && r_pp_drop;
 
   // One poisoned host access at a time
-  wire [FRAME_ID_W-1:0] pp_frame = pp_take_read ? hr_frame : hw_frame;
-  wire [DRAM_ADDR_W-1:0] pp_map_addr = {reg_base_poison, 12'd0} +
-      {{(DRAM_ADDR_W - FRAME_ID_W - 4) {1'b0}}, pp_frame[FRAME_ID_W-1:1], 5'd0};
   wire pp_b_line = b_take && b_pp && (b_source == SRC_HOST);
   wire pp_b_map = b_take && (b_source == SRC_PMAP);
 
@@ -175,25 +211,35 @@ module iol_dram_poison (
       pp_bits_q <= 2'b00;
       pp_err_q <= 1'b0;
       pp_pending_q <= 2'd0;
+      pp_map_seen_q <= 1'b0;
+      pp_drop_q <= 1'b0;
     end else begin
       // Alternate reads and writes so that neither starves
-      if (pp_take_read || pp_take_write) begin
-        pp_prefer_write_q <= pp_take_read;
+      if (pp_read_take || pp_take_write) begin
+        pp_prefer_write_q <= pp_read_take;
       end
       pp_pending_q <= pp_pending_q + ((sel_pp) ? 2'd1 : 2'd0) -
           ((pp_b_line || pp_b_map) ? 2'd1 : 2'd0);
+
+      // Take the line's poison bits from the map beat
+      if (r_pmap) begin
+        pp_map_seen_q <= 1'b1;
+        pp_bits_q <= pp_map_pair[{pp_half_q, pp_line_q}];
+      end
+
       case (pp_state_q)
         PP_IDLE: begin
-          if (pp_take_read || pp_take_write) begin
-            pp_state_q <= PP_MAP_AR;
+          if (pp_read_take || pp_take_write) begin
+            pp_state_q <= pp_read_take ? PP_LINE_AR : PP_MAP_AR;
             pp_write_q <= pp_take_write;
-            pp_tag_q <= pp_take_read ? {{(TAG_W - RTAG_W) {1'b0}}, hr_tag} :
+            pp_tag_q <= pp_read_take ? {{(TAG_W - RTAG_W) {1'b0}}, pp_read_tag} :
                 {{(TAG_W - WTAG_W) {1'b0}}, hw_tag};
-            pp_addr_q <= pp_take_read ? hr_addr : hw_addr;
+            pp_addr_q <= pp_read_take ? pp_read_addr : hw_addr;
             pp_map_addr_q <= pp_map_addr;
             pp_half_q <= pp_frame[0];
-            pp_line_q <= pp_take_read ? hr_addr[11:6] : hw_addr[11:6];
+            pp_line_q <= pp_read_take ? pp_read_addr[11:6] : hw_addr[11:6];
             pp_err_q <= 1'b0;
+            pp_map_seen_q <= 1'b0;
           end
         end
         PP_MAP_AR: begin
@@ -202,19 +248,25 @@ module iol_dram_poison (
           end
         end
         PP_MAP_R: begin
-          if (r_pmap) begin
-            pp_state_q <= pp_write_q ? PP_LINE_AW : PP_LINE_AR;
-            pp_bits_q  <= pp_map_pair[{pp_half_q, pp_line_q}];
+          // A write waits for its map; a dropped read waits for it too, then reads again
+          if (pp_write_q && r_pmap) begin
+            pp_state_q <= PP_LINE_AW;
+          end else if (!pp_write_q && (pp_map_seen_q || r_pmap)) begin
+            pp_state_q <= PP_LINE_AR;
           end
         end
         PP_LINE_AR: begin
           if (ar_take_pp) begin
             pp_state_q <= PP_LINE_R;
+            pp_drop_q  <= 1'b0;
           end
         end
         PP_LINE_R: begin
+          if (r_pp_line && r_pp_drop) begin
+            pp_drop_q <= 1'b1;
+          end
           if (r_pp_line && r_last) begin
-            pp_state_q <= PP_IDLE;
+            pp_state_q <= r_pp_drop ? PP_MAP_R : PP_IDLE;
           end
         end
         PP_LINE_AW: begin
@@ -241,7 +293,7 @@ module iol_dram_poison (
 
   // Keep the map beat for the write-back, with the line's new bits
   always @(posedge clk) begin
-    if (r_pmap && pp_state_q == PP_MAP_R) begin
+    if (r_pmap && pp_write_q) begin
       pp_map_q <= r_data;
     end else if (pp_state_q == PP_LINE_W && wr_poison_done) begin
       pp_map_q <= (pp_map_q & ~pp_new_mask) | pp_new_bits;
