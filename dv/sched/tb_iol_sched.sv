@@ -247,6 +247,7 @@ module tb_iol_sched;
   int n_suspends;
   int n_resumes;
   int n_retries;
+  int n_retries_above_limit;
   int worst_slack;
   int n_data_window;
   bit strict_bound;
@@ -445,6 +446,22 @@ module tb_iol_sched;
   int wr_beat[NUM_CH];
   int wr_frame[NUM_CH];
 
+  // Retry rule: the first beat of an uncorrectable packet is retried one level up when its
+  // level is below the limit of the cycle in which the channel hands the beat over. Every
+  // other packet is final and goes to its client.
+  int redo_mask[NUM_DIES][256];
+  int redo_level[NUM_DIES][256];
+  bit final_seen[NUM_DIES][256][FRAMES_PER_PAIR];
+  bit final_uncorr[NUM_DIES][256][FRAMES_PER_PAIR];
+  int final_level[NUM_DIES][256][FRAMES_PER_PAIR];
+  bit limit_walk;
+  int watch_die;
+  int watch_level;
+  bit watch_seen;
+  int watch_new_limit;
+  int chain_level[$];
+  int chain_frames[$];
+
   function automatic logic [NCPL_W-1:0] cpl_word(int op, int die, int tag, bit pass, bit fl,
                                                  bit unc, bit susp);
     logic [NCPL_W-1:0] w;
@@ -472,6 +489,8 @@ module tb_iol_sched;
         data_ready[d][t]  = 0;
         pkts_left[d][t]   = 0;
         read_uncorr[d][t] = 0;
+        redo_mask[d][t]   = 0;
+        for (int f = 0; f < FRAMES_PER_PAIR; f++) final_seen[d][t][f] = 0;
       end
     end
     for (int c = 0; c < NUM_CH; c++) begin
@@ -656,6 +675,22 @@ module tb_iol_sched;
     end
   endtask
 
+  // Decide a packet on its first beat, with the limit of this cycle
+  task automatic retry_decide(pkt_t p);
+    if (p.die == watch_die && p.level == watch_level && !watch_seen) begin
+      watch_seen = 1;
+      if (watch_new_limit >= 0) reg_retry_limit <= watch_new_limit;
+    end
+    if (p.uncorr && p.level < int'(reg_retry_limit)) begin
+      redo_mask[p.die][p.tag] |= 1 << p.frame;
+      redo_level[p.die][p.tag] = p.level + 1;
+    end else begin
+      final_seen[p.die][p.tag][p.frame]   = 1;
+      final_uncorr[p.die][p.tag][p.frame] = p.uncorr;
+      final_level[p.die][p.tag][p.frame]  = p.level;
+    end
+  endtask
+
   // Channel driving, registered outputs
   logic [NUM_CH-1:0] cmd_ready_q;
   logic [NUM_CH-1:0] wr_ready_q;
@@ -763,6 +798,7 @@ module tb_iol_sched;
 
         // Read packets
         if (nand_rd_tvalid[ch] && nand_rd_tready[ch]) begin
+          if (pkt_beat[ch] == 0) retry_decide(pkt_cur[ch]);
           if (pkt_beat[ch] == PACKET_BEATS - 1) begin
             automatic pkt_t p = pkt_cur[ch];
             pkt_active[ch] = 0;
@@ -841,7 +877,26 @@ module tb_iol_sched;
           if (c.level == 0 && c.fmask != r.fmask)
             fail($sformatf("read %0h frame mask %0h, expected %0h", c.tag, c.fmask, r.fmask));
           if (c.level != 0) n_retries++;
-          if (c.level > RETRY_LIMIT) fail($sformatf("read %0h retried past the limit", c.tag));
+          if (c.level > int'(reg_retry_limit)) n_retries_above_limit++;
+          if (c.die == watch_die) begin
+            chain_level.push_back(c.level);
+            chain_frames.push_back(c.fmask);
+          end
+          if (c.level == 0 && redo_mask[c.die][c.tag] != 0)
+            fail($sformatf("read %0h sent again before its decided retry", c.tag));
+          if (c.level != 0 && redo_mask[c.die][c.tag] == 0)
+            fail($sformatf("read %0h retried at level %0d without a decision", c.tag, c.level));
+          else if (c.level != 0 && (c.level != redo_level[c.die][c.tag] ||
+                                    c.fmask != redo_mask[c.die][c.tag]))
+            fail($sformatf(
+                 "read %0h retried at level %0d frames %0h, decided level %0d frames %0h",
+                 c.tag,
+                 c.level,
+                 c.fmask,
+                 redo_level[c.die][c.tag],
+                 redo_mask[c.die][c.tag]
+                 ));
+          redo_mask[c.die][c.tag] = 0;
           if (c.level == 0 && r.issued) fail($sformatf("read %0h issued twice", c.tag));
           if (c.level == 0) rd_tab[client][idx].issued = 1;
           // Host reads first: no older host read of this die may still wait
@@ -927,14 +982,13 @@ module tb_iol_sched;
     nrd_tag[client]   <= read_tag(client, idx) [NTAG_W-1:0];
   endtask
 
-  // Expected log entry for a final packet
-  function automatic void expect_log(int die, int blk, int page, int frame);
-    int k = threshold(die, blk, page, frame);
+  // Expected log entry for a final packet: uncorrectable, or corrected by a retry
+  function automatic void expect_log(int die, int blk, int page, int frame, bit unc, int level);
     logic [PFA_W-1:0] p = make_pfa(die, blk, page);
     longint key;
     p[PFA_SLOT_LSB+:3] = frame[2:0];
-    key = (k > RETRY_LIMIT) ? {ERR_UNCORRECTABLE, p} : {ERR_RETRY_OK, p};
-    if (k == 0) return;
+    key = unc ? {ERR_UNCORRECTABLE, p} : {ERR_RETRY_OK, p};
+    if (!unc && level == 0) return;
     if (err_expect.exists(key)) err_expect[key]++;
     else err_expect[key] = 1;
   endfunction
@@ -967,13 +1021,21 @@ module tb_iol_sched;
       rx_frame[client] = frame;
       if ((tag >> 5) != client_code(client, idx_of(client, tag)))
         fail($sformatf("client %0d got a packet tagged %0h", client, tag));
-      if (r.valid && r.fmask[frame] && !r.delivered[frame]) expect_log(r.die, r.blk, r.page, frame);
       if (!r.valid) fail($sformatf("client %0d got a packet for idle tag %0h", client, tag));
       else if (!r.fmask[frame] || r.delivered[frame])
         fail($sformatf("client %0d tag %0h frame %0d not expected", client, tag, frame));
-      else if (unc != (threshold(r.die, r.blk, r.page, frame) > RETRY_LIMIT))
+      else if (!final_seen[r.die][tag][frame])
         fail($sformatf(
-             "client %0d tag %0h frame %0d uncorrectable flag %0d", client, tag, frame, unc));
+             "client %0d tag %0h frame %0d forwarded though decided for a retry", client, tag, frame
+             ));
+      else begin
+        final_seen[r.die][tag][frame] = 0;
+        expect_log(r.die, r.blk, r.page, frame, final_uncorr[r.die][tag][frame],
+                   final_level[r.die][tag][frame]);
+        if (unc != final_uncorr[r.die][tag][frame])
+          fail($sformatf(
+               "client %0d tag %0h frame %0d uncorrectable flag %0d", client, tag, frame, unc));
+      end
     end else if (tag != rx_tag[client] || frame != rx_frame[client]) begin
       fail($sformatf("client %0d packet interleaved", client));
     end
@@ -1342,6 +1404,60 @@ module tb_iol_sched;
     check_log_drained("retry");
   endtask
 
+  // Run one read chain on a background client with the limit at 6, lower the limit to 1 once
+  // the first beat of the packet at the watched level has been handed over, either in that
+  // very cycle or some cycles later, and compare the read commands with the expected chain
+  task automatic retry_chain(int die, int blk, int page, int fmask, int level, int delay,
+                             int want_level[$], int want_frames[$]);
+    int retries_before = n_retries;
+    chain_level.delete();
+    chain_frames.delete();
+    reg_retry_limit <= 6;
+    watch_die = die;
+    watch_level = level;
+    watch_seen = 0;
+    watch_new_limit = (delay == 0) ? 1 : -1;
+    read_request(CL_GC, 0, die, blk, page, fmask, 0);
+    @(posedge clk);
+    while (!watch_seen) @(posedge clk);
+    if (delay != 0) begin
+      repeat (delay) @(posedge clk);
+      reg_retry_limit <= 1;
+    end
+    $display("[%0d] retry limit lowered to 1, %0d cycles after the level %0d packet began", cycle,
+             delay, level);
+    wait_idle(40000, "retry limit drop");
+    if (chain_level != want_level || chain_frames != want_frames) begin
+      fail($sformatf("read chain of %0d commands differs from the rule", chain_level.size()));
+      foreach (chain_level[i]) begin
+        $display("  read %0d: level %0d frames %0h", i, chain_level[i], chain_frames[i]);
+      end
+    end
+    if (n_retries - retries_before != want_level.size() - 1)
+      fail($sformatf(
+           "retry count %0d, expected %0d", n_retries - retries_before, want_level.size() - 1));
+    check_log_drained("retry limit drop");
+    watch_die = -1;
+    reg_retry_limit <= RETRY_LIMIT;
+    @(posedge clk);
+  endtask
+
+  // Directed: the limit falls from 6 to 1 during a retry's packet. In the first case frame 2
+  // fails at every level and frame 3 below level 5, and the limit falls 10 cycles into the
+  // level-3 packet of frame 2. That retry still goes out at level 4 with frame 2 alone, frame 3
+  // ends uncorrectable at level 3 because its packet arrives after the change, and the level-4
+  // packet meets the new limit. In the second case the limit falls in the cycle in which the
+  // first beat of the level-2 packet is handed over, which still decides against 6.
+  task automatic phase_retry_limit_drop();
+    $display("[%0d] phase retry limit lowered during a retry packet", cycle);
+    quiet();
+    inject[frame_key(7, 21, 5, 2)] = NEVER;
+    inject[frame_key(7, 21, 5, 3)] = 5;
+    retry_chain(7, 21, 5, 8'h0C, 3, 10, '{0, 1, 2, 3, 4}, '{8'h0C, 8'h0C, 8'h0C, 8'h0C, 8'h04});
+    inject[frame_key(10, 30, 6, 1)] = NEVER;
+    retry_chain(10, 30, 6, 8'h02, 2, 0, '{0, 1, 2, 3}, '{8'h02, 8'h02, 8'h02, 8'h02});
+  endtask
+
   // Random mixed traffic
   task automatic phase_random(int cycles_run, bit bound, string name);
     $display("[%0d] phase %s", cycle, name);
@@ -1355,9 +1471,11 @@ module tb_iol_sched;
       @(posedge clk);
       if (cycle - last_progress > WATCHDOG_CYCLES && outstanding() != 0)
         $fatal(1, "FAIL: watchdog in %s", name);
+      if (limit_walk && $urandom_range(1999) == 0) reg_retry_limit <= $urandom_range(7);
     end
     quiet();
     wait_idle(200000, name);
+    reg_retry_limit <= RETRY_LIMIT;
     check_log_drained(name);
     check_bound = 0;
   endtask
@@ -1495,11 +1613,17 @@ module tb_iol_sched;
     n_suspends = 0;
     n_resumes = 0;
     n_retries = 0;
+    n_retries_above_limit = 0;
     n_lat_seen = 0;
     n_lat_expected = 0;
     stop_cycle = 0;
     reg_min_run = MIN_RUN;
     reg_retry_limit = RETRY_LIMIT;
+    limit_walk = 0;
+    watch_die = -1;
+    watch_level = 0;
+    watch_seen = 0;
+    watch_new_limit = -1;
     pwr_stop = 0;
     check_bound = 0;
     pwr_traffic = 0;
@@ -1527,20 +1651,23 @@ module tb_iol_sched;
     phase_suspend();
     phase_erase_suspend();
     phase_retry();
+    phase_retry_limit_drop();
 
     // Bound check with the host client always ready
     client_ready_pct = 100;
     chan_ready_pct   = 100;
     phase_random(200000, 1, "random, bound checked");
 
-    // Back-pressure everywhere and injected faults
+    // Back-pressure everywhere, injected faults and a retry limit that moves
     inject_pct = 4;
     client_ready_pct = 60;
     chan_ready_pct = 70;
     pull_delay_max = 30;
     pwr_traffic = 1;
+    limit_walk = 1;
     phase_random(200000, 0, "random with back-pressure and faults");
     pwr_traffic = 0;
+    limit_walk  = 0;
 
     phase_reset();
     check_log_drained("reset");
@@ -1558,7 +1685,9 @@ module tb_iol_sched;
              n_lat_expected);
     $display("program data started at worst %0d cycles after its command", data_start_worst);
     if (n_lat_seen == 0) fail("no read latency event");
-    $display("retries %0d, worst bound slack %0d cycles", n_retries, worst_slack);
+    $display("retries %0d, %0d of them above the limit when sent, worst bound slack %0d cycles",
+             n_retries, n_retries_above_limit, worst_slack);
+    if (n_retries_above_limit == 0) fail("no retry was sent after the limit fell below it");
     $display("host reads over the bound behind program data (known issue): %0d", n_data_window);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS");

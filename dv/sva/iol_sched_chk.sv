@@ -51,16 +51,24 @@ module iol_sched_chk #(
     input logic [NUM_CH*256-1:0] nand_wr_tdata,
     input logic [NUM_CH-1:0] nand_wr_tlast,
     input logic [NUM_CH*8-1:0] nand_wr_tuser,
+    input logic [NUM_CH-1:0] nand_rd_tvalid,
     input logic [NUM_CH-1:0] nand_rd_tready,
+    input logic [NUM_CH-1:0] nand_rd_tlast,
+    input logic [NUM_CH*12-1:0] nand_rd_tuser,
 
     input logic s1_valid_q,
     input logic [2:0] s1_kind_q,
     input logic [3:0] s1_die_q,
+    input logic [63:0] s1_word,
     input logic [NUM_CH-1:0] cmd_push,
     input logic [NUM_CH-1:0] cmd_in_ready,
     input logic [6:0] pool_free,
     input logic [NUM_DIES-1:0] die_eligible,
     input logic [NUM_DIES-1:0] die_grant,
+    input logic [NUM_CH-1:0] rd_out_valid,
+    input logic [NUM_CH-1:0] rd_out_ready,
+    input logic [NUM_CH-1:0] rd_out_first,
+    input logic [NUM_CH*269-1:0] rd_out_beat,
     input logic c1_valid_q,
     input logic [3:0] c1_op,
     input logic sch_lat_valid,
@@ -136,6 +144,10 @@ module iol_sched_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) s1_valid_q |-> s1_kind_q <= KIND_ERASE);
   a_issue_die_range :
   assert property (@(posedge clk) disable iff (!rst_n) s1_valid_q |-> int'(s1_die_q) < NUM_DIES);
+  // A retry never goes past level 7, where its level would wrap to a first read
+  a_retry_below_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_valid_q && s1_kind_q == KIND_RETRY |-> s1_word[42:40] != 3'd0);
   a_no_erase_after_stop :
   assert property (@(posedge clk) disable iff (!rst_n) pwr_stop && $past(
       pwr_stop
@@ -207,6 +219,63 @@ module iol_sched_chk #(
     end
   end
 
+  // Read-retry chains, followed at the channel ports by channel and tag. A retry is decided
+  // on the first beat of an uncorrectable packet, against the limit of the cycle in which
+  // the channel hands that beat over. The retry goes one level up and carries the frames
+  // decided for it, however the limit changes before it leaves.
+  localparam int READ_TAGS = 256;
+  logic [NUM_CH-1:0] rd_packet_q;
+  logic [READ_TAGS-1:0] read_open_q[NUM_CH];
+  logic [2:0] read_level_q[NUM_CH][READ_TAGS];
+  logic [7:0] redo_frames_q[NUM_CH][READ_TAGS];
+  logic [2:0] redo_limit_q[NUM_CH][READ_TAGS];
+  logic [NUM_CH-1:0] retry_decided;
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      logic [11:0] user;
+      user = nand_rd_tuser[ch*12+:12];
+      retry_decided[ch] = nand_rd_tvalid[ch] && nand_rd_tready[ch] && !rd_packet_q[ch] &&
+          user[11] && read_open_q[ch][user[7:0]] && read_level_q[ch][user[7:0]] < reg_retry_limit;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_packet_q <= '0;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        read_open_q[ch] <= '0;
+        for (int t = 0; t < READ_TAGS; t++) redo_frames_q[ch][t] <= '0;
+      end
+    end else begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        logic [11:0] user;
+        logic [31:0] cpl;
+        logic [63:0] cmd;
+        user = nand_rd_tuser[ch*12+:12];
+        cpl  = nand_cpl_data[ch*32+:32];
+        cmd  = nand_cmd_data[ch*64+:64];
+
+        // Track packet boundaries and record each decided frame with its limit
+        if (nand_rd_tvalid[ch] && nand_rd_tready[ch]) rd_packet_q[ch] <= !nand_rd_tlast[ch];
+        if (retry_decided[ch]) begin
+          redo_frames_q[ch][user[7:0]][user[10:8]] <= 1'b1;
+          if (redo_frames_q[ch][user[7:0]] == '0 || reg_retry_limit < redo_limit_q[ch][user[7:0]])
+            redo_limit_q[ch][user[7:0]] <= reg_retry_limit;
+        end
+
+        // Close a read at its completion, and open one at its command
+        if (nand_cpl_valid[ch] && nand_cpl_ready[ch] && cpl[11:8] == 4'd1)
+          read_open_q[ch][cpl[7:0]] <= 1'b0;
+        if (nand_cmd_valid[ch] && nand_cmd_ready[ch] && cmd[3:0] == 4'd1) begin
+          read_open_q[ch][cmd[55:48]]   <= 1'b1;
+          read_level_q[ch][cmd[55:48]]  <= cmd[42:40];
+          redo_frames_q[ch][cmd[55:48]] <= '0;
+        end
+      end
+    end
+  end
+
   genvar c;
   generate
     for (c = 0; c < NUM_CH; c++) begin : g_ch
@@ -237,11 +306,47 @@ module iol_sched_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
           nand_cmd_valid[c] && word[3:0] == 4'd1 |-> word[39:32] != '0 &&
           word[31:30] == {|word[39:36], |word[35:32]});
-      a_read_level :
+
+      // Every retry was decided, goes one level up and carries exactly the frames decided
+      // for it, and a new read never replaces a decided retry
+      logic read_taken;
+      logic [2:0] read_level;
+      logic [7:0] read_tag;
+      logic [7:0] read_frames;
+      assign read_taken = nand_cmd_valid[c] && nand_cmd_ready[c] && word[3:0] == 4'd1;
+      assign read_level = word[42:40];
+      assign read_tag = word[55:48];
+      assign read_frames = word[39:32];
+
+      a_retry_decided :
       assert property (@(posedge clk) disable iff (!rst_n)
-          nand_cmd_valid[c] && word[3:0] == 4'd1 && $stable(
-          reg_retry_limit
-      ) |-> word[42:40] <= reg_retry_limit);
+          read_taken && read_level != 3'd0 |-> redo_frames_q[c][read_tag] != '0);
+      a_retry_one_level_up :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          read_taken && read_level != 3'd0 |-> read_level == read_level_q[c][read_tag] + 3'd1);
+      a_retry_frames :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          read_taken && read_level != 3'd0 |-> read_frames == redo_frames_q[c][read_tag]);
+      a_retry_within_decided_limit :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          read_taken && read_level != 3'd0 |-> read_level <= redo_limit_q[c][read_tag]);
+      a_new_read_keeps_retry :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          read_taken && read_level == 3'd0 |-> redo_frames_q[c][read_tag] == '0);
+      a_read_tag_free :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          read_taken && read_level == 3'd0 |-> !read_open_q[c][read_tag]);
+
+      // A packet decided for a retry never reaches its client
+      logic [11:0] out_user;
+      assign out_user = rd_out_beat[c*269+257+:12];
+      a_retry_not_forwarded :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rd_out_valid[c] && rd_out_ready[c] && rd_out_first[c] |->
+          !redo_frames_q[c][out_user[7:0]][out_user[10:8]]);
+      c_retry_above_limit :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          read_taken && read_level != 3'd0 && read_level > reg_retry_limit);
       // Before pwr_stop a die takes its next program only after the previous one has
       // completed. The drain may queue behind it.
       a_one_program_per_die :
@@ -274,6 +379,8 @@ module iol_sched_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) s1_valid_q && s1_kind_q == KIND_SUSPEND);
   c_resume_issued :
   cover property (@(posedge clk) disable iff (!rst_n) s1_valid_q && s1_kind_q == KIND_RESUME);
+  c_retry_decided :
+  cover property (@(posedge clk) disable iff (!rst_n) retry_decided != '0);
   c_retry_issued :
   cover property (@(posedge clk) disable iff (!rst_n) s1_valid_q && s1_kind_q == KIND_RETRY);
   c_program_issued :

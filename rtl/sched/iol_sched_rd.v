@@ -104,6 +104,23 @@ module iol_sched_rd (
   wire beat_uncorr = beat_user[NRD_UNCORR_BIT];
   wire [NCLIENT_W-1:0] beat_owner = beat_tag[NTAG_W-1-:NCLIENT_W];
 
+  // Keep the retry limit of the cycle in which each packet's first beat arrives, because the
+  // beat can wait in the buffer behind a stalled client. A packet is 130 beats long, so its
+  // first beat has left the buffer before the next packet arrives.
+  reg arrive_packet_q;
+  reg [NCMD_RETRY_W-1:0] arrive_limit_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrive_packet_q <= 1'b0;
+      arrive_limit_q  <= {NCMD_RETRY_W{1'b0}};
+    end else if (rd_tvalid && rd_tready) begin
+      arrive_packet_q <= !rd_tlast;
+      if (!arrive_packet_q) begin
+        arrive_limit_q <= reg_retry_limit;
+      end
+    end
+  end
+
   // Packet state
   reg packet_q;
   reg drop_q;
@@ -155,7 +172,7 @@ module iol_sched_rd (
   end
 
   // Decide on the first beat
-  wire retry_first = matched && beat_uncorr && (hit_level < reg_retry_limit);
+  wire retry_first = matched && beat_uncorr && (hit_level < arrive_limit_q);
   wire drop_first = retry_first || !client_known;
   wire log_first = !drop_first && matched && (beat_uncorr || (hit_level != {NCMD_RETRY_W{1'b0}}));
   wire drop_now = first ? drop_first : drop_q;
