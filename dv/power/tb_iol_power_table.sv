@@ -68,6 +68,9 @@ module tb_iol_power_table;
   logic cpl_valid = 1'b0;
   logic [NTAG_W-1:0] cpl_tag;
   logic cpl_pass;
+  logic err_valid;
+  logic [ERR_CODE_W-1:0] err_code;
+  logic [ERR_INFO_W-1:0] err_info;
 
   iol_power_table_write #(
       .NUM_DIES(NUM_DIES),
@@ -111,7 +114,10 @@ module tb_iol_power_table;
       .tab_wd_last(wd_last),
       .tab_cpl_valid(cpl_valid),
       .tab_cpl_tag(cpl_tag),
-      .tab_cpl_pass(cpl_pass)
+      .tab_cpl_pass(cpl_pass),
+      .tab_err_valid(err_valid),
+      .tab_err_code(err_code),
+      .tab_err_info(err_info)
   );
 
   // Reference CRC-32C
@@ -213,6 +219,24 @@ module tb_iol_power_table;
   int copies_failed = 0;
   int last_pages = 0;
 
+  // Error log: one program-failure entry for each failed copy, with its page pair
+  logic [ERR_INFO_W-1:0] entry_expect[$];
+  int entries_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && err_valid) begin
+      entries_seen++;
+      if (err_code != ERR_PROGRAM_FAIL) fail($sformatf("log entry with code %0d", err_code));
+      if (entry_expect.size() == 0) begin
+        fail($sformatf("log entry %h without a failed copy", err_info));
+      end else begin
+        if (err_info != entry_expect[0])
+          fail($sformatf("log entry %h, expected %h", err_info, entry_expect[0]));
+        void'(entry_expect.pop_front());
+      end
+    end
+  end
+
 
   always @(posedge clk) begin
     if (rst_n && prg_valid && prg_ready) begin
@@ -302,9 +326,13 @@ module tb_iol_power_table;
             good_pfa.push_back(done.pfa);
           end else begin
             copies_failed++;
+            entry_expect.push_back(ERR_INFO_W'({done.pfa[PFA_W-1:FRAME_IDX_W], FRAME_IDX_W'(0)}));
           end
           @(posedge clk);
           if (!pres_valid || pres_pfa != done.pfa || pres_pass != done_pass) fail("program result wrong");
+          if (err_valid != !done_pass)
+            fail($sformatf("die %0d copy %s a log entry in the cycle of its result", die,
+                           done_pass ? "passed with" : "failed without"));
         end
       join_none
     end
@@ -494,6 +522,8 @@ module tb_iol_power_table;
     end
     if (restore_error != has_copy[uncorr_die]) fail("restore error flag wrong");
     if (copies_failed == 0 || last_pages == 0) fail("no failed copy or no last page was exercised");
+    if (entry_expect.size() != 0) fail($sformatf("%0d failed copies were not logged", entry_expect.size()));
+    $display("%0d program-failure log entries for %0d failed copies", entries_seen, copies_failed);
     $display("%0d copies passed, %0d failed, %0d last pages, restore of %0d dies checked", copies_passed,
              copies_failed, last_pages, NUM_DIES);
     if (errors == 0) $display("PASS");

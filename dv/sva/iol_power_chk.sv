@@ -75,7 +75,14 @@ module iol_power_chk (
     input logic tab_wd_valid,
     input logic img_wd_valid,
     input logic tab_pres_valid,
-    input logic img_pres_valid
+    input logic img_pres_valid,
+    // program failures
+    input logic sch_pwr_cpl_valid,
+    input logic [7:0] sch_pwr_cpl_tag,
+    input logic sch_pwr_cpl_pass,
+    input logic pwr_err_valid,
+    input logic [3:0] pwr_err_code,
+    input logic [31:0] pwr_err_info
 );
 
   // Requests hold while stalled
@@ -143,6 +150,27 @@ module iol_power_chk (
   ) |-> !pwr_stop && pwr_open);
   a_table_tag :
   assert property (@(posedge clk) disable iff (!rst_n) tab_prg_valid |-> pwr_prg_tag[7:4] == 4'b1000);
+
+  // Every failed program of the unit gives exactly one program-failure entry in the next cycle,
+  // with the page pair of its command, and no entry comes without a failed program
+  logic [28:0] program_pfa_q [256];
+  logic [31:0] failed_info_q;
+
+  always_ff @(posedge clk) begin
+    if (pwr_prg_valid && sch_pwr_prg_ready) program_pfa_q[pwr_prg_tag] <= pwr_prg_pfa;
+    failed_info_q <= {3'b000, program_pfa_q[sch_pwr_cpl_tag][28:3], 3'b000};
+  end
+
+  a_program_fail_logged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_pwr_cpl_valid && !sch_pwr_cpl_pass |=> pwr_err_valid && pwr_err_code == 4'd3 &&
+      pwr_err_info == failed_info_q);
+  a_program_log_after_fail :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_err_valid |-> $past(
+      sch_pwr_cpl_valid && !sch_pwr_cpl_pass
+  ));
+  c_program_fail_logged :
+  cover property (@(posedge clk) disable iff (!rst_n) pwr_err_valid);
 
   // Restores reach the block manager only before its erases start, and a flush waits for its copies
   a_restore_before_go :

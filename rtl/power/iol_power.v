@@ -349,6 +349,9 @@ module iol_power (
   wire img_pres_valid;
   wire [PFA_W-1:0] img_pres_pfa;
   wire img_pres_pass;
+  wire img_err_valid;
+  wire [ERR_CODE_W-1:0] img_err_code;
+  wire [ERR_INFO_W-1:0] img_err_info;
   wire img_prg_valid;
   wire [PFA_W-1:0] img_prg_pfa;
   wire [NTAG_W-1:0] img_prg_tag;
@@ -463,7 +466,10 @@ module iol_power (
       .img_wd_last(img_wd_last),
       .pwr_img_cpl_valid(sch_pwr_cpl_valid && sch_pwr_cpl_tag[NTAG_IMAGE_BIT]),
       .pwr_img_cpl_tag(sch_pwr_cpl_tag),
-      .pwr_img_cpl_pass(sch_pwr_cpl_pass)
+      .pwr_img_cpl_pass(sch_pwr_cpl_pass),
+      .img_err_valid(img_err_valid),
+      .img_err_code(img_err_code),
+      .img_err_info(img_err_info)
   );
 
   // Recovery sequence
@@ -715,6 +721,9 @@ module iol_power (
   wire tab_pres_valid;
   wire [PFA_W-1:0] tab_pres_pfa;
   wire tab_pres_pass;
+  wire tab_err_valid;
+  wire [ERR_CODE_W-1:0] tab_err_code;
+  wire [ERR_INFO_W-1:0] tab_err_info;
   wire [PFA_W-1:0] tab_prg_pfa;
   wire [NTAG_W-1:0] tab_prg_tag;
   wire tab_pull_ready;
@@ -764,7 +773,10 @@ module iol_power (
       .tab_wd_last(tab_wd_last),
       .tab_cpl_valid(sch_pwr_cpl_valid && !sch_pwr_cpl_tag[NTAG_IMAGE_BIT]),
       .tab_cpl_tag(sch_pwr_cpl_tag),
-      .tab_cpl_pass(sch_pwr_cpl_pass)
+      .tab_cpl_pass(sch_pwr_cpl_pass),
+      .tab_err_valid(tab_err_valid),
+      .tab_err_code(tab_err_code),
+      .tab_err_info(tab_err_info)
   );
 
   // Page requests: the table writer stops at a power failure, and the image half starts there
@@ -1001,9 +1013,10 @@ module iol_power (
   assign pwr_rd_ready = sch_pwr_rd_user[NRD_TAG_LSB+NTAG_IMAGE_BIT] ? img_rd_ready :
       restore_busy ? tab_rd_ready : scn_rd_ready;
 
-  assign pwr_err_valid = 1'b0;
-  assign pwr_err_code = {ERR_CODE_W{1'b0}};
-  assign pwr_err_info = {ERR_INFO_W{1'b0}};
+  // Failed programs of both halves reach the log one per cycle, as their results do
+  assign pwr_err_valid = tab_err_valid || img_err_valid;
+  assign pwr_err_code = tab_err_valid ? tab_err_code : img_err_code;
+  assign pwr_err_info = tab_err_valid ? tab_err_info : img_err_info;
 
   // Fields the wrapper does not use
   wire unused_inputs = ^{

@@ -64,7 +64,11 @@ module iol_power_drain_send (
     wd_last,
     cpl_valid,
     cpl_tag,
-    cpl_pass
+    cpl_pass,
+    // error log
+    err_valid,
+    err_code,
+    err_info
 );
 
   parameter NUM_DIES = 16;
@@ -173,6 +177,10 @@ module iol_power_drain_send (
   input cpl_valid;
   input [NTAG_W-1:0] cpl_tag;
   input cpl_pass;
+
+  output err_valid;
+  output [ERR_CODE_W-1:0] err_code;
+  output [ERR_INFO_W-1:0] err_info;
 
   integer i;
   integer b;
@@ -336,26 +344,14 @@ module iol_power_drain_send (
   reg [DATA_W-1:0] crc_beat;
   always @(*) begin
     if (crc_step_q == 8'd0) begin
-      crc_beat = job_spare0(
-        crc_job_q,
-        crc_packed,
-        crc_lfn,
-        crc_lmask,
-        crc_count,
-        image_seq,
-        frame_total_q
-      );
+      crc_beat = job_spare0(crc_job_q, crc_packed, crc_lfn, crc_lmask, crc_count, image_seq,
+                            frame_total_q);
     end else if (crc_step_q == 8'd1) begin
-      crc_beat = spare1((crc_job_q == JOB_BUF) ? crc_poison : {POISON_W{1'b0}},
-                        {CRC_W{1'b0}});
+      crc_beat = spare1((crc_job_q == JOB_BUF) ? crc_poison : {POISON_W{1'b0}}, {CRC_W{1'b0}});
     end else if (crc_is_header) begin
       crc_beat = header_beat(crc_headers, crc_count, crc_hdr_index);
     end else if (beat_carried(
-            crc_job_q,
-            crc_packed,
-            crc_lmask,
-            crc_count,
-            crc_beat_idx[BEAT_IDX_W-1:1]
+            crc_job_q, crc_packed, crc_lmask, crc_count, crc_beat_idx[BEAT_IDX_W-1:1]
         )) begin
       crc_beat = crc_rd_data;
     end else begin
@@ -504,8 +500,7 @@ module iol_power_drain_send (
   wire last_die = (die_q == NUM_DIES[DIE_W-1:0] - 1'b1);
   wire [NTAG_W-1:0] my_ptag = {NCLIENT_POWER, 1'b1, ptag_q};
   wire [NTAG_W-1:0] stream_ptag = {NCLIENT_POWER, 1'b1, str_tag_q};
-  wire pipeline_empty = fill_idle && !filling_any &&
-      !crc_busy_q && !crcp_valid_q && !crcq_valid;
+  wire pipeline_empty = fill_idle && !filling_any && !crc_busy_q && !crcp_valid_q && !crcq_valid;
   wire image_idle = sweep_done && pipeline_empty;
 
   // Skip a die that still has an unfinished page pair of the drain. A second page pair
@@ -573,11 +568,7 @@ module iol_power_drain_send (
   wire [BEAT_IDX_W-1:0] gen_hdr_offset = gen_data_beat - HDR_FIRST_BEAT[BEAT_IDX_W-1:0];
   wire [3:0] gen_hdr_index = gen_hdr_offset[3:0];
   wire gen_carried = (gen_beat_q >= 8'd2) && beat_carried(
-      gen_job_q,
-      gen_packed,
-      gen_lmask,
-      gen_count,
-      gen_data_beat[BEAT_IDX_W-1:1]
+      gen_job_q, gen_packed, gen_lmask, gen_count, gen_data_beat[BEAT_IDX_W-1:1]
   );
   wire [CRC_W-1:0] gen_crc = (gen_job_q == JOB_BUF) ? buf_crc_q[gen_buf_q] :
       (gen_job_q == JOB_COMMIT) ? commit_crc_q : empty_crc_q;
@@ -585,18 +576,10 @@ module iol_power_drain_send (
   reg [DATA_W-1:0] gen_fixed;
   always @(*) begin
     if (gen_beat_q == 8'd0) begin
-      gen_fixed = job_spare0(
-        gen_job_q,
-        gen_packed,
-        gen_lfn,
-        gen_lmask,
-        gen_count,
-        image_seq,
-        frame_total_q
-      );
+      gen_fixed = job_spare0(gen_job_q, gen_packed, gen_lfn, gen_lmask, gen_count, image_seq,
+                             frame_total_q);
     end else if (gen_beat_q == 8'd1) begin
-      gen_fixed =
-          spare1((gen_job_q == JOB_BUF) ? gen_poison : {POISON_W{1'b0}}, gen_crc);
+      gen_fixed = spare1((gen_job_q == JOB_BUF) ? gen_poison : {POISON_W{1'b0}}, gen_crc);
     end else if (gen_is_header) begin
       gen_fixed = header_beat(gen_headers, gen_count, gen_hdr_index);
     end else begin
@@ -793,8 +776,15 @@ module iol_power_drain_send (
   reg pres_pass_q;
 
   assign pres_valid = pres_valid_q;
-  assign pres_pfa   = pres_pfa_q;
-  assign pres_pass  = pres_pass_q;
+  assign pres_pfa = pres_pfa_q;
+  assign pres_pass = pres_pass_q;
+
+  // Log a failed image page pair or commit record with its page pair
+  assign err_valid = pres_valid_q && !pres_pass_q;
+  assign err_code = ERR_PROGRAM_FAIL;
+  assign err_info = {
+    {(ERR_INFO_W - PFA_W) {1'b0}}, pres_pfa_q[PFA_W-1:FRAME_IDX_W], {FRAME_IDX_W{1'b0}}
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -105,7 +105,11 @@ module iol_power_image (
     img_wd_last,
     pwr_img_cpl_valid,
     pwr_img_cpl_tag,
-    pwr_img_cpl_pass
+    pwr_img_cpl_pass,
+    // error log
+    img_err_valid,
+    img_err_code,
+    img_err_info
 );
 
   parameter NUM_DIES = 16;
@@ -223,6 +227,10 @@ module iol_power_image (
   input pwr_img_cpl_valid;
   input [NTAG_W-1:0] pwr_img_cpl_tag;
   input pwr_img_cpl_pass;
+
+  output img_err_valid;
+  output [ERR_CODE_W-1:0] img_err_code;
+  output [ERR_INFO_W-1:0] img_err_info;
 
   localparam RAM_DEPTH = 768;
   localparam RAM_ADDR_W = 10;
@@ -404,7 +412,10 @@ module iol_power_image (
       .wd_last(img_wd_last),
       .cpl_valid(pwr_img_cpl_valid),
       .cpl_tag(pwr_img_cpl_tag),
-      .cpl_pass(pwr_img_cpl_pass)
+      .cpl_pass(pwr_img_cpl_pass),
+      .err_valid(img_err_valid),
+      .err_code(img_err_code),
+      .err_info(img_err_info)
   );
 
   iol_power_image_reload #(

@@ -66,7 +66,11 @@ module iol_power_image_drain (
     wd_last,
     cpl_valid,
     cpl_tag,
-    cpl_pass
+    cpl_pass,
+    // error log
+    err_valid,
+    err_code,
+    err_info
 );
 
   parameter NUM_DIES = 16;
@@ -150,6 +154,10 @@ module iol_power_image_drain (
   input cpl_valid;
   input [NTAG_W-1:0] cpl_tag;
   input cpl_pass;
+
+  output err_valid;
+  output [ERR_CODE_W-1:0] err_code;
+  output [ERR_INFO_W-1:0] err_info;
 
   // Drain control
   reg active_q;
@@ -354,7 +362,10 @@ module iol_power_image_drain (
       .wd_last(wd_last),
       .cpl_valid(cpl_valid),
       .cpl_tag(cpl_tag),
-      .cpl_pass(cpl_pass)
+      .cpl_pass(cpl_pass),
+      .err_valid(err_valid),
+      .err_code(err_code),
+      .err_info(err_info)
   );
 
 endmodule

@@ -42,7 +42,11 @@ module iol_power_table_write (
     tab_wd_last,
     tab_cpl_valid,
     tab_cpl_tag,
-    tab_cpl_pass
+    tab_cpl_pass,
+    // error log
+    tab_err_valid,
+    tab_err_code,
+    tab_err_info
 );
 
   parameter NUM_DIES = 16;
@@ -132,6 +136,10 @@ module iol_power_table_write (
   input tab_cpl_valid;
   input [NTAG_W-1:0] tab_cpl_tag;
   input tab_cpl_pass;
+
+  output tab_err_valid;
+  output [ERR_CODE_W-1:0] tab_err_code;
+  output [ERR_INFO_W-1:0] tab_err_info;
 
   integer die_index;
 
@@ -611,6 +619,13 @@ module iol_power_table_write (
   assign tab_pres_valid = pres_valid_q;
   assign tab_pres_pfa = pres_pfa_q;
   assign tab_pres_pass = pres_pass_q;
+
+  // Log a failed copy with its page pair
+  assign tab_err_valid = pres_valid_q && !pres_pass_q;
+  assign tab_err_code = ERR_PROGRAM_FAIL;
+  assign tab_err_info = {
+    {(ERR_INFO_W - PFA_W) {1'b0}}, pres_pfa_q[PFA_W-1:FRAME_IDX_W], {FRAME_IDX_W{1'b0}}
+  };
 
   assign flush_done = (flush_q == {NUM_DIES{1'b0}}) && (serve_q == {NUM_DIES{1'b0}});
 
