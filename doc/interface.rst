@@ -716,8 +716,8 @@ the bridge initializes DRAM only once after reset. BLOCK_INFO is undefined
 until the host port opens. Addresses from 200h to 7FCh that the table does
 not list read as zero and get no ``pslverr``.
 
-RETRY_LIMIT is read when the first beat of an uncorrectable read's packet
-arrives. The read is then retried at the next level if that level is at most
+RETRY_LIMIT is read in the cycle in which the first beat of an uncorrectable
+read's packet is taken on ``nand_rd``. The read is then retried at the next level if that level is at most
 the value in that cycle, and otherwise ends uncorrectable. A retry decided
 before a write of RETRY_LIMIT still goes out at its level.
 
