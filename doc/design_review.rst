@@ -298,3 +298,15 @@ die, programs at power failure) added DR-18 to DR-22.
        scheduler is released. ``top_drain_256`` (``make test``) drains in
        47,309 cycles against 53,000 with both changes.
      - ``top_dr22_drain_gc_busy_256_dies8`` (``make test``, 8 dies, tPROG 40,000) cuts power with all 8 dies programming, a collector read 537 cycles before the cut and D frames dirty, and drained in 81,062 cycles against 165,000 on the RTL before pacing per die was merged. Since that merge the row no longer reaches its case (known issue). No GC page pair was in an array at the cut, so the case is reached only in part. On 16 dies it is not reached (known issue), because the host stream has at most 12 of the page writer's 16 page-pair descriptors and host cleaning slows while the collector holds a victim. At D = 4,096, ``top_dr22_drain_gc_busy_4096_dies8`` (``make test-long``, 8 dies of 32 blocks of 16 pages, tPROG 40,000, eight lines a frame) cuts power with all 8 dies programming, none with a second program queued, 4,096 frames dirty and a collector read 6,528 cycles before the cut, and drains in 437,873 cycles against 1,365,000 (on the RTL before pacing per die was merged). With ``+seed=4`` the cut came 1,706,421 cycles after GC was turned on and the drain took 434,129 cycles. The harness does not tell which stream a program in an array came from, so whether a GC page pair was among them is not known
+   * - Bases
+     - The plan makes the DRAM region bases registers with reset values. The
+       bridge initializes its regions once after reset, at the bases it then
+       holds, so a base written during recovery or later with the host port
+       idle points its unit at DRAM that was never initialized. A miss then
+       reads an L2P word of noise and sends a NAND read outside the geometry.
+     - high
+     - The region bases are fixed at their reset values and the BASE
+       registers are read-only. Moving a region would mean copying or
+       rebuilding it (the L2P table alone is 2 GiB at the product size) while
+       every unit keeps using it, which no use case asks for.
+     - ``top_base_l2p_recovery`` and ``top_base_l2p_idle`` (``make test``)
