@@ -7,7 +7,8 @@ they could show is listed below with its fix and the test or run that covers
 it. A second review of the plan added the cases marked R2, a review of the
 garbage collector and power-loss rules added DR-13 to DR-17, and a review of
 the revisions after the first integration (non-blocking mapping, pacing per
-die, programs at power failure) added DR-18 to DR-22.
+die, programs at power failure) added DR-18 to DR-22. The last row is a fault of the
+plan that was found in the built design and fixed there.
 
 .. list-table::
    :header-rows: 1
