@@ -291,6 +291,7 @@ module iol_top (
   wire drm_wbuf_rd_beat;
   wire [DATA_W-1:0] hst_wbuf_rd_data;
   wire [STRB_W-1:0] hst_wbuf_rd_strb;
+  wire [(1 << RTAG_W)-1:0] hst_rline_beat;
   wire mis_hst_replay_valid;
   wire [RTAG_W-1:0] mis_hst_replay_tag;
   wire mis_hrd_valid;
@@ -1064,6 +1065,7 @@ module iol_top (
       .drm_wbuf_rd_beat(drm_wbuf_rd_beat),
       .hst_wbuf_rd_data(hst_wbuf_rd_data),
       .hst_wbuf_rd_strb(hst_wbuf_rd_strb),
+      .hst_rline_beat(hst_rline_beat),
       .mis_hst_replay_valid(mis_hst_replay_valid),
       .mis_hst_replay_tag(mis_hst_replay_tag),
       .mis_hrd_valid(mis_hrd_valid),
@@ -1348,6 +1350,7 @@ module iol_top (
       .drm_wbuf_rd_beat(drm_wbuf_rd_beat),
       .hst_wbuf_rd_data(hst_wbuf_rd_data),
       .hst_wbuf_rd_strb(hst_wbuf_rd_strb),
+      .hst_rline_beat(hst_rline_beat),
       .mis_dmq_valid(mis_dmq_valid),
       .drm_mis_dmq_ready(drm_mis_dmq_ready),
       .mis_dmq_write(mis_dmq_write),

@@ -77,7 +77,10 @@ module iol_dram_poison_chk (
     input logic r_pmap,
     input logic r_pp_line,
     input logic pp_map_seen_q,
-    input logic pp_hrd_drop
+    input logic pp_hrd_drop,
+    input logic pp_split_q,
+    input logic pp_r_half_q,
+    input logic pp_hrd_beat
 );
 
   localparam logic [2:0] PP_IDLE = 3'd0;
@@ -90,6 +93,11 @@ module iol_dram_poison_chk (
   a_line_after_map :
   assert property (@(posedge clk) disable iff (!rst_n)
       r_pp_line && !pp_map_seen_q |-> pp_hrd_drop);
+
+  // A split line reaches the host beat 1 first
+  a_split_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_pp_line && pp_split_q |-> pp_hrd_beat == !pp_r_half_q);
 
 endmodule
 

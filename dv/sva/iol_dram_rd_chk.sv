@@ -8,7 +8,11 @@ module iol_dram_rd_chk (
     input logic [4:0] r_bg_id,
     input logic r_valid,
     input logic r_last,
-    input logic drm_rd_err_valid
+    input logic drm_rd_err_valid,
+    input logic ar_take_pp,
+    input logic pp_ar_held,
+    input logic [6:0] pp_tag,
+    input logic [127:0] rcam_host_valid_q
 );
 
   // Background read data only for an ID in use
@@ -20,6 +24,11 @@ module iol_dram_rd_chk (
   assert property (@(posedge clk) disable iff (!rst_n) drm_rd_err_valid |-> $past(
       r_valid && r_last, 2
   ));
+
+  // The beat-0 read of a split poisoned line skips the hazard check only while its line is held
+  a_split_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_take_pp && pp_ar_held |-> rcam_host_valid_q[pp_tag]);
 
 endmodule
 

@@ -63,6 +63,7 @@ module iol_dram (
     drm_wbuf_rd_beat,
     hst_wbuf_rd_data,
     hst_wbuf_rd_strb,
+    hst_rline_beat,
     // background clients
     mis_dmq_valid,
     drm_mis_dmq_ready,
@@ -225,6 +226,7 @@ module iol_dram (
   output drm_wbuf_rd_beat;
   input [DATA_W-1:0] hst_wbuf_rd_data;
   input [STRB_W-1:0] hst_wbuf_rd_strb;
+  input [(1 << RTAG_W)-1:0] hst_rline_beat;
 
   input mis_dmq_valid;
   output drm_mis_dmq_ready;
@@ -479,6 +481,7 @@ module iol_dram (
   wire pp_ar_map;
   wire [DRAM_ADDR_W-1:0] pp_ar_addr;
   wire [DLEN_W-1:0] pp_ar_len;
+  wire pp_ar_held;
   wire pp_aw_req;
   wire pp_aw_map;
   wire [DRAM_ADDR_W-1:0] pp_addr_q;
@@ -486,8 +489,10 @@ module iol_dram (
   wire [TAG_W-1:0] pp_tag_q;
   wire [1:0] pp_bits_q;
   wire pp_err_q;
+  wire pp_hrd_beat;
   wire pp_hrd_poison;
   wire pp_hrd_drop;
+  wire pp_r_beat1;
   wire [DATA_W-1:0] pmap_data;
   wire [STRB_W-1:0] pmap_strb;
   wire wr_poison_done;
@@ -544,6 +549,7 @@ module iol_dram (
       .dir_drd_tag(dir_drd_tag),
       .dir_drd_frame(dir_drd_frame),
       .drd_addr(drd_addr),
+      .hst_rline_beat(hst_rline_beat),
       .pp_take_read(pp_take_read),
       .pp_take_bypass(pp_take_bypass),
       .pp_take_write(pp_take_write),
@@ -551,6 +557,7 @@ module iol_dram (
       .pp_ar_map(pp_ar_map),
       .pp_ar_addr(pp_ar_addr),
       .pp_ar_len(pp_ar_len),
+      .pp_ar_held(pp_ar_held),
       .ar_take_pp(ar_take_pp),
       .pp_aw_req(pp_aw_req),
       .pp_aw_map(pp_aw_map),
@@ -565,8 +572,10 @@ module iol_dram (
       .r_tag(r_tag),
       .r_last(m_axi_rlast),
       .r_data(m_axi_rdata),
+      .pp_hrd_beat(pp_hrd_beat),
       .pp_hrd_poison(pp_hrd_poison),
       .pp_hrd_drop(pp_hrd_drop),
+      .pp_r_beat1(pp_r_beat1),
       .pmap_data(pmap_data),
       .pmap_strb(pmap_strb),
       .wr_poison_done(wr_poison_done),
@@ -615,6 +624,8 @@ module iol_dram (
       .pp_ar_map(pp_ar_map),
       .pp_ar_addr(pp_ar_addr),
       .pp_ar_len(pp_ar_len),
+      .pp_ar_held(pp_ar_held),
+      .pp_r_beat1(pp_r_beat1),
       .pp_tag(pp_tag_q[RTAG_W-1:0]),
       .ar_take_pp(ar_take_pp),
       .ar_take_host(ar_take_host),
@@ -712,9 +723,10 @@ module iol_dram (
 
   // Read data goes on to its client in the cycle it arrives; every client
   // registers it, and the host's read hit budget has no cycle to spare here.
+  // A host line comes as one burst from beat 0, or from the poison path also as beat 1 then beat 0.
   assign drm_hrd_valid = r_host && !pp_hrd_drop;
   assign drm_hrd_tag = r_tag;
-  assign drm_hrd_beat = m_axi_rlast;
+  assign drm_hrd_beat = pp_hrd_beat;
   assign drm_hrd_data = m_axi_rdata;
   assign drm_hrd_poison = pp_hrd_poison;
 

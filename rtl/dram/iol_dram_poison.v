@@ -20,6 +20,7 @@ module iol_dram_poison (
     dir_drd_tag,
     dir_drd_frame,
     drd_addr,
+    hst_rline_beat,
     pp_take_read,
     pp_take_bypass,
     pp_take_write,
@@ -28,6 +29,7 @@ module iol_dram_poison (
     pp_ar_map,
     pp_ar_addr,
     pp_ar_len,
+    pp_ar_held,
     ar_take_pp,
     // write issue
     pp_aw_req,
@@ -44,8 +46,10 @@ module iol_dram_poison (
     r_tag,
     r_last,
     r_data,
+    pp_hrd_beat,
     pp_hrd_poison,
     pp_hrd_drop,
+    pp_r_beat1,
     // write data and responses
     pmap_data,
     pmap_strb,
@@ -91,6 +95,7 @@ module iol_dram_poison (
   input [RTAG_W-1:0] dir_drd_tag;
   input [FRAME_ID_W-1:0] dir_drd_frame;
   input [DRAM_ADDR_W-1:0] drd_addr;
+  input [(1 << RTAG_W)-1:0] hst_rline_beat;
   output pp_take_read;
   output pp_take_bypass;
   output pp_take_write;
@@ -99,6 +104,7 @@ module iol_dram_poison (
   output pp_ar_map;
   output [DRAM_ADDR_W-1:0] pp_ar_addr;
   output [DLEN_W-1:0] pp_ar_len;
+  output pp_ar_held;
   input ar_take_pp;
 
   output pp_aw_req;
@@ -115,8 +121,10 @@ module iol_dram_poison (
   input [RTAG_W-1:0] r_tag;
   input r_last;
   input [DATA_W-1:0] r_data;
+  output pp_hrd_beat;
   output pp_hrd_poison;
   output pp_hrd_drop;
+  output pp_r_beat1;
 
   output [DATA_W-1:0] pmap_data;
   output [STRB_W-1:0] pmap_strb;
@@ -138,6 +146,9 @@ module iol_dram_poison (
   reg [DATA_W-1:0] pp_map_q;
   reg pp_map_seen_q;
   reg pp_drop_q;
+  reg pp_split_q;
+  reg pp_ar_left_q;
+  reg pp_r_half_q;
   wire [7:0] pp_bit_index = {pp_half_q, pp_line_q, 1'b0};
 
   // Pick a poisoned access, a read from the queue head or straight from the directory
@@ -158,15 +169,24 @@ module iol_dram_poison (
       hw_frame;
   wire [RTAG_W-1:0] pp_read_tag = read_from_queue ? hr_tag : dir_drd_tag;
   wire [DRAM_ADDR_W-1:0] pp_read_addr = read_from_queue ? hr_addr : drd_addr;
+  wire pp_read_split = hst_rline_beat[pp_read_tag];
   wire [DRAM_ADDR_W-1:0] pp_map_addr = {reg_base_poison, 12'd0} +
       {{(DRAM_ADDR_W - FRAME_ID_W - 4) {1'b0}}, pp_frame[FRAME_ID_W-1:1], 5'd0};
 
   // Raise the requests of the read and write issue
-  assign pp_ar_req = pp_read_pick || (pp_state_q == PP_MAP_AR) || (pp_state_q == PP_LINE_AR);
+  // A line that the host wants from its second beat is read as two single-beat reads, beat 1
+  // right after the map read and beat 0 behind it with the same ID, so that the wanted beat
+  // arrives as early as in a plain hit.
+  wire pp_line_first = pp_state_q == PP_LINE_AR;
+  wire pp_line_second = (pp_state_q == PP_LINE_R) && pp_ar_left_q;
+  wire pp_ar_beat = pp_split_q && pp_line_first;
+  wire [DRAM_ADDR_W-1:0] pp_line_addr = {pp_addr_q[DRAM_ADDR_W-1:6], pp_ar_beat, 5'd0};
+  assign pp_ar_req = pp_read_pick || (pp_state_q == PP_MAP_AR) || pp_line_first || pp_line_second;
   assign pp_ar_map = pp_read_pick || (pp_state_q == PP_MAP_AR);
   assign pp_ar_addr = pp_read_pick ? pp_map_addr :
-      (pp_state_q == PP_MAP_AR) ? pp_map_addr_q : pp_addr_q;
-  assign pp_ar_len = pp_ar_map ? BEAT_LEN : LINE_LEN;
+      (pp_state_q == PP_MAP_AR) ? pp_map_addr_q : pp_line_addr;
+  assign pp_ar_len = (pp_ar_map || pp_split_q) ? BEAT_LEN : LINE_LEN;
+  assign pp_ar_held = pp_line_second;
   assign pp_aw_req = (pp_state_q == PP_LINE_AW) || (pp_state_q == PP_MAP_AW);
   assign pp_aw_map = pp_state_q == PP_MAP_AW;
 
@@ -187,8 +207,11 @@ module iol_dram_poison (
   // once and with its poison.
   wire r_pp_line = r_host && (pp_state_q == PP_LINE_R) && (r_tag == pp_tag_q[RTAG_W-1:0]);
   wire r_pp_drop = pp_drop_q || !pp_map_seen_q;
-  assign pp_hrd_poison = r_pp_line && pp_bits_q[r_last];
+  wire r_pp_first = pp_split_q && !pp_r_half_q;
+  assign pp_hrd_beat   = (r_pp_line && pp_split_q) ? r_pp_first : r_last;
+  assign pp_hrd_poison = r_pp_line && pp_bits_q[pp_hrd_beat];
   assign pp_hrd_drop   = r_pp_line && r_pp_drop;
+  assign pp_r_beat1    = r_pp_line && r_pp_first;
 
   // One poisoned host access at a time
   wire pp_b_line = b_take && b_pp && (b_source == SRC_HOST);
@@ -213,6 +236,9 @@ module iol_dram_poison (
       pp_pending_q <= 2'd0;
       pp_map_seen_q <= 1'b0;
       pp_drop_q <= 1'b0;
+      pp_split_q <= 1'b0;
+      pp_ar_left_q <= 1'b0;
+      pp_r_half_q <= 1'b0;
     end else begin
       // Alternate reads and writes so that neither starves
       if (pp_read_take || pp_take_write) begin
@@ -240,6 +266,7 @@ module iol_dram_poison (
             pp_line_q <= pp_read_take ? pp_read_addr[11:6] : hw_addr[11:6];
             pp_err_q <= 1'b0;
             pp_map_seen_q <= 1'b0;
+            pp_split_q <= pp_read_take && pp_read_split;
           end
         end
         PP_MAP_AR: begin
@@ -257,15 +284,23 @@ module iol_dram_poison (
         end
         PP_LINE_AR: begin
           if (ar_take_pp) begin
-            pp_state_q <= PP_LINE_R;
-            pp_drop_q  <= 1'b0;
+            pp_state_q   <= PP_LINE_R;
+            pp_drop_q    <= 1'b0;
+            pp_ar_left_q <= pp_split_q;
+            pp_r_half_q  <= 1'b0;
           end
         end
         PP_LINE_R: begin
+          if (ar_take_pp) begin
+            pp_ar_left_q <= 1'b0;
+          end
           if (r_pp_line && r_pp_drop) begin
             pp_drop_q <= 1'b1;
           end
-          if (r_pp_line && r_last) begin
+          // A dropped half drops the whole line, which is read again in full
+          if (r_pp_line && r_last && r_pp_first) begin
+            pp_r_half_q <= 1'b1;
+          end else if (r_pp_line && r_last) begin
             pp_state_q <= r_pp_drop ? PP_MAP_R : PP_IDLE;
           end
         end

@@ -41,6 +41,8 @@ module iol_dram_rd (
     pp_ar_map,
     pp_ar_addr,
     pp_ar_len,
+    pp_ar_held,
+    pp_r_beat1,
     pp_tag,
     // grants
     ar_take_pp,
@@ -112,6 +114,8 @@ module iol_dram_rd (
   input pp_ar_map;
   input [DRAM_ADDR_W-1:0] pp_ar_addr;
   input [DLEN_W-1:0] pp_ar_len;
+  input pp_ar_held;
+  input pp_r_beat1;
   input [RTAG_W-1:0] pp_tag;
 
   output ar_take_pp;
@@ -252,7 +256,10 @@ module iol_dram_rd (
     end
   end
 
-  wire pp_ar_ok = pp_ar_req && !rcand_hazard[RC_PP];
+  // The beat-0 read of a line split by the poison path skips the hazard check. Its line is held
+  // against writes from the beat-1 read on, and a write candidate of that line would otherwise
+  // wait for it forever.
+  wire pp_ar_ok = pp_ar_req && (pp_ar_held || !rcand_hazard[RC_PP]);
   wire hr_plain = hr_valid && !hr_poison;
   wire hr_ok = hr_plain && !rcand_hazard[RC_HOST];
   wire bypass_ok = !hr_valid && dir_drd_valid && !dir_drd_poison && !rcand_hazard[RC_BYPASS];
@@ -392,7 +399,8 @@ module iol_dram_rd (
       rcam_bg_valid_q <= {BG_IDS{1'b0}};
       bg_id_busy_q <= {BG_IDS{1'b0}};
     end else begin
-      if (r_host && r_last) begin
+      // A split poisoned line stays in flight until its beat-0 read ends
+      if (r_host && r_last && !pp_r_beat1) begin
         rcam_host_valid_q[r_tag] <= 1'b0;
       end
       if (r_bg && r_last) begin
@@ -456,6 +464,7 @@ module iol_dram_rd (
   reg [BG_IDS-1:0] rerr_bg_q;
   reg rerr_end_q;
   reg rerr_end_host_q;
+  reg rerr_end_beat1_q;
   reg [RTAG_W-1:0] rerr_end_id_q;
   wire r_beat_err = r_valid && (r_resp != AXI_OKAY);
   wire r_burst_err = r_beat_err || (r_host ? rerr_host_q[r_tag] : rerr_bg_q[r_bg_id]);
@@ -466,6 +475,7 @@ module iol_dram_rd (
       rerr_bg_q <= {BG_IDS{1'b0}};
       rerr_end_q <= 1'b0;
       rerr_end_host_q <= 1'b0;
+      rerr_end_beat1_q <= 1'b0;
       rerr_end_id_q <= {RTAG_W{1'b0}};
       drm_rd_err_valid <= 1'b0;
       drm_rd_err_info <= {ERR_INFO_W{1'b0}};
@@ -482,13 +492,15 @@ module iol_dram_rd (
       rerr_end_q <= r_valid && r_last && r_burst_err;
       if (r_valid && r_last) begin
         rerr_end_host_q <= r_host;
-        rerr_end_id_q   <= r_tag;
+        rerr_end_beat1_q <= pp_r_beat1;
+        rerr_end_id_q <= r_tag;
       end
 
       // Look up its address
       drm_rd_err_valid <= rerr_end_q;
       if (rerr_end_q) begin
-        drm_rd_err_info <= rerr_end_host_q ? {rcam_host_line_q[rerr_end_id_q], 4'd0} : {
+        drm_rd_err_info <= rerr_end_host_q ?
+            {rcam_host_line_q[rerr_end_id_q], rerr_end_beat1_q, 3'd0} : {
           rcam_bg_page_q[rerr_end_id_q[BG_ID_W-1:0]],
           rcam_bg_first_q[rerr_end_id_q[BG_ID_W-1:0]],
           rcam_bg_beat_q[rerr_end_id_q[BG_ID_W-1:0]],

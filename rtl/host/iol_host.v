@@ -60,6 +60,7 @@ module iol_host (
     drm_wbuf_rd_beat,
     hst_wbuf_rd_data,
     hst_wbuf_rd_strb,
+    hst_rline_beat,
     // miss handler replay and read-around data
     mis_hst_replay_valid,
     mis_hst_replay_tag,
@@ -144,6 +145,7 @@ module iol_host (
   input drm_wbuf_rd_beat;
   output [DATA_W-1:0] hst_wbuf_rd_data;
   output [STRB_W-1:0] hst_wbuf_rd_strb;
+  output [(1 << RTAG_W)-1:0] hst_rline_beat;
 
   input mis_hst_replay_valid;
   input [RTAG_W-1:0] mis_hst_replay_tag;
@@ -185,11 +187,13 @@ module iol_host (
   wire [LADDR_W-1:0] hst_rlop_addr;
   wire [RTAG_W-1:0] hst_rlop_buf;
   wire [BURST_IDX_W-1:0] hst_rlop_burst;
+  wire hst_rlop_beat;
   wire [WSEQ_W-1:0] hst_ralloc_seq;
   wire hst_wlop_valid;
   wire [LADDR_W-1:0] hst_wlop_addr;
   wire [WTAG_W-1:0] hst_wlop_buf;
   wire [BURST_IDX_W-1:0] hst_wlop_burst;
+  wire hst_wlop_beat;
   wire [WSEQ_W-1:0] hst_walloc_seq;
   wire hst_rinfo_valid;
   wire [BURST_IDX_W-1:0] hst_rinfo_idx;
@@ -247,6 +251,7 @@ module iol_host (
       .hst_lop_addr       (hst_rlop_addr),
       .hst_lop_buf        (hst_rlop_buf),
       .hst_lop_burst      (hst_rlop_burst),
+      .hst_lop_beat       (hst_rlop_beat),
       .hst_alloc_seq      (hst_ralloc_seq),
       .hst_info_valid     (hst_rinfo_valid),
       .hst_info_idx       (hst_rinfo_idx),
@@ -295,6 +300,7 @@ module iol_host (
       .hst_lop_addr       (hst_wlop_addr),
       .hst_lop_buf        (hst_wlop_buf),
       .hst_lop_burst      (hst_wlop_burst),
+      .hst_lop_beat       (hst_wlop_beat),
       .hst_alloc_seq      (hst_walloc_seq),
       .hst_info_valid     (hst_winfo_valid),
       .hst_info_idx       (hst_winfo_idx),
@@ -320,8 +326,9 @@ module iol_host (
       .hst_peer_done_valid(hst_rsplit_done)
   );
 
-  // The read side counts beats, and its buffer index is the low part of the sequence
-  wire unused_host = &{1'b0, hst_ralloc_seq[WSEQ_W-1:RTAG_W], hst_rinfo_nlines};
+  // The read side counts beats, its buffer index is the low part of the sequence, and writes
+  // need no first beat
+  wire unused_host = &{1'b0, hst_ralloc_seq[WSEQ_W-1:RTAG_W], hst_rinfo_nlines, hst_wlop_beat};
 
   // Latency time base
   localparam LAT_W = HIST_LAT_W;
@@ -421,7 +428,9 @@ module iol_host (
       .hst_ralloc_valid    (hst_rlop_valid),
       .hst_ralloc_burst    (hst_rlop_burst),
       .hst_ralloc_line     (hst_rlop_buf),
+      .hst_ralloc_beat     (hst_rlop_beat),
       .hst_rline_busy      (hst_rline_busy),
+      .hst_rline_beat      (hst_rline_beat),
       .hst_rdone_valid     (hst_rdone_valid),
       .hst_rdone_idx       (hst_rdone_idx),
       .hst_time            (time_q),

@@ -16,7 +16,9 @@ module iol_host_rd (
     hst_ralloc_valid,
     hst_ralloc_burst,
     hst_ralloc_line,
+    hst_ralloc_beat,
     hst_rline_busy,
+    hst_rline_beat,
     hst_rdone_valid,
     hst_rdone_idx,
     hst_time,
@@ -79,7 +81,9 @@ module iol_host_rd (
   input hst_ralloc_valid;
   input [BURST_IDX_W-1:0] hst_ralloc_burst;
   input [RTAG_W-1:0] hst_ralloc_line;
+  input hst_ralloc_beat;
   output [RLINES-1:0] hst_rline_busy;
+  output [RLINES-1:0] hst_rline_beat;
   output hst_rdone_valid;
   output [RTAG_W-1:0] hst_rdone_idx;
   input [LAT_W-1:0] hst_time;
@@ -134,11 +138,15 @@ module iol_host_rd (
   reg [RLINES-1:0] l_busy_q;
   reg [RLINES-1:0] l_sent_q;
   reg [RLINES-1:0] l_done_q;
+  reg [RLINES-1:0] l_first_beat_q;
   reg [1:0] l_beats_q[0:RLINES-1];
   reg [1:0] l_err_q[0:RLINES-1];
   reg [BURST_IDX_W-1:0] l_owner_q[0:RLINES-1];
 
   assign hst_rline_busy = l_busy_q;
+
+  // The DRAM port reads a poisoned line from its first wanted beat
+  assign hst_rline_beat = l_first_beat_q;
 
   // Incoming beats, DRAM first, miss handler behind a skid buffer
   wire skid_valid;
@@ -699,6 +707,7 @@ module iol_host_rd (
       l_busy_q <= {RLINES{1'b0}};
       l_sent_q <= {RLINES{1'b0}};
       l_done_q <= {RLINES{1'b0}};
+      l_first_beat_q <= {RLINES{1'b0}};
       for (i = 0; i < RLINES; i = i + 1) begin
         l_beats_q[i] <= 2'b00;
         l_err_q[i]   <= 2'b00;
@@ -707,11 +716,12 @@ module iol_host_rd (
     end else begin
       for (i = 0; i < RLINES; i = i + 1) begin
         if (hst_ralloc_valid && (hst_ralloc_line == i[RTAG_W-1:0])) begin
-          l_busy_q[i]  <= 1'b1;
-          l_sent_q[i]  <= 1'b0;
-          l_done_q[i]  <= 1'b0;
+          l_busy_q[i] <= 1'b1;
+          l_sent_q[i] <= 1'b0;
+          l_done_q[i] <= 1'b0;
+          l_first_beat_q[i] <= hst_ralloc_beat;
           l_beats_q[i] <= 2'b00;
-          l_err_q[i]   <= 2'b00;
+          l_err_q[i] <= 2'b00;
           l_owner_q[i] <= hst_ralloc_burst;
         end else begin
           if (s1_valid_q && (s1_tag_q == i[RTAG_W-1:0])) begin

@@ -18,6 +18,7 @@ module iol_host_split (
     hst_lop_addr,
     hst_lop_buf,
     hst_lop_burst,
+    hst_lop_beat,
     hst_alloc_seq,
     hst_info_valid,
     hst_info_idx,
@@ -91,6 +92,7 @@ module iol_host_split (
   output [LADDR_W-1:0] hst_lop_addr;
   output [BUF_IDX_W-1:0] hst_lop_buf;
   output [BURST_IDX_W-1:0] hst_lop_burst;
+  output hst_lop_beat;
   output [WSEQ_W-1:0] hst_alloc_seq;
   output hst_info_valid;
   output [BURST_IDX_W-1:0] hst_info_idx;
@@ -388,6 +390,9 @@ module iol_host_split (
   assign hst_lop_buf = alloc_q[BUF_IDX_W-1:0];
   assign hst_lop_burst = cur_idx_q;
   assign hst_alloc_seq = alloc_q;
+
+  // Only the first line of a burst can start at its second beat
+  assign hst_lop_beat = (cur_k_q == 8'd0) && cur_addr_q[5];
 
   // Burst decision to the response side
   assign hst_info_valid = decide;
