@@ -44,6 +44,7 @@ module tb_iol_dram;
   logic [WTAG_W-1:0] wbuf_rd_tag;
   logic [DATA_W-1:0] wbuf_rd_data;
   logic [STRB_W-1:0] wbuf_rd_strb;
+  logic [(1 << RTAG_W)-1:0] rline_beat;
 
   logic [NUM_BG-1:0] q_valid, q_ready, q_write, w_valid, w_ready, w_last;
   logic [NUM_BG-1:0] r_valid, r_last, b_valid;
@@ -114,6 +115,7 @@ module tb_iol_dram;
       .drm_wbuf_rd_beat(wbuf_rd_beat),
       .hst_wbuf_rd_data(wbuf_rd_data),
       .hst_wbuf_rd_strb(wbuf_rd_strb),
+      .hst_rline_beat(rline_beat),
       .mis_dmq_valid(q_valid[0]),
       .drm_mis_dmq_ready(q_ready[0]),
       .mis_dmq_write(q_write[0]),
@@ -276,6 +278,7 @@ module tb_iol_dram;
   int ar_log_cycle[$];
   logic [DRAM_ID_W-1:0] ar_log_id[$];
   logic [DRAM_ADDR_W-1:0] ar_log_addr[$];
+  int ar_log_len[$];
   int r_log_cycle[$];
   logic [DRAM_ID_W-1:0] r_log_id[$];
 
@@ -312,6 +315,7 @@ module tb_iol_dram;
           ar_log_cycle.push_back(cycle);
           ar_log_id.push_back(arid);
           ar_log_addr.push_back(araddr);
+          ar_log_len.push_back(int'(arlen) + 1);
         end
         foreach (writes[i])
         if (overlaps(burst.beat, burst.len, writes[i].beat, writes[i].len))
@@ -481,6 +485,8 @@ module tb_iol_dram;
   bit rtag_poison[128][2];
   longint rtag_beat[128];
   int rtag_beats[128];
+  bit rtag_got[128][2];
+  bit rtag_order[128];
   bit wtag_busy[64];
   longint wtag_beat[64];
   bit wtag_poisoned[64];
@@ -515,13 +521,18 @@ module tb_iol_dram;
   int dropped_writes = 0;
   int empty_poisoned = 0;
   int line_rereads = 0;
-  int rtag_line_reads[128];
+  int rtag_line_beats[128];
+  int split_lines = 0;
   bit stimulus_on;
 
-  // Start a host read hit of one line
-  task automatic start_read(input int tag, input int frame, input int line);
+  // Start a host read hit of one line, which the host wants from the given beat on
+  task automatic start_read(input int tag, input int frame, input int line, input bit first);
     automatic longint beat = cache_beat(frame, line, 0);
     automatic bit poison = poisoned_frame(frame);
+    rline_beat[tag] <= first;
+    // A poisoned line wanted from beat 1 comes beat 1 first; every other line beat 0 first
+    rtag_order[tag] = poison && first;
+    if (poison && first) split_lines++;
     drd_valid <= 1'b1;
     drd_frame <= FRAME_ID_W'(frame);
     drd_line <= LINE_W'(line);
@@ -530,7 +541,8 @@ module tb_iol_dram;
     rtag_busy[tag] = 1;
     rtag_beat[tag] = beat;
     rtag_beats[tag] = 0;
-    rtag_line_reads[tag] = 0;
+    rtag_got[tag] = '{0, 0};
+    rtag_line_beats[tag] = 0;
     for (int b = 0; b < 2; b++) begin
       rtag_expect[tag][b] = model_read(beat + b);
       rtag_poison[tag][b] = poison && poison_map[frame][line*2+b];
@@ -541,8 +553,9 @@ module tb_iol_dram;
   // A poisoned line whose data came back before its map is read again
   always @(posedge clk)
     if (rst_n && arvalid && arready && !arid[DRAM_ID_W-1]) begin
-      rtag_line_reads[arid[RTAG_W-1:0]]++;
-      if (rtag_line_reads[arid[RTAG_W-1:0]] > 1) line_rereads++;
+      automatic int had = rtag_line_beats[arid[RTAG_W-1:0]];
+      rtag_line_beats[arid[RTAG_W-1:0]] += int'(arlen) + 1;
+      if (had <= 2 && rtag_line_beats[arid[RTAG_W-1:0]] > 2) line_rereads++;
     end
 
   // Directed request and its timing
@@ -550,12 +563,14 @@ module tb_iol_dram;
   int directed_tag;
   int directed_frame;
   int directed_line;
+  bit directed_first;
   int directed_drd_cycle;
-  int directed_host_cycle;
+  int directed_host_cycle[2];
   always @(posedge clk)
     if (rst_n && directed) begin
       if (drd_valid) directed_drd_cycle = cycle;
-      if (hrd_valid && directed_host_cycle < 0) directed_host_cycle = cycle;
+      if (hrd_valid && hrd_tag == RTAG_W'(directed_tag) && directed_host_cycle[hrd_beat] < 0)
+        directed_host_cycle[hrd_beat] = cycle;
     end
 
   // Stimulus
@@ -570,12 +585,14 @@ module tb_iol_dram;
       drd_valid <= 1'b0;
       if (directed_go) begin
         directed_go = 0;
-        start_read(directed_tag, directed_frame, directed_line);
+        start_read(directed_tag, directed_frame, directed_line, directed_first);
       end else if (stimulus_on && drd_ready && $urandom_range(0, 2) == 0) begin
         automatic int tag = $urandom_range(0, 127);
         automatic int frame = $urandom_range(0, RO_FRAMES + HW_FRAMES - 1);
         automatic int line = $urandom_range(0, 63);
-        if (!rtag_busy[tag] && line_free(cache_beat(frame, line, 0))) start_read(tag, frame, line);
+        automatic bit first = $urandom_range(0, 1);
+        if (!rtag_busy[tag] && line_free(cache_beat(frame, line, 0)))
+          start_read(tag, frame, line, first);
       end
       // Host write, with poison flag on the first two write frames
       dwr_valid <= 1'b0;
@@ -710,9 +727,12 @@ module tb_iol_dram;
           if (hrd_poison !== rtag_poison[tag][b])
             fail($sformatf("host read tag %0d beat %0d poison", tag, b));
           if (hrd_poison) poison_hits++;
+          if (rtag_got[tag][b]) fail($sformatf("host read tag %0d beat %0d twice", tag, b));
+          if (rtag_beats[tag] == 0 && b != int'(rtag_order[tag]))
+            fail($sformatf("host read tag %0d starts at beat %0d", tag, b));
+          rtag_got[tag][b] = 1;
           rtag_beats[tag]++;
-          if (b == 1) begin
-            if (rtag_beats[tag] != 2) fail("host read beats out of order");
+          if (rtag_beats[tag] == 2) begin
             rtag_busy[tag] = 0;
             mark(rtag_beat[tag], 2, -1);
             host_reads++;
@@ -769,9 +789,22 @@ module tb_iol_dram;
   end
 
   // Quiet check: every request answered, memory equals the model
+  // The poison path serves one access at a time, so the queues of a busy run can take several
+  // hundred cycles to drain. The wait ends when all is answered or nothing moved for 400 cycles.
+  function automatic bit requests_open();
+    foreach (rtag_busy[t]) if (rtag_busy[t]) return 1;
+    foreach (wtag_busy[t]) if (wtag_busy[t]) return 1;
+    for (int c = 0; c < NUM_BG; c++) for (int t = 0; t < 16; t++) if (bg_busy[c][t]) return 1;
+    return 0;
+  endfunction
+
   task automatic drain_and_compare();
+    automatic int start = cycle;
     stimulus_on = 0;
-    repeat (400) @(posedge clk);
+    last_progress = cycle;
+    while (requests_open() && cycle - last_progress < 400) @(posedge clk);
+    repeat (20) @(posedge clk);
+    $display("tb_iol_dram: queues drained in %0d cycles", cycle - start);
     foreach (rtag_busy[t]) if (rtag_busy[t]) fail($sformatf("host read tag %0d never answered", t));
     foreach (wtag_busy[t])
       if (wtag_busy[t]) fail($sformatf("host write tag %0d never answered", t));
@@ -782,22 +815,31 @@ module tb_iol_dram;
       if (mem_read(beat) !== model[beat]) fail($sformatf("memory beat %0h differs", beat));
   endtask
 
-  task automatic directed_hit(input int tag, input int frame, input int line, input int budget);
-    int line_ar;
-    int line_r;
+  // Time one hit on a quiet port: from the request to the wanted beat on drm_hrd, less the DRAM
+  // latency of the read that carried that beat (its AR to its first R beat)
+  task automatic directed_hit(input int tag, input int frame, input int line, input bit first,
+                              input int budget);
+    longint line_beat;
+    longint wanted;
+    int burst;
+    int latency;
+    int ar_index[$];
+    int r_index[$];
     int start;
     int extra;
     string kind;
     ar_log_cycle.delete();
     ar_log_id.delete();
     ar_log_addr.delete();
+    ar_log_len.delete();
     r_log_cycle.delete();
     r_log_id.delete();
     directed_drd_cycle = -1;
-    directed_host_cycle = -1;
+    directed_host_cycle = '{-1, -1};
     directed_tag = tag;
     directed_frame = frame;
     directed_line = line;
+    directed_first = first;
     directed_go = 1;
     start = cycle;
     @(posedge clk);
@@ -806,28 +848,42 @@ module tb_iol_dram;
       fail($sformatf("directed read of frame %0d line %0d never answered", frame, line));
       return;
     end
-    line_ar = -1;
-    line_r  = -1;
-    foreach (ar_log_id[i])
-    if (ar_log_id[i] == DRAM_ID_W'(tag)) begin
-      line_ar = ar_log_cycle[i];
-      if (ar_log_addr[i] !== DRAM_ADDR_W'(cache_beat(frame, line, 0) << 5))
-        fail($sformatf("directed read of line %h at %h", cache_beat(frame, line, 0) << 5,
-                       ar_log_addr[i]));
+
+    // Find the read of the wanted beat; every read of the tag stays inside its line, and the
+    // reads of one ID return in order
+    line_beat = cache_beat(frame, line, 0);
+    wanted = line_beat + first;
+    burst = -1;
+    latency = -1;
+    foreach (ar_log_id[i]) if (ar_log_id[i] == DRAM_ID_W'(tag)) ar_index.push_back(i);
+    foreach (r_log_id[i]) if (r_log_id[i] == DRAM_ID_W'(tag)) r_index.push_back(i);
+    if (ar_index.size() != r_index.size()) fail("directed reads and their data differ in number");
+    foreach (ar_index[k]) begin
+      automatic int i = ar_index[k];
+      automatic longint beat = longint'(ar_log_addr[i]) >> 5;
+      if (beat < line_beat || beat + ar_log_len[i] > line_beat + 2)
+        fail($sformatf("directed read of line %h reads %h, %0d beats", line_beat << 5,
+                       ar_log_addr[i], ar_log_len[i]));
+      if (burst < 0 && wanted >= beat && wanted < beat + ar_log_len[i] && k < r_index.size()) begin
+        burst = k;
+        latency = r_log_cycle[r_index[k]] - ar_log_cycle[i];
+      end
     end
-    foreach (r_log_id[i]) if (r_log_id[i] == DRAM_ID_W'(tag) && line_r < 0) line_r = r_log_cycle[i];
-    if (line_ar < 0 || line_r < 0 || directed_host_cycle < 0 || directed_drd_cycle < 0) begin
+    if (burst < 0 || latency < 0 || directed_host_cycle[first] < 0 || directed_drd_cycle < 0) begin
       fail("directed read not seen on every port");
       return;
     end
-    extra = (line_ar - directed_drd_cycle) + (directed_host_cycle - line_r);
+    extra = directed_host_cycle[first] - directed_drd_cycle - latency;
     kind = poisoned_frame(frame) ? "poisoned way" : "plain way";
-    $display("directed hit, %s: request %0d, %0d DRAM reads, line read %0d, data %0d, host %0d",
-             kind, directed_drd_cycle, ar_log_id.size(), line_ar, line_r, directed_host_cycle);
-    $display("directed hit, %s: %0d cycles beyond the DRAM, budget %0d", kind, extra, budget);
+    $display(
+        "directed hit, %s from beat %0d: request %0d, %0d DRAM reads, wanted beat at the host %0d",
+        kind, first, directed_drd_cycle, ar_log_id.size(), directed_host_cycle[first]);
+    $display(
+        "directed hit, %s from beat %0d: %0d cycles beyond the DRAM latency of %0d, budget %0d",
+        kind, first, extra, latency, budget);
     if (extra > budget)
-      fail($sformatf("hit of frame %0d took %0d cycles beyond the DRAM, budget %0d", frame, extra,
-                     budget));
+      fail($sformatf("hit of frame %0d from beat %0d took %0d cycles beyond the DRAM, budget %0d",
+                     frame, first, extra, budget));
     checks++;
   endtask
 
@@ -839,6 +895,7 @@ module tb_iol_dram;
     errors_on = 1;
     directed = 0;
     directed_go = 0;
+    rline_beat = '0;
     // Poison map: random bits for the first eight frames
     for (int f = 0; f < RO_FRAMES + HW_FRAMES; f++) begin
       poison_map[f] = '0;
@@ -887,16 +944,21 @@ module tb_iol_dram;
     $display("tb_iol_dram: %0d read and %0d write error entries, %0d poisoned lines read again",
              rd_err_entries, wr_err_entries, line_rereads);
     $display("tb_iol_dram: %0d beats with no strobe over a poisoned beat", empty_poisoned);
+    $display("tb_iol_dram: %0d poisoned lines wanted from beat 1", split_lines);
 
     // The port's share of the hit latency on a quiet port: one cycle from the request to the
-    // line read, the data passed on in the cycle it arrives, and for a poisoned way the map
-    // read first and the line read right after it
+    // line read and the data passed on in the cycle it arrives, so a plain hit from beat 1 takes
+    // one more because its beat comes second. A poisoned way reads its map first and may take as
+    // long as a plain hit from beat 1, whatever beat it starts at.
     errors_on = 0;
     directed  = 1;
     repeat (20) @(posedge clk);
-    directed_hit(5, 20, 9, 1);
-    directed_hit(6, 3, 9, 2);
-    directed_hit(7, 3, 40, 2);
+    directed_hit(5, 20, 9, 0, 1);
+    directed_hit(8, 20, 10, 1, 2);
+    directed_hit(6, 3, 9, 0, 2);
+    directed_hit(7, 3, 40, 0, 2);
+    directed_hit(9, 3, 41, 1, 2);
+    directed_hit(10, 5, 12, 1, 2);
     directed = 0;
 
     if (host_reads < 100 || host_writes < 50 || bg_ops < 50) fail("too little traffic");
@@ -905,6 +967,7 @@ module tb_iol_dram;
     if (empty_poisoned == 0) fail("no beat with no strobe over a poisoned beat");
     if (rd_err_entries == 0 || wr_err_entries == 0) fail("no read or no write error entry seen");
     if (line_rereads == 0) fail("no poisoned line read again");
+    if (split_lines == 0) fail("no poisoned line wanted from beat 1");
     if (errors == 0) $display("PASS tb_iol_dram: %0d checks", checks);
     else $fatal(1, "FAIL tb_iol_dram: %0d errors", errors);
     $finish;

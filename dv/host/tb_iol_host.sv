@@ -103,6 +103,7 @@ module tb_iol_host;
   logic lat_valid;
   logic [1:0] lat_path;
   logic [23:0] lat_cycles;
+  logic [127:0] rline_beat;
 
   iol_host #(
       .HOST_ID_W(HOST_ID_W),
@@ -163,6 +164,7 @@ module tb_iol_host;
       .drm_wbuf_rd_beat(wbuf_rd_beat),
       .hst_wbuf_rd_data(wbuf_rd_data),
       .hst_wbuf_rd_strb(wbuf_rd_strb),
+      .hst_rline_beat(rline_beat),
       .mis_hst_replay_valid(replay_valid),
       .mis_hst_replay_tag(replay_tag),
       .mis_hrd_valid(mhrd_valid),
@@ -216,6 +218,11 @@ module tb_iol_host;
     logic [63:0] bmask;
   } wjob_t;
 
+  typedef struct {
+    longint line;
+    bit first;
+  } rline_t;
+
   // Reference memory, by beat address: state at the last reset and the writes since
   bit err_infos[logic [35:0]];
   logic [255:0] init_mem[longint];
@@ -238,6 +245,15 @@ module tb_iol_host;
   wjob_t wjobs[$];
   rsp_t hwr_pipe[$];
   longint read_line[128];
+
+  // Read buffer lines in the order the host takes them, with the first beat each is wanted from
+  rline_t rline_expect[$];
+  int rline_seq;
+  bit rline_first[128];
+  int rline_checked;
+  int rline_odd;
+  bit poison_order;
+  int poison_ordered;
 
   int cycle;
   int seed;
@@ -266,6 +282,7 @@ module tb_iol_host;
   int hit_lat_ar;
   int hit_lat_dop;
   int hit_lat_hrd;
+  int hit_lat_beat[2];
   int hit_lat_r;
   int dop_count;
   int refused_count;
@@ -433,6 +450,8 @@ module tb_iol_host;
     wrecs.delete();
     init_mem = mem;
     init_poison = poison;
+    rline_expect.delete();
+    rline_seq = 0;
   endtask
 
   function automatic bit outstanding();
@@ -461,6 +480,19 @@ module tb_iol_host;
         if (b.resp == RESP_DECERR) decerr_bursts++;
         if (b.resp != RESP_OKAY) err_infos[{(b.resp==RESP_DECERR)?4'd8 : 4'd7, araddr[43:12]}] = 1;
         if (b.beats.size() > 128) long_bursts++;
+        if (b.resp == RESP_OKAY) begin
+          bit seen[longint];
+          seen.delete();
+          foreach (b.beats[i]) begin
+            if (!seen.exists(b.beats[i] >> 1)) begin
+              rline_t rl;
+              rl.line = b.beats[i] >> 1;
+              rl.first = b.beats[i][0];
+              rline_expect.push_back(rl);
+              seen[rl.line] = 1;
+            end
+          end
+        end
         rd_q[arid].push_back(b);
         rd_start[arid].push_back(cycle);
         if (directed_mode) hit_lat_ar = cycle;
@@ -670,6 +702,26 @@ module tb_iol_host;
     end
   end
 
+  // Read buffer lines: each taken line is the next one of the bursts in acceptance order, and
+  // the DRAM port is told the beat it is wanted from
+  always @(posedge clk) begin
+    if (rst_n && dut.hst_rlop_valid) begin
+      if (rline_expect.size() == 0) fail("read buffer line taken for no burst");
+      else begin
+        rline_t rl;
+        rl = rline_expect.pop_front();
+        if (dut.hst_rlop_buf != 7'(rline_seq))
+          fail($sformatf("read buffer line %0d taken, expected %0d", dut.hst_rlop_buf,
+                         rline_seq % 128));
+        if (longint'(dut.hst_rlop_addr) != rl.line)
+          fail($sformatf("read buffer line for %0h, expected %0h", dut.hst_rlop_addr, rl.line));
+        rline_first[dut.hst_rlop_buf] = rl.first;
+        if (rl.first) rline_odd++;
+        rline_seq++;
+      end
+    end
+  end
+
   // Directory stand-in
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -704,6 +756,10 @@ module tb_iol_host;
         end else begin
           if (dop_tag[7] != 1'b0) fail("read tag form");
           read_line[dop_tag[6:0]] = longint'({dop_lfn, dop_line});
+          if (rline_beat[dop_tag[6:0]] !== rline_first[dop_tag[6:0]])
+            fail($sformatf("read line %0d first beat %0d, expected %0d", dop_tag[6:0],
+                           rline_beat[dop_tag[6:0]], rline_first[dop_tag[6:0]]));
+          rline_checked++;
           r.code = (pick < 55 || all_hit) ? DRSP_HIT :
               (pick < 70) ? DRSP_MISS : (pick < 82) ? DRSP_AROUND : DRSP_REFUSED;
           if (!all_hit && $urandom_range(0, 99) < refuse_pct) r.code = DRSP_REFUSED;
@@ -714,15 +770,20 @@ module tb_iol_host;
           if (r.code == DRSP_HIT) begin
             beat_t bt;
             int lat;
+            bit order;
             lat = directed_mode ? 10 : (phase == PHASE_BANDWIDTH) ? 20 : $urandom_range(3, 40);
+            // A poisoned way's line comes from the beat it is wanted from, beat 1 then beat 0
+            order = (directed_mode ? poison_order : $urandom_range(0, 3) == 0) &&
+                rline_beat[dop_tag[6:0]];
+            if (order) poison_ordered++;
             bt.tag = dop_tag[6:0];
             bt.line = read_line[dop_tag[6:0]];
             bt.due = cycle + lat;
-            bt.beat = 0;
+            bt.beat = order;
             drm_beats.push_back(bt);
             // The DRAM sends the second beat of a line right after the first in directed mode
             bt.due  = cycle + lat + (directed_mode ? 1 : $urandom_range(0, 2));
-            bt.beat = 1;
+            bt.beat = !order;
             drm_beats.push_back(bt);
           end else if (r.code == DRSP_AROUND) begin
             beat_t bt;
@@ -782,6 +843,8 @@ module tb_iol_host;
           hrd_data <= mem.exists(a) ? mem[a] : '0;
           hrd_poison <= poison.exists(a) ? poison[a] : 1'b0;
           if (directed_mode && hit_lat_hrd < 0) hit_lat_hrd = cycle + 1;
+          if (directed_mode && hit_lat_beat[drm_beats[i].beat] < 0)
+            hit_lat_beat[drm_beats[i].beat] = cycle + 1;
           drm_beats.delete(i);
           break;
         end
@@ -1116,13 +1179,17 @@ module tb_iol_host;
     while (arvalid) @(posedge clk);
   endtask
 
-  // One read hit on an idle port, timed from the line's first DRAM beat to the first R beat
+  // One read hit on an idle port, timed from the wanted beat's arrival from the DRAM to the first
+  // R beat, with the DRAM port's plain order of beats or its poisoned-way order
   task automatic directed_hit(input logic [HOST_ID_W-1:0] id, input logic [47:0] addr,
-                              input logic [7:0] len, input logic [1:0] burst);
+                              input logic [7:0] len, input logic [1:0] burst, input bit poisoned);
+    int wanted_to_r;
     hit_lat_ar  = -1;
     hit_lat_dop = -1;
     hit_lat_hrd = -1;
+    hit_lat_beat = '{-1, -1};
     hit_lat_r   = -1;
+    poison_order = poisoned;
     @(negedge clk);
     arvalid = 1'b1;
     arid = id;
@@ -1134,12 +1201,15 @@ module tb_iol_host;
     while (arvalid) @(posedge clk);
     wait (rd_q[id].size() == 0 && hit_lat_r >= 0);
     repeat (5) @(posedge clk);
-    $display("directed hit at %0h, %s of %0d beats: AR to operation %0d, DRAM data to R %0d cycles",
-             addr, (burst == 2'd2) ? "WRAP" : "INCR", len + 1, hit_lat_dop - hit_lat_ar,
-             hit_lat_r - hit_lat_hrd);
+    poison_order = 0;
+    wanted_to_r = hit_lat_r - hit_lat_beat[addr[5]];
+    $display(
+        "directed hit at %0h, %s of %0d beats, %s order: AR to operation %0d, wanted beat to R %0d",
+        addr, (burst == 2'd2) ? "WRAP" : "INCR", len + 1, poisoned ? "poisoned-way" : "plain",
+        hit_lat_dop - hit_lat_ar, wanted_to_r);
     if (hit_lat_dop - hit_lat_ar > 2) fail("AR to directory operation over 2 cycles");
-    if (hit_lat_r - hit_lat_hrd > 2)
-      fail($sformatf("DRAM data to R over 2 cycles for a read at %0h", addr));
+    if (wanted_to_r > 1)
+      fail($sformatf("wanted DRAM beat to R over 1 cycle for a read at %0h", addr));
   endtask
 
   // Test sequence
@@ -1157,7 +1227,12 @@ module tb_iol_host;
     hit_lat_ar = -1;
     hit_lat_dop = -1;
     hit_lat_hrd = -1;
+    hit_lat_beat = '{-1, -1};
     hit_lat_r = -1;
+    poison_order = 0;
+    poison_ordered = 0;
+    rline_checked = 0;
+    rline_odd = 0;
     hold_w = 0;
     force_miss = 0;
     miss_expected = 0;
@@ -1204,10 +1279,17 @@ module tb_iol_host;
     if (hit_lat_dop - hit_lat_ar > 2) fail("AR to directory operation over 2 cycles");
     if (hit_lat_r - hit_lat_hrd > 2) fail("DRAM data to R over 2 cycles");
 
-    // Directed hits that start at the second beat of a line, which the DRAM returns second
-    directed_hit(8'd0, 48'h0000_0000_0260, 8'd0, 2'd1);
-    directed_hit(8'd0, 48'h0000_0000_0360, 8'd1, 2'd2);
-    directed_hit(8'd0, 48'h0000_0000_0460, 8'd3, 2'd2);
+    // Directed hits that start at the second beat of a line, which the DRAM returns second from
+    // a plain way and first from a poisoned way
+    directed_hit(8'd0, 48'h0000_0000_0260, 8'd0, 2'd1, 0);
+    directed_hit(8'd0, 48'h0000_0000_0360, 8'd1, 2'd2, 0);
+    directed_hit(8'd0, 48'h0000_0000_0460, 8'd3, 2'd2, 0);
+    directed_hit(8'd0, 48'h0000_0000_0260, 8'd0, 2'd1, 1);
+    directed_hit(8'd0, 48'h0000_0000_02a0, 8'd1, 2'd1, 1);
+    directed_hit(8'd0, 48'h0000_0000_0360, 8'd1, 2'd2, 1);
+    directed_hit(8'd0, 48'h0000_0000_0460, 8'd3, 2'd2, 1);
+    directed_hit(8'd0, 48'h0000_0000_0480, 8'd1, 2'd1, 1);
+    if (rline_odd == 0) fail("no read buffer line wanted from beat 1");
 
     // Directed write to an idle port, then a read of it
     @(negedge clk);
@@ -1330,6 +1412,9 @@ module tb_iol_host;
     $display("%0d reads outstanding at most, %0d bursts over 128 lines, %0d R interleaves",
              max_reads_out, long_bursts, interleaves);
     $display("%0d DECERR bursts accepted", decerr_bursts);
+    $display(
+        "%0d read line first beats checked, %0d lines wanted from beat 1, %0d sent beat 1 first",
+        rline_checked, rline_odd, poison_ordered);
     $display("%0d latency events checked, %0d write events dropped", lat_events, lat_drops);
     $display("%0d retries checked oldest first, longest wait %0d and %0d cycles (bound %0d)",
              retries_checked, retry_worst[0], retry_worst[1], 2 * RETRY_GAP + 1);
@@ -1343,6 +1428,7 @@ module tb_iol_host;
     if (refused_count == 0 || replay_count == 0 || around_count == 0)
       fail("a response kind never ran");
     if (decerr_logged == 0) fail("no DECERR logged");
+    if (rline_checked == 0 || poison_ordered == 0) fail("no line was sent from beat 1 first");
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS");
     $finish;
