@@ -96,6 +96,14 @@ more cycle being compared against the other direction's positions below the
 stored count. The resulting conflict vector loses a bit each time one of those
 bursts finishes splitting.
 
+A beat from the DRAM port that is the next one its burst owes on R, for the
+oldest burst of its ID, goes straight to R in the cycle after it lands when no
+beat is queued ahead of it. It also enters the output queue, where it stays as
+the head while R is stalled. Each read buffer line has a flag, set at
+allocation, that tells whether the line is wanted from its second beat (only
+the first line of a burst can be), and ``hst_rline_beat`` shows these flags to
+the DRAM port.
+
 Each read burst keeps a flag that tells whether the line after its current one
 is complete, looked up again in the cycle after the burst moves on, so that
 the R pick has no buffer lookup behind its arbiter. A line that completes in
@@ -422,9 +430,22 @@ order, ``last`` on its last beat. Read data returns on ``drm_*_dmr`` with the
 tag and ``last``, and write completions on ``drm_*_dmb``. A client must have
 room for read data before it issues the read.
 
-For a way with ``POISON``, the port reads the frame's poison map entry before
-the host access, returns ``drm_hrd_poison`` per beat, drops partial writes into
-poisoned beats (``drm_hwr_err``) and clears the poison of full-beat writes.
+For a way with ``POISON``, the port reads the frame's poison map entry,
+returns ``drm_hrd_poison`` per beat, drops partial writes into poisoned beats
+(``drm_hwr_err``), writes nothing for beats without strobes and clears the
+poison of full-beat writes. It serves one poisoned access at a time. A read
+sends its map read in the cycle it is taken and its line read right after, so
+that it meets the hit latency. A line that ``hst_rline_beat`` marks as wanted
+from its second beat is read as two single-beat reads with the same ID, beat 1
+first. Reads of other IDs can return in any order, so line data can arrive
+before its map. Such a burst is dropped and read again once the map is in,
+because the host takes each beat once and with its poison. A write reads the
+map before its data.
+
+Each read burst that gets a non-OKAY response on any beat gives one pulse on
+``drm_rd_err_valid`` after its last beat, and each write burst with a non-OKAY
+response one pulse on ``drm_wr_err_valid``, both with the burst's address
+bits 33:2 taken from the tables of accesses in flight.
 
 Evictor and page writer
 -----------------------
