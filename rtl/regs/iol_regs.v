@@ -200,36 +200,54 @@ module iol_regs (
 
   output irq;
 
-  localparam LOG_DEPTH = 16;
-  localparam LOG_COUNT_W = 5;
-  localparam NUM_SOURCES = 6;
-  localparam SOURCE_W = 4;
-  localparam ENTRY_W = SOURCE_W + ERR_CODE_W + ERR_INFO_W;
-  localparam LINE_BUDGET_W = FRAME_ID_W + LINE_W + 1;
+  localparam CTRL_W = 3;
   localparam FRAME_BUDGET_W = FRAME_ID_W + 1;
+  localparam LINE_BUDGET_W = FRAME_ID_W + LINE_W + 1;
+  localparam GC_W = BLK_W + 1;
+  localparam WEAR_DELTA_W = 16;
+  localparam MIN_RUN_W = 16;
+  localparam RETRY_LIMIT_W = NCMD_RETRY_W;
+  localparam CKPT_RATE_W = 16;
+  localparam LOG_LANES = 9;
+  localparam LOG_COUNT_W = 5;
+  localparam ENTRY_W = ERR_SOURCE_W + ERR_CODE_W + ERR_INFO_W;
   localparam LOG2_BLOCKS = $clog2(BLOCKS);
   localparam LOG2_PAGES = $clog2(PAGES);
   localparam LOG2_SETS = $clog2(NUM_SETS);
   localparam COUNT_W = 32;
-  localparam [31:0] IRQ_MASK = (32'd1 << IRQ_W) - 1;
-  localparam [31:0] HIST_CTRL_MASK = 32'd1 << HIST_CTRL_FREEZE;
+
+  // Region bases are fixed at their reset values
+  localparam [BASE_W-1:0] BASE_L2P = RST_BASE_L2P[BASE_W-1:0];
+  localparam [BASE_W-1:0] BASE_P2L = RST_BASE_P2L[BASE_W-1:0];
+  localparam [BASE_W-1:0] BASE_CACHE = RST_BASE_CACHE[BASE_W-1:0];
+  localparam [BASE_W-1:0] BASE_STAGING = RST_BASE_STAGING[BASE_W-1:0];
+  localparam [BASE_W-1:0] BASE_JOURNAL = RST_BASE_JOURNAL[BASE_W-1:0];
+  localparam [BASE_W-1:0] BASE_POISON = RST_BASE_POISON[BASE_W-1:0];
+  localparam [BASE_W-1:0] BASE_SEQ = RST_BASE_SEQ[BASE_W-1:0];
 
   // APB phases
   wire setup = psel && !penable;
   wire access = psel && penable;
-  wire wr_access = access && pwrite;
   wire [REG_ADDR_W-1:0] addr = {paddr[REG_ADDR_W-1:2], 2'b00};
-
-  // Sources not yet logged
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_sources = &{1'b0, drm_rd_err_valid, drm_rd_err_info, drm_wr_err_valid, drm_wr_err_info,
-      pwr_err_valid, pwr_err_code, pwr_err_info};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Ignore protection and the byte offset
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_apb = &{1'b0, pprot, paddr[1:0]};
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Capture the access in its setup phase. An access set up while the block was in reset is
+  // captured in its first access cycle instead and gets one wait state.
+  reg setup_seen_q;
+  wire capture = setup || (access && !setup_seen_q);
+  wire write_commit = access && pwrite && setup_seen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_seen_q <= 1'b0;
+    end else begin
+      setup_seen_q <= capture;
+    end
+  end
 
   // Byte-strobed write data
   reg [31:0] wmask;
@@ -237,87 +255,68 @@ module iol_regs (
     wmask = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
   end
 
-  function [31:0] merge;
-    input [31:0] old_value;
-    input [31:0] new_value;
-    input [31:0] mask;
-    begin
-      merge = (old_value & ~mask) | (new_value & mask);
-    end
-  endfunction
+  wire [31:0] wdata = pwdata & wmask;
 
-  // Configuration registers
-  reg [31:0] ctrl_q;
-  reg [31:0] irq_enable_q;
-  reg [31:0] frame_budget_q;
-  reg [31:0] frame_high_q;
-  reg [31:0] line_budget_q;
-  reg [31:0] line_high_q;
-  reg [31:0] gc_low_q;
-  reg [31:0] gc_high_q;
-  reg [31:0] gc_reserve_q;
-  reg [31:0] wear_delta_q;
-  reg [31:0] min_run_q;
-  reg [31:0] retry_limit_q;
-  reg [31:0] ckpt_rate_q;
-  reg [31:0] base_l2p_q;
-  reg [31:0] base_p2l_q;
-  reg [31:0] base_cache_q;
-  reg [31:0] base_staging_q;
-  reg [31:0] base_journal_q;
-  reg [31:0] base_poison_q;
-  reg [31:0] base_seq_q;
-  reg [31:0] block_select_q;
-  reg [31:0] hist_ctrl_q;
+  // Configuration registers, field bits only
+  reg [CTRL_W-1:0] ctrl_q;
+  reg [IRQ_W-1:0] irq_enable_q;
+  reg [FRAME_BUDGET_W-1:0] frame_budget_q;
+  reg [FRAME_BUDGET_W-1:0] frame_high_q;
+  reg [LINE_BUDGET_W-1:0] line_budget_q;
+  reg [LINE_BUDGET_W-1:0] line_high_q;
+  reg [GC_W-1:0] gc_low_q;
+  reg [GC_W-1:0] gc_high_q;
+  reg [GC_W-1:0] gc_reserve_q;
+  reg [WEAR_DELTA_W-1:0] wear_delta_q;
+  reg [MIN_RUN_W-1:0] min_run_q;
+  reg [RETRY_LIMIT_W-1:0] retry_limit_q;
+  reg [CKPT_RATE_W-1:0] ckpt_rate_q;
+  reg [BLOCK_ID_W-1:0] block_select_q;
+  reg hist_freeze_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctrl_q <= RST_CTRL;
-      irq_enable_q <= 32'd0;
-      frame_budget_q <= RST_FRAME_BUDGET;
-      frame_high_q <= RST_FRAME_HIGH;
-      line_budget_q <= RST_LINE_BUDGET;
-      line_high_q <= RST_LINE_HIGH;
-      gc_low_q <= RST_GC_LOW;
-      gc_high_q <= RST_GC_HIGH;
-      gc_reserve_q <= RST_GC_RESERVE;
-      wear_delta_q <= RST_WEAR_DELTA;
-      min_run_q <= RST_MIN_RUN;
-      retry_limit_q <= RST_RETRY_LIMIT;
-      ckpt_rate_q <= RST_CKPT_RATE;
-      base_l2p_q <= RST_BASE_L2P;
-      base_p2l_q <= RST_BASE_P2L;
-      base_cache_q <= RST_BASE_CACHE;
-      base_staging_q <= RST_BASE_STAGING;
-      base_journal_q <= RST_BASE_JOURNAL;
-      base_poison_q <= RST_BASE_POISON;
-      base_seq_q <= RST_BASE_SEQ;
-      block_select_q <= 32'd0;
-      hist_ctrl_q <= 32'd0;
-    end else if (wr_access) begin
+      ctrl_q <= RST_CTRL[CTRL_W-1:0];
+      irq_enable_q <= {IRQ_W{1'b0}};
+      frame_budget_q <= RST_FRAME_BUDGET[FRAME_BUDGET_W-1:0];
+      frame_high_q <= RST_FRAME_HIGH[FRAME_BUDGET_W-1:0];
+      line_budget_q <= RST_LINE_BUDGET[LINE_BUDGET_W-1:0];
+      line_high_q <= RST_LINE_HIGH[LINE_BUDGET_W-1:0];
+      gc_low_q <= RST_GC_LOW[GC_W-1:0];
+      gc_high_q <= RST_GC_HIGH[GC_W-1:0];
+      gc_reserve_q <= RST_GC_RESERVE[GC_W-1:0];
+      wear_delta_q <= RST_WEAR_DELTA[WEAR_DELTA_W-1:0];
+      min_run_q <= RST_MIN_RUN[MIN_RUN_W-1:0];
+      retry_limit_q <= RST_RETRY_LIMIT[RETRY_LIMIT_W-1:0];
+      ckpt_rate_q <= RST_CKPT_RATE[CKPT_RATE_W-1:0];
+      block_select_q <= {BLOCK_ID_W{1'b0}};
+      hist_freeze_q <= 1'b0;
+    end else if (write_commit) begin
       case (addr)
-        REG_CTRL: ctrl_q <= merge(ctrl_q, pwdata, wmask & 32'h0000_0007);
-        REG_IRQ_ENABLE: irq_enable_q <= merge(irq_enable_q, pwdata, wmask & IRQ_MASK);
-        REG_FRAME_BUDGET: frame_budget_q <= merge(frame_budget_q, pwdata, wmask);
-        REG_FRAME_HIGH: frame_high_q <= merge(frame_high_q, pwdata, wmask);
-        REG_LINE_BUDGET: line_budget_q <= merge(line_budget_q, pwdata, wmask);
-        REG_LINE_HIGH: line_high_q <= merge(line_high_q, pwdata, wmask);
-        REG_GC_LOW: gc_low_q <= merge(gc_low_q, pwdata, wmask);
-        REG_GC_HIGH: gc_high_q <= merge(gc_high_q, pwdata, wmask);
-        REG_GC_RESERVE: gc_reserve_q <= merge(gc_reserve_q, pwdata, wmask);
-        REG_WEAR_DELTA: wear_delta_q <= merge(wear_delta_q, pwdata, wmask);
-        REG_MIN_RUN: min_run_q <= merge(min_run_q, pwdata, wmask);
-        REG_RETRY_LIMIT: retry_limit_q <= merge(retry_limit_q, pwdata, wmask & 32'h0000_0007);
-        REG_CKPT_RATE: ckpt_rate_q <= merge(ckpt_rate_q, pwdata, wmask);
-        REG_BASE_L2P: base_l2p_q <= merge(base_l2p_q, pwdata, wmask);
-        REG_BASE_P2L: base_p2l_q <= merge(base_p2l_q, pwdata, wmask);
-        REG_BASE_CACHE: base_cache_q <= merge(base_cache_q, pwdata, wmask);
-        REG_BASE_STAGING: base_staging_q <= merge(base_staging_q, pwdata, wmask);
-        REG_BASE_JOURNAL: base_journal_q <= merge(base_journal_q, pwdata, wmask);
-        REG_BASE_POISON: base_poison_q <= merge(base_poison_q, pwdata, wmask);
-        REG_BASE_SEQ: base_seq_q <= merge(base_seq_q, pwdata, wmask);
-        REG_BLOCK_SELECT: block_select_q <= merge(block_select_q, pwdata, wmask);
-        REG_HIST_CTRL: hist_ctrl_q <= merge(hist_ctrl_q, pwdata, wmask & HIST_CTRL_MASK);
+        REG_CTRL: ctrl_q <= (ctrl_q & ~wmask[CTRL_W-1:0]) | wdata[CTRL_W-1:0];
+        REG_IRQ_ENABLE: irq_enable_q <= (irq_enable_q & ~wmask[IRQ_W-1:0]) | wdata[IRQ_W-1:0];
+        REG_FRAME_BUDGET:
+        frame_budget_q <= (frame_budget_q & ~wmask[FRAME_BUDGET_W-1:0]) | wdata[FRAME_BUDGET_W-1:0];
+        REG_FRAME_HIGH:
+        frame_high_q <= (frame_high_q & ~wmask[FRAME_BUDGET_W-1:0]) | wdata[FRAME_BUDGET_W-1:0];
+        REG_LINE_BUDGET:
+        line_budget_q <= (line_budget_q & ~wmask[LINE_BUDGET_W-1:0]) | wdata[LINE_BUDGET_W-1:0];
+        REG_LINE_HIGH:
+        line_high_q <= (line_high_q & ~wmask[LINE_BUDGET_W-1:0]) | wdata[LINE_BUDGET_W-1:0];
+        REG_GC_LOW: gc_low_q <= (gc_low_q & ~wmask[GC_W-1:0]) | wdata[GC_W-1:0];
+        REG_GC_HIGH: gc_high_q <= (gc_high_q & ~wmask[GC_W-1:0]) | wdata[GC_W-1:0];
+        REG_GC_RESERVE: gc_reserve_q <= (gc_reserve_q & ~wmask[GC_W-1:0]) | wdata[GC_W-1:0];
+        REG_WEAR_DELTA:
+        wear_delta_q <= (wear_delta_q & ~wmask[WEAR_DELTA_W-1:0]) | wdata[WEAR_DELTA_W-1:0];
+        REG_MIN_RUN: min_run_q <= (min_run_q & ~wmask[MIN_RUN_W-1:0]) | wdata[MIN_RUN_W-1:0];
+        REG_RETRY_LIMIT:
+        retry_limit_q <= (retry_limit_q & ~wmask[RETRY_LIMIT_W-1:0]) | wdata[RETRY_LIMIT_W-1:0];
+        REG_CKPT_RATE:
+        ckpt_rate_q <= (ckpt_rate_q & ~wmask[CKPT_RATE_W-1:0]) | wdata[CKPT_RATE_W-1:0];
+        REG_BLOCK_SELECT:
+        block_select_q <= (block_select_q & ~wmask[BLOCK_ID_W-1:0]) | wdata[BLOCK_ID_W-1:0];
+        REG_HIST_CTRL:
+        hist_freeze_q <= wmask[HIST_CTRL_FREEZE] ? pwdata[HIST_CTRL_FREEZE] : hist_freeze_q;
         default: ;
       endcase
     end
@@ -327,143 +326,122 @@ module iol_regs (
   assign reg_gc_enable = ctrl_q[0];
   assign reg_gc_policy = ctrl_q[1];
   assign reg_wear_enable = ctrl_q[2];
-  assign reg_frame_budget = frame_budget_q[FRAME_BUDGET_W-1:0];
-  assign reg_frame_high = frame_high_q[FRAME_BUDGET_W-1:0];
-  assign reg_line_budget = line_budget_q[LINE_BUDGET_W-1:0];
-  assign reg_line_high = line_high_q[LINE_BUDGET_W-1:0];
-  assign reg_gc_low = gc_low_q[BLK_W:0];
-  assign reg_gc_high = gc_high_q[BLK_W:0];
-  assign reg_gc_reserve = gc_reserve_q[BLK_W:0];
-  assign reg_wear_delta = wear_delta_q[15:0];
-  assign reg_min_run = min_run_q[15:0];
-  assign reg_retry_limit = retry_limit_q[NCMD_RETRY_W-1:0];
-  assign reg_ckpt_rate = ckpt_rate_q[15:0];
-  assign reg_base_l2p = base_l2p_q[BASE_W-1:0];
-  assign reg_base_p2l = base_p2l_q[BASE_W-1:0];
-  assign reg_base_cache = base_cache_q[BASE_W-1:0];
-  assign reg_base_staging = base_staging_q[BASE_W-1:0];
-  assign reg_base_journal = base_journal_q[BASE_W-1:0];
-  assign reg_base_poison = base_poison_q[BASE_W-1:0];
-  assign reg_base_seq = base_seq_q[BASE_W-1:0];
-  assign reg_query_block = block_select_q[BLOCK_ID_W-1:0];
+  assign reg_frame_budget = frame_budget_q;
+  assign reg_frame_high = frame_high_q;
+  assign reg_line_budget = line_budget_q;
+  assign reg_line_high = line_high_q;
+  assign reg_gc_low = gc_low_q;
+  assign reg_gc_high = gc_high_q;
+  assign reg_gc_reserve = gc_reserve_q;
+  assign reg_wear_delta = wear_delta_q;
+  assign reg_min_run = min_run_q;
+  assign reg_retry_limit = retry_limit_q;
+  assign reg_ckpt_rate = ckpt_rate_q;
+  assign reg_base_l2p = BASE_L2P;
+  assign reg_base_p2l = BASE_P2L;
+  assign reg_base_cache = BASE_CACHE;
+  assign reg_base_staging = BASE_STAGING;
+  assign reg_base_journal = BASE_JOURNAL;
+  assign reg_base_poison = BASE_POISON;
+  assign reg_base_seq = BASE_SEQ;
+  assign reg_query_block = block_select_q;
 
-  // Error log sources
-  wire [NUM_SOURCES-1:0] source_valid = {
-    map_err_valid, blk_err_valid, pgw_err_valid, sch_err_valid, mis_err_valid, hst_err_valid
+  // Error log lanes in source order, the DRAM read lane ahead of its write lane
+  wire [LOG_LANES-1:0] lane_valid = {
+    pwr_err_valid,
+    drm_wr_err_valid,
+    drm_rd_err_valid,
+    map_err_valid,
+    blk_err_valid,
+    pgw_err_valid,
+    sch_err_valid,
+    mis_err_valid,
+    hst_err_valid
   };
-  wire [ERR_CODE_W+ERR_INFO_W-1:0] source_entry[0:NUM_SOURCES-1];
-  assign source_entry[0] = {hst_err_code, hst_err_info};
-  assign source_entry[1] = {mis_err_code, mis_err_info};
-  assign source_entry[2] = {sch_err_code, sch_err_info};
-  assign source_entry[3] = {pgw_err_code, pgw_err_info};
-  assign source_entry[4] = {blk_err_code, blk_err_info};
-  assign source_entry[5] = {map_err_code, map_err_info};
-
-  // Hold one entry per source until the log takes it
-  reg [NUM_SOURCES-1:0] held_q;
-  reg [ERR_CODE_W+ERR_INFO_W-1:0] held_entry_q[0:NUM_SOURCES-1];
-  wire [NUM_SOURCES-1:0] log_grant;
-  wire log_in_ready;
-  wire log_push = |held_q && log_in_ready;
-  reg [NUM_SOURCES-1:0] held_drop;
-  reg [SOURCE_W-1:0] grant_source;
-  reg [ERR_CODE_W+ERR_INFO_W-1:0] grant_entry;
-  integer source;
-
-  iol_rr_arb #(
-      .N(NUM_SOURCES)
-  ) u_log_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(held_q),
-      .advance(log_push),
-      .grant(log_grant)
-  );
-
-  always @(*) begin
-    grant_source = {SOURCE_W{1'b0}};
-    grant_entry  = {(ERR_CODE_W + ERR_INFO_W) {1'b0}};
-    for (source = 0; source < NUM_SOURCES; source = source + 1) begin
-      if (log_grant[source]) begin
-        grant_source = source[SOURCE_W-1:0] + 1'b1;
-        grant_entry  = held_entry_q[source];
-      end
-    end
-  end
-
-  // Drop a new entry that finds its holding slot still busy
-  always @(*) begin
-    held_drop = source_valid & held_q & ~(log_grant &{NUM_SOURCES{log_push}});
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      held_q <= {NUM_SOURCES{1'b0}};
-    end else begin
-      held_q <= (held_q & ~(log_grant &{NUM_SOURCES{log_push}})) | source_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    for (source = 0; source < NUM_SOURCES; source = source + 1) begin
-      if (source_valid[source] && !held_drop[source]) begin
-        held_entry_q[source] <= source_entry[source];
-      end
-    end
-  end
+  wire [LOG_LANES*ENTRY_W-1:0] lane_entry = {
+    ERR_SRC_POWER,
+    pwr_err_code,
+    pwr_err_info,
+    ERR_SRC_DRAM,
+    ERR_DRAM_RESP,
+    drm_wr_err_info,
+    ERR_SRC_DRAM,
+    ERR_DRAM_RESP,
+    drm_rd_err_info,
+    ERR_SRC_MAP,
+    map_err_code,
+    map_err_info,
+    ERR_SRC_BLOCK,
+    blk_err_code,
+    blk_err_info,
+    ERR_SRC_PGW,
+    pgw_err_code,
+    pgw_err_info,
+    ERR_SRC_SCHED,
+    sch_err_code,
+    sch_err_info,
+    ERR_SRC_MISS,
+    mis_err_code,
+    mis_err_info,
+    ERR_SRC_HOST,
+    hst_err_code,
+    hst_err_info
+  };
 
   // Error log FIFO
-  wire log_out_valid;
-  wire [ENTRY_W-1:0] log_out_entry;
+  wire [LOG_LANES-1:0] lane_accept;
   wire [LOG_COUNT_W-1:0] log_count;
-  wire log_pop = wr_access && (addr == REG_ERRLOG_POP);
+  wire [ENTRY_W-1:0] log_head;
+  wire log_out_valid = log_count != {LOG_COUNT_W{1'b0}};
+  wire log_pop = write_commit && (addr == REG_ERRLOG_POP) && log_out_valid;
+  wire [LOG_LANES-1:0] lane_drop = lane_valid & ~lane_accept;
 
-  iol_fifo #(
-      .WIDTH(ENTRY_W),
-      .DEPTH(LOG_DEPTH)
+  iol_regs_log #(
+      .LANES  (LOG_LANES),
+      .ENTRY_W(ENTRY_W)
   ) u_log (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(log_push),
-      .in_ready(log_in_ready),
-      .in_data({grant_source, grant_entry}),
-      .out_valid(log_out_valid),
-      .out_ready(log_pop),
-      .out_data(log_out_entry),
-      .count(log_count)
+      .lane_valid(lane_valid),
+      .lane_entry(lane_entry),
+      .pop(log_pop),
+      .lane_accept(lane_accept),
+      .count(log_count),
+      .head_entry(log_head)
   );
+
+  // Flag codes on every lane, logged or dropped
+  reg [LOG_LANES-1:0] lane_uncorr;
+  reg [LOG_LANES-1:0] lane_program_fail;
+  integer lane;
+
+  always @(*) begin
+    for (lane = 0; lane < LOG_LANES; lane = lane + 1) begin
+      lane_uncorr[lane] = lane_valid[lane] &&
+          (lane_entry[lane*ENTRY_W+ERR_INFO_W+:ERR_CODE_W] == ERR_UNCORRECTABLE);
+      lane_program_fail[lane] = lane_valid[lane] &&
+          (lane_entry[lane*ENTRY_W+ERR_INFO_W+:ERR_CODE_W] == ERR_PROGRAM_FAIL);
+    end
+  end
 
   // Interrupt events
   reg [IRQ_W-1:0] irq_status_q;
   reg flush_ack_q;
   reg [REC_STATE_W-1:0] rec_state_q;
-  reg [NUM_SOURCES-1:0] source_uncorr;
-  reg [NUM_SOURCES-1:0] source_program_fail;
-  integer code_source;
-  wire log_overflow = (|held_drop) || (|held_q && !log_in_ready && |source_valid);
+  wire log_overflow = |lane_drop;
   wire rec_failed = (pwr_rec_state == REC_ERROR) && (rec_state_q != REC_ERROR);
   wire flush_done = flush_ack && !flush_ack_q;
-  wire irq_clear_write = wr_access && (addr == REG_IRQ_STATUS);
-  wire [IRQ_W-1:0] irq_clear = irq_clear_write ? (pwdata[IRQ_W-1:0] & wmask[IRQ_W-1:0]) :
-      {IRQ_W{1'b0}};
+  wire irq_clear_write = write_commit && (addr == REG_IRQ_STATUS);
+  wire [IRQ_W-1:0] irq_clear = irq_clear_write ? wdata[IRQ_W-1:0] : {IRQ_W{1'b0}};
   reg [IRQ_W-1:0] irq_event;
-
-  always @(*) begin
-    for (code_source = 0; code_source < NUM_SOURCES; code_source = code_source + 1) begin
-      source_uncorr[code_source] = source_valid[code_source] &&
-          (source_entry[code_source][ERR_INFO_W+:ERR_CODE_W] == ERR_UNCORRECTABLE);
-      source_program_fail[code_source] = source_valid[code_source] &&
-          (source_entry[code_source][ERR_INFO_W+:ERR_CODE_W] == ERR_PROGRAM_FAIL);
-    end
-  end
 
   always @(*) begin
     irq_event = {IRQ_W{1'b0}};
     irq_event[IRQ_ERRLOG_OVERFLOW] = log_overflow;
     irq_event[IRQ_DRAIN_DONE] = pwr_drain_done;
-    irq_event[IRQ_BLOCK_RETIRED] = |source_program_fail;
+    irq_event[IRQ_BLOCK_RETIRED] = |lane_program_fail;
     irq_event[IRQ_POWER_ERROR] = (pwr_drain_done && pwr_drain_error) || rec_failed;
-    irq_event[IRQ_UNCORRECTABLE] = |source_uncorr;
+    irq_event[IRQ_UNCORRECTABLE] = |lane_uncorr;
     irq_event[IRQ_FLUSH_DONE] = flush_done;
   end
 
@@ -482,7 +460,7 @@ module iol_regs (
     end
   end
 
-  assign irq = |(irq_status_q & irq_enable_q[IRQ_W-1:0]);
+  assign irq = |(irq_status_q & irq_enable_q);
 
   // Recovery time
   reg [COUNT_W-1:0] rec_cycles_q;
@@ -522,20 +500,19 @@ module iol_regs (
     end
   end
 
-  // Latency histograms. The snapshot is decoded in the setup phase like the read data, so
-  // that the access phase only gates it onto the bins.
+  // Latency histograms. The snapshot is decoded when the access is captured, like the read
+  // data, so that the committing cycle only gates it onto the bins.
   reg snapshot_armed_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snapshot_armed_q <= 1'b0;
-    end else if (setup) begin
-      snapshot_armed_q <= pwrite && (addr == REG_HIST_CTRL) && pstrb[0] &&
-          pwdata[HIST_CTRL_SNAPSHOT];
+    end else if (capture) begin
+      snapshot_armed_q <= pwrite && (addr == REG_HIST_CTRL) && wdata[HIST_CTRL_SNAPSHOT];
     end
   end
 
-  wire hist_snapshot = access && snapshot_armed_q;
+  wire hist_snapshot = write_commit && snapshot_armed_q;
   wire hist_rd_hit;
   wire [31:0] hist_rd_data;
 
@@ -547,14 +524,14 @@ module iol_regs (
       .hst_lat_cycles(hst_lat_cycles),
       .sch_lat_valid(sch_lat_valid),
       .sch_lat_cycles(sch_lat_cycles),
-      .hist_freeze(hist_ctrl_q[HIST_CTRL_FREEZE]),
+      .hist_freeze(hist_freeze_q),
       .hist_snapshot(hist_snapshot),
       .hist_rd_addr(addr),
       .hist_rd_hit(hist_rd_hit),
       .hist_rd_data(hist_rd_data)
   );
 
-  // Read data, decoded in the setup phase
+  // Read data, decoded when the access is captured
   reg [31:0] read_value;
   reg read_hit;
   reg [31:0] prdata_q;
@@ -566,28 +543,28 @@ module iol_regs (
     case (addr)
       REG_ID: read_value = RST_ID;
       REG_VERSION: read_value = RST_VERSION;
-      REG_CTRL: read_value = ctrl_q;
+      REG_CTRL: read_value = {{(32 - CTRL_W) {1'b0}}, ctrl_q};
       REG_STATUS: read_value = {28'd0, flush_ack, pwr_stop, map_ready, hst_open};
       REG_IRQ_STATUS: read_value = {{(32 - IRQ_W) {1'b0}}, irq_status_q};
-      REG_IRQ_ENABLE: read_value = irq_enable_q;
-      REG_FRAME_BUDGET: read_value = frame_budget_q;
-      REG_FRAME_HIGH: read_value = frame_high_q;
-      REG_LINE_BUDGET: read_value = line_budget_q;
-      REG_LINE_HIGH: read_value = line_high_q;
-      REG_GC_LOW: read_value = gc_low_q;
-      REG_GC_HIGH: read_value = gc_high_q;
-      REG_GC_RESERVE: read_value = gc_reserve_q;
-      REG_WEAR_DELTA: read_value = wear_delta_q;
-      REG_MIN_RUN: read_value = min_run_q;
-      REG_RETRY_LIMIT: read_value = retry_limit_q;
-      REG_CKPT_RATE: read_value = ckpt_rate_q;
-      REG_BASE_L2P: read_value = base_l2p_q;
-      REG_BASE_P2L: read_value = base_p2l_q;
-      REG_BASE_CACHE: read_value = base_cache_q;
-      REG_BASE_STAGING: read_value = base_staging_q;
-      REG_BASE_JOURNAL: read_value = base_journal_q;
-      REG_BASE_POISON: read_value = base_poison_q;
-      REG_BASE_SEQ: read_value = base_seq_q;
+      REG_IRQ_ENABLE: read_value = {{(32 - IRQ_W) {1'b0}}, irq_enable_q};
+      REG_FRAME_BUDGET: read_value = {{(32 - FRAME_BUDGET_W) {1'b0}}, frame_budget_q};
+      REG_FRAME_HIGH: read_value = {{(32 - FRAME_BUDGET_W) {1'b0}}, frame_high_q};
+      REG_LINE_BUDGET: read_value = {{(32 - LINE_BUDGET_W) {1'b0}}, line_budget_q};
+      REG_LINE_HIGH: read_value = {{(32 - LINE_BUDGET_W) {1'b0}}, line_high_q};
+      REG_GC_LOW: read_value = {{(32 - GC_W) {1'b0}}, gc_low_q};
+      REG_GC_HIGH: read_value = {{(32 - GC_W) {1'b0}}, gc_high_q};
+      REG_GC_RESERVE: read_value = {{(32 - GC_W) {1'b0}}, gc_reserve_q};
+      REG_WEAR_DELTA: read_value = {{(32 - WEAR_DELTA_W) {1'b0}}, wear_delta_q};
+      REG_MIN_RUN: read_value = {{(32 - MIN_RUN_W) {1'b0}}, min_run_q};
+      REG_RETRY_LIMIT: read_value = {{(32 - RETRY_LIMIT_W) {1'b0}}, retry_limit_q};
+      REG_CKPT_RATE: read_value = {{(32 - CKPT_RATE_W) {1'b0}}, ckpt_rate_q};
+      REG_BASE_L2P: read_value = {{(32 - BASE_W) {1'b0}}, BASE_L2P};
+      REG_BASE_P2L: read_value = {{(32 - BASE_W) {1'b0}}, BASE_P2L};
+      REG_BASE_CACHE: read_value = {{(32 - BASE_W) {1'b0}}, BASE_CACHE};
+      REG_BASE_STAGING: read_value = {{(32 - BASE_W) {1'b0}}, BASE_STAGING};
+      REG_BASE_JOURNAL: read_value = {{(32 - BASE_W) {1'b0}}, BASE_JOURNAL};
+      REG_BASE_POISON: read_value = {{(32 - BASE_W) {1'b0}}, BASE_POISON};
+      REG_BASE_SEQ: read_value = {{(32 - BASE_W) {1'b0}}, BASE_SEQ};
       REG_DIRTY_FRAMES: read_value = {{(32 - FRAME_BUDGET_W) {1'b0}}, dir_dirty_frames};
       REG_DIRTY_LINES: read_value = {{(32 - LINE_BUDGET_W) {1'b0}}, dir_dirty_lines};
       REG_FREE_BLOCKS: read_value = {{(32 - BLOCK_ID_W - 1) {1'b0}}, blk_free_blocks};
@@ -597,11 +574,9 @@ module iol_regs (
         4'd0, LOG2_PAGES[3:0], 4'd0, LOG2_BLOCKS[3:0], 4'd0, NUM_CH[3:0], NUM_DIES[7:0]
       };
       REG_CACHE_GEOMETRY: read_value = {8'd0, MISS_ENTRIES[7:0], NUM_WAYS[7:0], LOG2_SETS[7:0]};
-      REG_BLOCK_SELECT: read_value = block_select_q;
+      REG_BLOCK_SELECT: read_value = {{(32 - BLOCK_ID_W) {1'b0}}, block_select_q};
       REG_BLOCK_INFO:
-      read_value = {
-        blk_query_ecount, blk_query_state, {(16 - VCOUNT_W) {1'b0}}, map_query_vcount
-      };
+      read_value = {blk_query_ecount, blk_query_state, {(16 - VCOUNT_W) {1'b0}}, map_query_vcount};
       REG_RECOVERY_STATUS: read_value = {{(32 - REC_STATE_W) {1'b0}}, pwr_rec_state};
       REG_RECOVERY_CYCLES: read_value = rec_cycles_q;
       REG_GC_BLOCKS: read_value = gc_blocks_q;
@@ -610,11 +585,10 @@ module iol_regs (
       REG_ERRLOG_STATUS: read_value = {23'd0, irq_status_q[IRQ_ERRLOG_OVERFLOW], 3'd0, log_count};
       REG_ERRLOG_ENTRY:
       read_value = log_out_valid ?
-          {24'd0, log_out_entry[ENTRY_W-1-:SOURCE_W], log_out_entry[ERR_INFO_W+:ERR_CODE_W]} :
-          32'd0;
-      REG_ERRLOG_INFO: read_value = log_out_valid ? log_out_entry[ERR_INFO_W-1:0] : 32'd0;
+          {24'd0, log_head[ENTRY_W-1-:ERR_SOURCE_W], log_head[ERR_INFO_W+:ERR_CODE_W]} : 32'd0;
+      REG_ERRLOG_INFO: read_value = log_out_valid ? log_head[ERR_INFO_W-1:0] : 32'd0;
       REG_ERRLOG_POP: read_value = 32'd0;
-      REG_HIST_CTRL: read_value = hist_ctrl_q;
+      REG_HIST_CTRL: read_value[HIST_CTRL_FREEZE] = hist_freeze_q;
       default: begin
         // Unlisted histogram addresses read as zero without an error
         read_hit   = (addr >= REG_HIST_CTRL) && (addr <= REG_HIST_END);
@@ -627,24 +601,15 @@ module iol_regs (
     if (!rst_n) begin
       prdata_q  <= 32'd0;
       pslverr_q <= 1'b0;
-    end else if (setup) begin
+    end else if (capture) begin
       prdata_q  <= read_value;
       pslverr_q <= !read_hit;
     end
   end
 
-  // Answer accesses only out of reset
-  reg live_q;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
-
-  assign pready  = live_q;
+  // Complete an access once it is captured, never in reset
+  assign pready  = setup_seen_q;
   assign prdata  = prdata_q;
-  assign pslverr = access && pslverr_q;
+  assign pslverr = access && setup_seen_q && pslverr_q;
 
 endmodule
