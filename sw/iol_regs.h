@@ -81,6 +81,26 @@
 #define IOL_BLOCK_INFO_VALID(info) ((info) & 0xFFFFu)
 #define IOL_BLOCK_INFO_STATE(info) (((info) >> 16) & 0xFu)
 
+/* Field masks of the read-write and region base registers; other bits read zero */
+#define IOL_CTRL_MASK 0x00000007u
+#define IOL_IRQ_ENABLE_MASK 0x000000FFu
+#define IOL_FRAME_BUDGET_MASK 0x0000FFFFu
+#define IOL_FRAME_HIGH_MASK 0x0000FFFFu
+#define IOL_LINE_BUDGET_MASK 0x003FFFFFu
+#define IOL_LINE_HIGH_MASK 0x003FFFFFu
+#define IOL_GC_LOW_MASK 0x00000FFFu
+#define IOL_GC_HIGH_MASK 0x00000FFFu
+#define IOL_GC_RESERVE_MASK 0x00000FFFu
+#define IOL_WEAR_DELTA_MASK 0x0000FFFFu
+#define IOL_MIN_RUN_MASK 0x0000FFFFu
+#define IOL_RETRY_LIMIT_MASK 0x00000007u
+#define IOL_CKPT_RATE_MASK 0x0000FFFFu
+#define IOL_BASE_MASK 0x003FFFFFu
+#define IOL_BLOCK_SELECT_MASK 0x00007FFFu
+#define IOL_BLOCK_SELECT_DIE(select) (((select) >> 11) & 0xFu)
+#define IOL_BLOCK_SELECT_BLOCK(select) ((select) & 0x7FFu)
+#define IOL_HIST_CTRL_MASK IOL_HIST_CTRL_FREEZE
+
 /* Recovery states */
 enum iol_recovery_state {
   IOL_RECOVERY_NONE = 0,
