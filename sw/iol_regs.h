@@ -79,21 +79,6 @@
 #define IOL_ERRLOG_CODE(entry) ((entry) & 0xFu)
 #define IOL_ERRLOG_SOURCE(entry) (((entry) >> 4) & 0xFu)
 #define IOL_BLOCK_INFO_VALID(info) ((info) & 0xFFFFu)
-#define IOL_BLOCK_SELECT(die, block) ((((uint32_t)(die) & 0xFu) << 11) | ((uint32_t)(block) & 0x7FFu))
-
-/* Bits kept by each read-write register */
-#define IOL_CTRL_MASK 0x00000007u
-#define IOL_IRQ_ENABLE_MASK 0x000000FFu
-#define IOL_FRAME_BUDGET_MASK 0x0000FFFFu
-#define IOL_LINE_BUDGET_MASK 0x003FFFFFu
-#define IOL_GC_WATERMARK_MASK 0x00000FFFu
-#define IOL_WEAR_DELTA_MASK 0x0000FFFFu
-#define IOL_MIN_RUN_MASK 0x0000FFFFu
-#define IOL_RETRY_LIMIT_MASK 0x00000007u
-#define IOL_CKPT_RATE_MASK 0x0000FFFFu
-#define IOL_BASE_MASK 0x003FFFFFu
-#define IOL_BLOCK_SELECT_MASK 0x00007FFFu
-#define IOL_HIST_CTRL_MASK 0x00000002u
 #define IOL_BLOCK_INFO_STATE(info) (((info) >> 16) & 0xFu)
 
 /* Field masks of the read-write and region base registers; other bits read zero */
@@ -112,6 +97,7 @@
 #define IOL_CKPT_RATE_MASK 0x0000FFFFu
 #define IOL_BASE_MASK 0x003FFFFFu
 #define IOL_BLOCK_SELECT_MASK 0x00007FFFu
+#define IOL_BLOCK_SELECT(die, block) ((((uint32_t)(die) & 0xFu) << 11) | ((uint32_t)(block) & 0x7FFu))
 #define IOL_BLOCK_SELECT_DIE(select) (((select) >> 11) & 0xFu)
 #define IOL_BLOCK_SELECT_BLOCK(select) ((select) & 0x7FFu)
 #define IOL_HIST_CTRL_MASK IOL_HIST_CTRL_FREEZE
