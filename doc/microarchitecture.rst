@@ -69,7 +69,7 @@ Module                 Job
 ``iol_host_table``     line entries, hazards on a line, directory operations, retries
 ``iol_host_rd``        read bursts, 128-line read buffer, R channel, read latency
 ``iol_host_wr``        write bursts, 64-line write buffer, W and B channels, write latency
-``iol_host``           error log slots and the latency event output
+``iol_host``           error log lanes and the latency event output
 ====================== ==================================================================
 
 Splitting
@@ -1423,8 +1423,10 @@ program, data and result channels with the drain half. Its program tags have
 bit 4 clear, a program command from the writer goes first, and the data
 channel follows the source that answered the scheduler's pull. Program results
 of both arrive one per cycle, as the completions do, so they share the
-``pwr_pres`` port without a queue. The restore shares the scan's NAND read
-channel, which it uses only after the scan has ended.
+``pwr_pres`` port without a queue. For the same reason a failed program of
+either half becomes one error-log entry on the single ``pwr_err`` lane in the
+cycle after its result. The restore shares the scan's NAND read channel, which
+it uses only after the scan has ended.
 
 Die scheduler
 -------------
@@ -1433,7 +1435,9 @@ Each die has a queue. Host-class reads go first, and a read arriving for a die
 that is programming or erasing suspends the operation if it has run at least
 MIN_RUN cycles since it started or resumed. The scheduler retries an
 uncorrectable read at rising levels up to RETRY_LIMIT and forwards only the
-final packet. It routes read packets to their client by tag bits 7:5. For a
+final packet. Whether a packet is retried is decided on its first beat, with
+the limit that a register took when that beat was accepted from the channel,
+because the beat can wait behind a stalled client. It routes read packets to their client by tag bits 7:5. For a
 program it pulls the staging data from the page writer (``sch_*_pull``) when it
 issues the program, and it sends the command to the channel only after the pull
 is answered, so that the data streams at once. The data follows once the
@@ -1483,3 +1487,25 @@ Each finished read command gives one latency event (``sch_lat_valid``,
 ``sch_lat_cycles``): the cycles from the channel taking the command to the
 channel taking its completion, saturated at FFFFFFh. A retry is a command of
 its own.
+
+Registers
+---------
+
+The register block answers APB4 from registers. It decodes an access in its
+setup phase and completes it in the first access cycle. A flag records
+whether the block saw the setup phase, so that an access set up while the
+block was still in reset is decoded in its first access cycle instead and
+completes one cycle later. Every write side effect acts in the cycle in which
+``pready`` is high.
+
+Every unit that reports errors drives one lane per event it can report in a
+cycle: four lanes from the host interface (the two splitters and the two
+completion paths), two from the page writer (program failures, and lost or
+damaged hole data), one read lane and one write lane from the DRAM port, and
+one lane each from the miss handler, die scheduler, block manager, mapping
+and power-loss unit. ``iol_regs_log`` ranks the valid lanes of a cycle in
+source order with a prefix count, writes the ones that fit into its 16 flop
+entries at the write pointer plus their rank, and reports the others as
+dropped, which sets the overflow bit. No lane waits, so no unit needs a
+holding slot.
+

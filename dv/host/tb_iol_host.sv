@@ -97,9 +97,9 @@ module tb_iol_host;
   logic mhrd_beat;
   logic [255:0] mhrd_data;
   logic mhrd_err;
-  logic err_valid;
-  logic [3:0] err_code;
-  logic [31:0] err_info;
+  logic [3:0] err_valid;
+  logic [15:0] err_code;
+  logic [127:0] err_info;
   logic lat_valid;
   logic [1:0] lat_path;
   logic [23:0] lat_cycles;
@@ -1078,11 +1078,15 @@ module tb_iol_host;
 
   // Error log
   always @(posedge clk) begin
-    if (rst_n && err_valid) begin
-      if (err_code == 4'd8) decerr_logged++;
-      else if (err_code != 4'd7) fail($sformatf("error log code %0d", err_code));
-      if (err_code == 4'd8 && !err_infos.exists({err_code, err_info}))
-        fail($sformatf("DECERR logged for %0h, no such burst", err_info));
+    for (int lane = 0; lane < 4; lane++) begin
+      if (rst_n && err_valid[lane]) begin
+        automatic logic [3:0] code = err_code[lane*4+:4];
+        automatic logic [31:0] info = err_info[lane*32+:32];
+        if (code == 4'd8) decerr_logged++;
+        else if (code != 4'd7) fail($sformatf("error log code %0d", code));
+        if (code == 4'd8 && !err_infos.exists({code, info}))
+          fail($sformatf("DECERR logged for %0h, no such burst", info));
+      end
     end
   end
 

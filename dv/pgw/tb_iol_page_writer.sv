@@ -157,9 +157,9 @@ module tb_iol_page_writer;
   logic [SEQ_W-1:0] pwr_seq_limit;
   logic [SEQ_W-1:0] pgw_seq_next;
   logic pwr_stop;
-  logic pgw_err_valid;
-  logic [ERR_CODE_W-1:0] pgw_err_code;
-  logic [ERR_INFO_W-1:0] pgw_err_info;
+  logic [PGW_ERR_LANES-1:0] pgw_err_valid;
+  logic [PGW_ERR_LANES*ERR_CODE_W-1:0] pgw_err_code;
+  logic [PGW_ERR_LANES*ERR_INFO_W-1:0] pgw_err_info;
 
   iol_page_writer #(
       .NUM_DIES(NUM_DIES),
@@ -1946,12 +1946,20 @@ module tb_iol_page_writer;
       evc_ready_seen <= pgw_evc_job_ready;
 
       // Error log
-      if (pgw_err_valid) begin
-        if (pgw_err_code == ERR_PROGRAM_FAIL) begin
-          n_err_prog_fail++;
-          if (!failed_pfa.exists(int'(pgw_err_info) & ~7))
-            fail($sformatf("program failure logged for %h, which did not fail", pgw_err_info));
-        end else n_err_other++;
+      for (int lane = 0; lane < PGW_ERR_LANES; lane++) begin
+        if (pgw_err_valid[lane]) begin
+          automatic logic [ERR_CODE_W-1:0] code = pgw_err_code[lane*ERR_CODE_W+:ERR_CODE_W];
+          automatic logic [ERR_INFO_W-1:0] info = pgw_err_info[lane*ERR_INFO_W+:ERR_INFO_W];
+          if (code == ERR_PROGRAM_FAIL) begin
+            n_err_prog_fail++;
+            if (lane != 0) fail($sformatf("program failure logged on lane %0d", lane));
+            if (!failed_pfa.exists(int'(info) & ~7))
+              fail($sformatf("program failure logged for %h, which did not fail", info));
+          end else begin
+            n_err_other++;
+            if (lane != 1) fail($sformatf("hole data error code %0d logged on lane %0d", code, lane));
+          end
+        end
       end
     end
   end

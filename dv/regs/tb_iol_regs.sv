@@ -59,10 +59,15 @@ module tb_iol_regs;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
   localparam logic [7:0] EVENT_BITS = 8'b1101_1110;
   localparam int LOG_DEPTH = 16;
-  localparam int LANES = 9;
-  localparam int DRAM_RD_LANE = 6;
-  localparam int DRAM_WR_LANE = 7;
-  localparam int POWER_LANE = 8;
+  localparam int LANES = 13;
+  localparam int MISS_LANE = 4;
+  localparam int SCHED_LANE = 5;
+  localparam int PGW_LANE = 6;
+  localparam int BLOCK_LANE = 8;
+  localparam int MAP_LANE = 9;
+  localparam int DRAM_RD_LANE = 10;
+  localparam int DRAM_WR_LANE = 11;
+  localparam int POWER_LANE = 12;
   localparam int CODE_UNCORRECTABLE = 1;
   localparam int CODE_PROGRAM_FAIL = 3;
   localparam int CODE_DRAM_RESP = 9;
@@ -241,24 +246,24 @@ module tb_iol_regs;
       .map_query_vcount(map_query_vcount),
       .blk_query_state(blk_query_state),
       .blk_query_ecount(blk_query_ecount),
-      .hst_err_valid(lane_valid[0]),
-      .hst_err_code(lane_code[0]),
-      .hst_err_info(lane_info[0]),
-      .mis_err_valid(lane_valid[1]),
-      .mis_err_code(lane_code[1]),
-      .mis_err_info(lane_info[1]),
-      .sch_err_valid(lane_valid[2]),
-      .sch_err_code(lane_code[2]),
-      .sch_err_info(lane_info[2]),
-      .pgw_err_valid(lane_valid[3]),
-      .pgw_err_code(lane_code[3]),
-      .pgw_err_info(lane_info[3]),
-      .blk_err_valid(lane_valid[4]),
-      .blk_err_code(lane_code[4]),
-      .blk_err_info(lane_info[4]),
-      .map_err_valid(lane_valid[5]),
-      .map_err_code(lane_code[5]),
-      .map_err_info(lane_info[5]),
+      .hst_err_valid(lane_valid[3:0]),
+      .hst_err_code({lane_code[3], lane_code[2], lane_code[1], lane_code[0]}),
+      .hst_err_info({lane_info[3], lane_info[2], lane_info[1], lane_info[0]}),
+      .mis_err_valid(lane_valid[MISS_LANE]),
+      .mis_err_code(lane_code[MISS_LANE]),
+      .mis_err_info(lane_info[MISS_LANE]),
+      .sch_err_valid(lane_valid[SCHED_LANE]),
+      .sch_err_code(lane_code[SCHED_LANE]),
+      .sch_err_info(lane_info[SCHED_LANE]),
+      .pgw_err_valid(lane_valid[PGW_LANE+1:PGW_LANE]),
+      .pgw_err_code({lane_code[PGW_LANE+1], lane_code[PGW_LANE]}),
+      .pgw_err_info({lane_info[PGW_LANE+1], lane_info[PGW_LANE]}),
+      .blk_err_valid(lane_valid[BLOCK_LANE]),
+      .blk_err_code(lane_code[BLOCK_LANE]),
+      .blk_err_info(lane_info[BLOCK_LANE]),
+      .map_err_valid(lane_valid[MAP_LANE]),
+      .map_err_code(lane_code[MAP_LANE]),
+      .map_err_info(lane_info[MAP_LANE]),
       .drm_rd_err_valid(lane_valid[DRAM_RD_LANE]),
       .drm_rd_err_info(lane_info[DRAM_RD_LANE]),
       .drm_wr_err_valid(lane_valid[DRAM_WR_LANE]),
@@ -440,7 +445,7 @@ module tb_iol_regs;
       if (lane_valid[lane]) begin
         logic [3:0] source;
         logic [3:0] code;
-        source = lane == DRAM_WR_LANE ? 4'd7 : (lane == POWER_LANE ? 4'd8 : 4'(lane + 1));
+        source = source_of(lane);
         code = (lane == DRAM_RD_LANE || lane == DRAM_WR_LANE) ? 4'(CODE_DRAM_RESP) :
             lane_code[lane];
         arrivals++;
@@ -732,6 +737,18 @@ module tb_iol_regs;
     end
   endfunction
 
+  // Source number of each lane: four host lanes, two page writer lanes, two DRAM lanes
+  function automatic logic [3:0] source_of(input int lane);
+    if (lane < MISS_LANE) return 4'd1;
+    if (lane == MISS_LANE) return 4'd2;
+    if (lane == SCHED_LANE) return 4'd3;
+    if (lane < BLOCK_LANE) return 4'd4;
+    if (lane == BLOCK_LANE) return 4'd5;
+    if (lane == MAP_LANE) return 4'd6;
+    if (lane < POWER_LANE) return 4'd7;
+    return 4'd8;
+  endfunction
+
   function automatic logic [3:0] random_code(input int lane);
     if (lane == POWER_LANE) return $urandom_range(0, 3) != 0 ? 4'd3 : 4'($urandom_range(1, 8));
     return 4'($urandom_range(1, 8));
@@ -905,14 +922,14 @@ module tb_iol_regs;
       apb(1'b1, A_ERRLOG_POP, 32'h0, 4'hF, result);
       begin
         @(negedge clk);
-        pulse_lanes(9'b1_0100_0101, codes, infos);
+        pulse_lanes(13'b1_0100_0010_0001, codes, infos);
       end
     join
     expect_equal(32'(result.live_waits), 1, "wait states of the pop set up in reset");
     apb_read(A_ERRLOG_STATUS, value);
     expect_equal(value, 32'd3, "entries after a wait-stated pop of four");
     read_expect(A_ERRLOG_ENTRY, {24'd0, 4'd3, 4'd2}, "oldest entry after the pop");
-    read_expect(A_ERRLOG_INFO, 32'h5000_0002, "oldest information word after the pop");
+    read_expect(A_ERRLOG_INFO, 32'h5000_0000 + SCHED_LANE, "oldest information word after the pop");
     empty_log();
   endtask
 
@@ -983,11 +1000,11 @@ module tb_iol_regs;
 
     // Fill 15 entries, three lanes a cycle
     for (int lane = 0; lane < LANES; lane++) set_lane(lane, 5, 32'h1000_0000 + lane);
-    pulse_lanes(9'b0_0000_0111, codes, infos);
-    pulse_lanes(9'b0_0011_1000, codes, infos);
-    pulse_lanes(9'b0_1100_0001, codes, infos);
-    pulse_lanes(9'b1_0000_0011, codes, infos);
-    pulse_lanes(9'b0_0001_0101, codes, infos);
+    pulse_lanes(13'b0_0000_0011_0001, codes, infos);
+    pulse_lanes(13'b0_0011_0100_0000, codes, infos);
+    pulse_lanes(13'b0_1100_0000_0001, codes, infos);
+    pulse_lanes(13'b1_0000_0001_0001, codes, infos);
+    pulse_lanes(13'b0_0001_0010_0001, codes, infos);
     repeat (2) @(posedge clk);
     read_expect(A_ERRLOG_STATUS, 32'd15, "ERRLOG_STATUS with 15 entries");
     read_expect(A_IRQ_STATUS, 32'h01, "IRQ_STATUS with 15 entries and no drop");
@@ -995,12 +1012,12 @@ module tb_iol_regs;
     // Four lanes meet one free place: the lowest source enters, three are dropped
     for (int lane = 0; lane < LANES; lane++) set_lane(lane, 4, 32'h2000_0000 + lane);
     set_lane(POWER_LANE, CODE_PROGRAM_FAIL, 32'h2000_0008);
-    set_lane(3, CODE_UNCORRECTABLE, 32'h2000_0003);
+    set_lane(PGW_LANE, CODE_UNCORRECTABLE, 32'h2000_0003);
     apb_write(A_IRQ_ENABLE, 32'h02);
     @(negedge clk);
     checks++;
     if (irq) fail("overflow set before any entry was dropped");
-    pulse_lanes(9'b1_0100_1010, codes, infos);
+    pulse_lanes(13'b1_0100_0101_0000, codes, infos);
     checks++;
     if (!irq) fail("overflow not set by the first dropped entry");
     apb_write(A_IRQ_ENABLE, 32'h00);
@@ -1015,11 +1032,11 @@ module tb_iol_regs;
       apb_write(A_ERRLOG_POP, 32'h0);
       begin
         @(negedge clk);
-        pulse_lanes(9'b0_0000_0001, codes, infos);
+        pulse_lanes(13'b0_0000_0000_0001, codes, infos);
       end
     join
     read_expect(A_ERRLOG_STATUS, 32'h10F, "entry arriving with the pop of a full log is dropped");
-    pulse_lanes(9'b0_0000_0100, codes, infos);
+    pulse_lanes(13'b0_0000_0010_0000, codes, infos);
     repeat (2) @(posedge clk);
     read_expect(A_ERRLOG_STATUS, 32'h110, "entry arriving after the pop enters");
 
@@ -1048,8 +1065,8 @@ module tb_iol_regs;
     set_lane(DRAM_RD_LANE, 0, 32'hCAFE_0001);
     set_lane(DRAM_WR_LANE, 0, 32'hCAFE_0002);
     set_lane(POWER_LANE, CODE_PROGRAM_FAIL, 32'h0123_4560);
-    set_lane(4, 4, 32'h0000_0044);
-    pulse_lanes(9'b1_1101_0000, codes, infos);
+    set_lane(BLOCK_LANE, 4, 32'h0000_0044);
+    pulse_lanes(13'b1_1101_0000_0000, codes, infos);
     repeat (2) @(posedge clk);
     read_expect(A_ERRLOG_STATUS, 32'd4, "entries after four lanes in one cycle");
     read_expect(A_IRQ_STATUS, 32'h09, "IRQ_STATUS after a power-lane program failure");

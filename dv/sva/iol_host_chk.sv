@@ -43,8 +43,8 @@ module iol_host_chk #(
     input logic                 mis_hrd_ready,
     input logic [          6:0] mis_hrd_tag,
     input logic                 mis_hrd_beat,
-    input logic                 hst_err_valid,
-    input logic [          3:0] hst_err_code,
+    input logic [          3:0] hst_err_valid,
+    input logic [         15:0] hst_err_code,
     input logic                 hst_rlop_valid,
     input logic [          6:0] hst_rlop_buf,
     input logic                 hst_wlop_valid,
@@ -178,9 +178,12 @@ module iol_host_chk #(
       w_line_ready == (!w_line_gap[8] && (w_line_gap != 9'd0)));
 
   // Error log codes
-  a_err_code :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      hst_err_valid |-> (hst_err_code == 4'd7) || (hst_err_code == 4'd8));
+  for (genvar lane = 0; lane < 4; lane++) begin : g_err_lane
+    a_err_code :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        hst_err_valid[lane] |->
+        (hst_err_code[4*lane+:4] == 4'd7) || (hst_err_code[4*lane+:4] == 4'd8));
+  end
 
   // Controls are known
   a_known :

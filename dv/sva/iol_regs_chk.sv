@@ -16,8 +16,8 @@ module iol_regs_chk (
     input logic [7:0] irq_event,
     input logic [7:0] irq_clear,
     input logic [7:0] irq_enable_q,
-    input logic [8:0] lane_valid,
-    input logic [8:0] lane_accept,
+    input logic [12:0] lane_valid,
+    input logic [12:0] lane_accept,
     input logic [4:0] log_count,
     input logic log_pop,
     input logic hst_lat_valid,
@@ -31,7 +31,7 @@ module iol_regs_chk (
   localparam logic [7:0] EVENT_BITS = 8'b1101_1110;
   localparam int OVERFLOW_BIT = 1;
   localparam int LOG_DEPTH = 16;
-  localparam int LANES = 9;
+  localparam int LANES = 13;
 
   wire setup = psel && !penable;
   wire access = psel && penable;

@@ -156,9 +156,9 @@ module iol_host (
   input [DATA_W-1:0] mis_hrd_data;
   input mis_hrd_err;
 
-  output hst_err_valid;
-  output [ERR_CODE_W-1:0] hst_err_code;
-  output [ERR_INFO_W-1:0] hst_err_info;
+  output [HOST_ERR_LANES-1:0] hst_err_valid;
+  output [HOST_ERR_LANES*ERR_CODE_W-1:0] hst_err_code;
+  output [HOST_ERR_LANES*ERR_INFO_W-1:0] hst_err_info;
 
   output hst_lat_valid;
   output [HIST_PATH_W-1:0] hst_lat_path;
@@ -172,7 +172,6 @@ module iol_host (
   localparam LADDR_W = LFN_W + LINE_W;
   localparam WSEQ_W = 9;
   localparam NLINES_W = 9;
-  localparam ERR_SLOTS = 4;
 
   // Burst acceptance and line split, one splitter per direction
   wire hst_rd_free_valid;
@@ -513,71 +512,50 @@ module iol_host (
       .hst_wlat_cycles  (hst_wlat_cycles)
   );
 
-  // Error log events, one slot per source
-  // A slot that is still full when its source fires again drops the new entry.
-  wire [ERR_SLOTS-1:0] err_event = {
+  // Error log events, one lane each
+  wire [HOST_ERR_LANES-1:0] err_event = {
     hst_cpl1_valid && hst_cpl1_err,
     hst_cpl0_valid && hst_cpl0_err,
     hst_wsplit_err_valid,
     hst_rsplit_err_valid
   };
-  wire [ERR_CODE_W+ERR_INFO_W-1:0] err_new[0:ERR_SLOTS-1];
+  wire [ERR_CODE_W+ERR_INFO_W-1:0] err_new[0:HOST_ERR_LANES-1];
 
   assign err_new[0] = {hst_rsplit_err_code, hst_rsplit_err_info};
   assign err_new[1] = {hst_wsplit_err_code, hst_wsplit_err_info};
   assign err_new[2] = {ERR_HOST_SLVERR, {(ERR_INFO_W - LFN_W) {1'b0}}, hst_cpl0_lfn};
   assign err_new[3] = {ERR_HOST_SLVERR, {(ERR_INFO_W - LFN_W) {1'b0}}, hst_cpl1_lfn};
 
-  reg [ERR_SLOTS-1:0] err_pend_q;
-  reg [ERR_CODE_W+ERR_INFO_W-1:0] err_slot_q[0:ERR_SLOTS-1];
-  reg [ERR_SLOTS-1:0] err_take;
-  reg err_out_valid_q;
-  reg [ERR_CODE_W+ERR_INFO_W-1:0] err_out_q;
+  // Register every event on its own lane, so that two in one cycle are both logged
+  reg [HOST_ERR_LANES-1:0] err_valid_q;
+  reg [ERR_CODE_W+ERR_INFO_W-1:0] err_lane_q[0:HOST_ERR_LANES-1];
   integer slot;
-
-  always @(*) begin
-    err_take = {ERR_SLOTS{1'b0}};
-    if (err_pend_q[0]) begin
-      err_take[0] = 1'b1;
-    end else if (err_pend_q[1]) begin
-      err_take[1] = 1'b1;
-    end else if (err_pend_q[2]) begin
-      err_take[2] = 1'b1;
-    end else if (err_pend_q[3]) begin
-      err_take[3] = 1'b1;
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_pend_q <= {ERR_SLOTS{1'b0}};
-      err_out_valid_q <= 1'b0;
+      err_valid_q <= {HOST_ERR_LANES{1'b0}};
     end else begin
-      err_out_valid_q <= |err_take;
-      for (slot = 0; slot < ERR_SLOTS; slot = slot + 1) begin
-        if (err_event[slot] && (!err_pend_q[slot] || err_take[slot])) begin
-          err_pend_q[slot] <= 1'b1;
-        end else if (err_take[slot]) begin
-          err_pend_q[slot] <= 1'b0;
-        end
-      end
+      err_valid_q <= err_event;
     end
   end
 
   always @(posedge clk) begin
-    for (slot = 0; slot < ERR_SLOTS; slot = slot + 1) begin
-      if (err_event[slot] && (!err_pend_q[slot] || err_take[slot])) begin
-        err_slot_q[slot] <= err_new[slot];
-      end
-      if (err_take[slot]) begin
-        err_out_q <= err_slot_q[slot];
+    for (slot = 0; slot < HOST_ERR_LANES; slot = slot + 1) begin
+      if (err_event[slot]) begin
+        err_lane_q[slot] <= err_new[slot];
       end
     end
   end
 
-  assign hst_err_valid = err_out_valid_q;
-  assign hst_err_code  = err_out_q[ERR_CODE_W+ERR_INFO_W-1:ERR_INFO_W];
-  assign hst_err_info  = err_out_q[ERR_INFO_W-1:0];
+  genvar lane;
+  generate
+    for (lane = 0; lane < HOST_ERR_LANES; lane = lane + 1) begin : g_err_lane
+      assign hst_err_code[lane*ERR_CODE_W+:ERR_CODE_W] = err_lane_q[lane][ERR_INFO_W+:ERR_CODE_W];
+      assign hst_err_info[lane*ERR_INFO_W+:ERR_INFO_W] = err_lane_q[lane][ERR_INFO_W-1:0];
+    end
+  endgenerate
+
+  assign hst_err_valid = err_valid_q;
 
   // Latency events, write events queued behind read events
   // A write event that finds the queue full is dropped. The queue fills only while reads and

@@ -165,4 +165,8 @@ localparam [ERR_SOURCE_W-1:0] ERR_SRC_BLOCK = 4'd5;
 localparam [ERR_SOURCE_W-1:0] ERR_SRC_MAP = 4'd6;
 localparam [ERR_SOURCE_W-1:0] ERR_SRC_DRAM = 4'd7;
 localparam [ERR_SOURCE_W-1:0] ERR_SRC_POWER = 4'd8;
+
+// Error log lanes of the units that can report two events in one cycle
+localparam HOST_ERR_LANES = 4;
+localparam PGW_ERR_LANES = 2;
 /* verilator lint_on UNUSEDPARAM */

@@ -278,9 +278,9 @@ module iol_page_writer (
   output [SEQ_W-1:0] pgw_seq_next;
   input pwr_stop;
 
-  output pgw_err_valid;
-  output [ERR_CODE_W-1:0] pgw_err_code;
-  output [ERR_INFO_W-1:0] pgw_err_info;
+  output [PGW_ERR_LANES-1:0] pgw_err_valid;
+  output [PGW_ERR_LANES*ERR_CODE_W-1:0] pgw_err_code;
+  output [PGW_ERR_LANES*ERR_INFO_W-1:0] pgw_err_info;
 
   localparam SET_IDX_W = $clog2(NUM_SETS);
   localparam NUM_DESC = 16;
@@ -356,7 +356,7 @@ module iol_page_writer (
   reg [NUM_DIES-1:0] host_busy_next;
 
   always @(*) begin
-    free_any  = 1'b0;
+    free_any = 1'b0;
     free_desc = {DESC_W{1'b0}};
     host_busy = {(DESC_W + 1) {1'b0}};
     host_busy_next = {NUM_DIES{1'b0}};
@@ -1092,7 +1092,7 @@ module iol_page_writer (
   wire cp_dir_frame = cp_dir_q && cp_owns_way;
   wire cp_end = ((cp_state_q == CP_NEXT) && cp_last) || (cp_state_q == CP_EMPTY);
   wire [CPL_REC_W-1:0] drop_rec = {
-    drop_entry[DROP_W-1-:LFN_W + WAY_W], drop_entry[1:0], 1'b0, {PFA_W{1'b0}}, {SEQ_W{1'b0}}
+    drop_entry[DROP_W-1-:LFN_W+WAY_W], drop_entry[1:0], 1'b0, {PFA_W{1'b0}}, {SEQ_W{1'b0}}
   };
 
   // Page pairs to let go after pwr_stop, and released ones to report, except one
@@ -1114,9 +1114,11 @@ module iol_page_writer (
       let_streamed = (dstate_q[d] == D_PROG) && pulled_q[d] &&
           !(streaming_q && (stream_desc_q == d[DESC_W-1:0]));
       if (pwr_stop && !((al_state_q != AL_IDLE) && (al_desc_q == d[DESC_W-1:0])) &&
-          (((let_streamed || (pending_program(dstate_q[d]) && !let_offered)) && !dlet_q[d]) ||
-           (pending_program(dstate_q[d]) && !ddrop_q[d] && (ddone_q[d] == dused_q[d]) &&
-            !let_offered))) begin
+          (((let_streamed || (pending_program(
+              dstate_q[d]
+          ) && !let_offered)) && !dlet_q[d]) || (pending_program(
+              dstate_q[d]
+          ) && !ddrop_q[d] && (ddone_q[d] == dused_q[d]) && !let_offered))) begin
         let_any  = 1'b1;
         let_desc = d[DESC_W-1:0];
       end
@@ -1429,31 +1431,33 @@ module iol_page_writer (
     end
   end
 
-  // Errors: program failures, then lost hole data
-  reg err_valid_q;
-  reg [ERR_CODE_W-1:0] err_code_q;
-  reg [ERR_INFO_W-1:0] err_info_q;
+  // Errors: program failures on lane 0, lost or damaged hole data on lane 1
+  reg [PGW_ERR_LANES-1:0] err_valid_q;
+  reg [ERR_INFO_W-1:0] err_pfa_q;
+  reg [ERR_CODE_W-1:0] err_frame_code_q;
+  reg [ERR_INFO_W-1:0] err_frame_info_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_valid_q <= 1'b0;
-      err_code_q  <= {ERR_CODE_W{1'b0}};
-      err_info_q  <= {ERR_INFO_W{1'b0}};
+      err_valid_q <= {PGW_ERR_LANES{1'b0}};
+      err_pfa_q <= {ERR_INFO_W{1'b0}};
+      err_frame_code_q <= {ERR_CODE_W{1'b0}};
+      err_frame_info_q <= {ERR_INFO_W{1'b0}};
     end else begin
-      err_valid_q <= (sch_pgw_cpl_valid && !sch_pgw_cpl_pass) || fr_err_valid;
+      err_valid_q <= {fr_err_valid, sch_pgw_cpl_valid && !sch_pgw_cpl_pass};
       if (sch_pgw_cpl_valid && !sch_pgw_cpl_pass) begin
-        err_code_q <= ERR_PROGRAM_FAIL;
-        err_info_q <= {{(ERR_INFO_W - PFA_W) {1'b0}}, dpfa_q[cpl_desc]};
-      end else begin
-        err_code_q <= fr_err_code;
-        err_info_q <= fr_err_info;
+        err_pfa_q <= {{(ERR_INFO_W - PFA_W) {1'b0}}, dpfa_q[cpl_desc]};
+      end
+      if (fr_err_valid) begin
+        err_frame_code_q <= fr_err_code;
+        err_frame_info_q <= fr_err_info;
       end
     end
   end
 
   assign pgw_err_valid = err_valid_q;
-  assign pgw_err_code  = err_code_q;
-  assign pgw_err_info  = err_info_q;
+  assign pgw_err_code  = {err_frame_code_q, ERR_PROGRAM_FAIL};
+  assign pgw_err_info  = {err_frame_info_q, err_pfa_q};
   assign pgw_seq_next  = seq_q;
 
   // Fields the page writer does not use

@@ -156,18 +156,18 @@ module iol_regs (
   input [3:0] blk_query_state;
   input [11:0] blk_query_ecount;
 
-  input hst_err_valid;
-  input [ERR_CODE_W-1:0] hst_err_code;
-  input [ERR_INFO_W-1:0] hst_err_info;
+  input [HOST_ERR_LANES-1:0] hst_err_valid;
+  input [HOST_ERR_LANES*ERR_CODE_W-1:0] hst_err_code;
+  input [HOST_ERR_LANES*ERR_INFO_W-1:0] hst_err_info;
   input mis_err_valid;
   input [ERR_CODE_W-1:0] mis_err_code;
   input [ERR_INFO_W-1:0] mis_err_info;
   input sch_err_valid;
   input [ERR_CODE_W-1:0] sch_err_code;
   input [ERR_INFO_W-1:0] sch_err_info;
-  input pgw_err_valid;
-  input [ERR_CODE_W-1:0] pgw_err_code;
-  input [ERR_INFO_W-1:0] pgw_err_info;
+  input [PGW_ERR_LANES-1:0] pgw_err_valid;
+  input [PGW_ERR_LANES*ERR_CODE_W-1:0] pgw_err_code;
+  input [PGW_ERR_LANES*ERR_INFO_W-1:0] pgw_err_info;
   input blk_err_valid;
   input [ERR_CODE_W-1:0] blk_err_code;
   input [ERR_INFO_W-1:0] blk_err_info;
@@ -208,7 +208,7 @@ module iol_regs (
   localparam MIN_RUN_W = 16;
   localparam RETRY_LIMIT_W = NCMD_RETRY_W;
   localparam CKPT_RATE_W = 16;
-  localparam LOG_LANES = 9;
+  localparam LOG_LANES = HOST_ERR_LANES + PGW_ERR_LANES + 7;
   localparam LOG_COUNT_W = 5;
   localparam ENTRY_W = ERR_SOURCE_W + ERR_CODE_W + ERR_INFO_W;
   localparam LOG2_BLOCKS = $clog2(BLOCKS);
@@ -358,6 +358,27 @@ module iol_regs (
     mis_err_valid,
     hst_err_valid
   };
+  wire [HOST_ERR_LANES*ENTRY_W-1:0] host_entries;
+  wire [PGW_ERR_LANES*ENTRY_W-1:0] pgw_entries;
+  genvar unit_lane;
+
+  generate
+    for (unit_lane = 0; unit_lane < HOST_ERR_LANES; unit_lane = unit_lane + 1) begin : g_host_lane
+      assign host_entries[unit_lane*ENTRY_W+:ENTRY_W] = {
+        ERR_SRC_HOST,
+        hst_err_code[unit_lane*ERR_CODE_W+:ERR_CODE_W],
+        hst_err_info[unit_lane*ERR_INFO_W+:ERR_INFO_W]
+      };
+    end
+    for (unit_lane = 0; unit_lane < PGW_ERR_LANES; unit_lane = unit_lane + 1) begin : g_pgw_lane
+      assign pgw_entries[unit_lane*ENTRY_W+:ENTRY_W] = {
+        ERR_SRC_PGW,
+        pgw_err_code[unit_lane*ERR_CODE_W+:ERR_CODE_W],
+        pgw_err_info[unit_lane*ERR_INFO_W+:ERR_INFO_W]
+      };
+    end
+  endgenerate
+
   wire [LOG_LANES*ENTRY_W-1:0] lane_entry = {
     ERR_SRC_POWER,
     pwr_err_code,
@@ -374,18 +395,14 @@ module iol_regs (
     ERR_SRC_BLOCK,
     blk_err_code,
     blk_err_info,
-    ERR_SRC_PGW,
-    pgw_err_code,
-    pgw_err_info,
+    pgw_entries,
     ERR_SRC_SCHED,
     sch_err_code,
     sch_err_info,
     ERR_SRC_MISS,
     mis_err_code,
     mis_err_info,
-    ERR_SRC_HOST,
-    hst_err_code,
-    hst_err_info
+    host_entries
   };
 
   // Error log FIFO
