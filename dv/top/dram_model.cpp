@@ -92,8 +92,17 @@ void DramModel::cycle(AxiBus& bus, uint64_t now) {
     r.addr = bus.araddr & ~31ull;
     r.beats = bus.arlen + 1;
     r.accepted = now;
-    r.ready_at = now + config_.latency;
+    int latency = config_.latency;
+    if (config_.latency_max > latency) latency = int(rng_.range(uint64_t(latency), uint64_t(config_.latency_max)));
+    r.ready_at = now + uint64_t(latency);
     r.order = order_++;
+    if (inject) {
+      r.fault = inject(false, r.id, r.addr, r.beats, read_bursts);
+      if (r.fault.resp != kRespOkay) {
+        if (r.fault.beat >= r.beats) r.fault.beat = r.beats - 1;
+        error_bursts.push_back(DramErrorBurst{false, r.id, r.addr, r.beats, r.fault.resp, now});
+      }
+    }
     if (overlaps_write(r.addr, r.beats)) ++hazards;
     reads_.push_back(r);
     ++read_bursts;
@@ -103,7 +112,12 @@ void DramModel::cycle(AxiBus& bus, uint64_t now) {
     check_request("AW", bus.awid, bus.awaddr, bus.awlen, bus.awsize, bus.awburst);
     if (bus.awid != 0) failures().fail(strf("DRAM write with ID %u, only ID 0 is used", bus.awid));
     if (overlaps_read(bus.awaddr & ~31ull, bus.awlen + 1)) ++hazards;
-    writes_.push_back(WriteBurst{bus.awid, bus.awaddr & ~31ull, bus.awlen + 1});
+    WriteBurst w{bus.awid, bus.awaddr & ~31ull, bus.awlen + 1};
+    if (inject) {
+      w.resp = inject(true, w.id, w.addr, w.beats, write_bursts).resp;
+      if (w.resp != kRespOkay) error_bursts.push_back(DramErrorBurst{true, w.id, w.addr, w.beats, w.resp, now});
+    }
+    writes_.push_back(w);
     ++write_bursts;
   }
 
@@ -121,7 +135,7 @@ void DramModel::cycle(AxiBus& bus, uint64_t now) {
       if (bus.wlast != last)
         failures().fail(strf("DRAM WLAST %d on beat %d of %d", bus.wlast, w.received, w.beats));
       if (last) {
-        responses_.push_back(Response{w.id, now + config_.write_response_delay});
+        responses_.push_back(Response{w.id, now + config_.write_response_delay, w.resp});
         writes_.pop_front();
       }
     }
@@ -129,6 +143,7 @@ void DramModel::cycle(AxiBus& bus, uint64_t now) {
 
   if (r_fire) {
     ReadBurst& r = reads_[current_];
+    if (bus.rresp != kRespOkay) ++error_beats;
     ++r.sent;
     ++read_beats;
     if (r.sent == r.beats) {
@@ -137,7 +152,10 @@ void DramModel::cycle(AxiBus& bus, uint64_t now) {
     }
   }
 
-  if (b_fire) responses_.pop_front();
+  if (b_fire) {
+    if (bus.bresp != kRespOkay) ++error_writes;
+    responses_.pop_front();
+  }
 
   // Drive ready outputs for the next cycle
   bus.arready = int(reads_.size()) < config_.max_reads && !rng_.chance(config_.ar_stall);
@@ -160,11 +178,14 @@ void DramModel::cycle(AxiBus& bus, uint64_t now) {
           recent_reads.pop_front();
           recent_read_ids.pop_front();
         }
+        read_log.push_back(DramRead{r.id, r.addr, r.beats, r.accepted, now + 1});
+        if (read_log.size() > 256) read_log.pop_front();
       }
       bus.rvalid = true;
       bus.rid = r.id;
       bus.rdata = peek(r.addr + uint64_t(r.sent) * kBeatBytes);
-      bus.rresp = kRespOkay;
+      bool error = r.fault.resp != kRespOkay && (r.fault.beat < 0 || r.fault.beat == r.sent);
+      bus.rresp = error ? r.fault.resp : kRespOkay;
       bus.rlast = r.sent + 1 == r.beats;
     }
   }
@@ -174,7 +195,7 @@ void DramModel::cycle(AxiBus& bus, uint64_t now) {
     if (!responses_.empty() && responses_.front().ready_at <= now + 1 && !rng_.chance(config_.b_stall)) {
       bus.bvalid = true;
       bus.bid = responses_.front().id;
-      bus.bresp = kRespOkay;
+      bus.bresp = responses_.front().resp;
     }
   }
 }

@@ -7,6 +7,8 @@ namespace iol {
 
 struct DramConfig {
   int latency = 40;
+  // Above latency, each read draws its round trip from latency to latency_max
+  int latency_max = 0;
   double ar_stall = 0.0;
   double aw_stall = 0.0;
   double w_stall = 0.0;
@@ -16,6 +18,31 @@ struct DramConfig {
   int max_reads = 64;
   int max_writes = 16;
   int write_response_delay = 4;
+};
+
+// Error response chosen for one burst; beat -1 puts it on every R beat
+struct DramFault {
+  uint8_t resp = kRespOkay;
+  int beat = -1;
+};
+
+// A burst that was answered with an error
+struct DramErrorBurst {
+  bool write;
+  uint32_t id;
+  uint64_t addr;
+  int beats;
+  uint8_t resp;
+  uint64_t accepted;
+};
+
+// One read burst as the bridge saw it
+struct DramRead {
+  uint32_t id;
+  uint64_t addr;
+  int beats;
+  uint64_t accepted;
+  uint64_t first_valid;
 };
 
 struct DramWrite {
@@ -41,6 +68,15 @@ class DramModel {
 
   std::vector<std::function<void(const DramWrite&)>> snoopers;
 
+  // Error injection: asked once per accepted burst, with the count of earlier bursts of its kind
+  std::function<DramFault(bool write, uint32_t id, uint64_t addr, int beats, uint64_t index)> inject;
+  std::vector<DramErrorBurst> error_bursts;
+  uint64_t error_beats = 0;
+  uint64_t error_writes = 0;
+
+  // Reads with their first R valid, oldest first
+  std::deque<DramRead> read_log;
+
   // Statistics of the last read bursts
   uint64_t last_read_latency = 0;
   std::deque<std::pair<uint64_t, uint64_t>> recent_reads;
@@ -61,16 +97,19 @@ class DramModel {
     uint64_t ready_at;
     uint64_t order;
     bool presented = false;
+    DramFault fault;
   };
   struct WriteBurst {
     uint32_t id;
     uint64_t addr;
     int beats;
     int received = 0;
+    uint8_t resp = kRespOkay;
   };
   struct Response {
     uint32_t id;
     uint64_t ready_at;
+    uint8_t resp;
   };
 
   void check_request(const char* channel, uint32_t id, uint64_t addr, int len, int size,

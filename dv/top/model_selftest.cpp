@@ -1,5 +1,6 @@
 // Harness model self-test
 
+#include <algorithm>
 #include <cstdlib>
 
 #include "crc32c.h"
@@ -112,6 +113,77 @@ void test_dram() {
   bus.arlen = 1;
   dram.cycle(bus, now++);
   expect(take_failures(), "DRAM flags a burst crossing 4 KiB");
+}
+
+void test_dram_faults() {
+  std::printf("selftest: DRAM error responses and latency spread\n");
+  DramConfig config;
+  config.latency = 10;
+  config.latency_max = 40;
+  DramModel dram(config, 7);
+  dram.inject = [](bool write, uint32_t, uint64_t addr, int, uint64_t) {
+    DramFault fault;
+    if (write && addr == 0x2000) fault.resp = kRespSlvErr;
+    if (!write && addr == 0x3000) {
+      fault.resp = kRespDecErr;
+      fault.beat = 1;
+    }
+    return fault;
+  };
+  AxiBus bus;
+  uint64_t now = 0;
+
+  // Write two single-beat bursts, the second answered SLVERR
+  std::vector<uint8_t> bresp;
+  int aw_sent = 0, w_sent = 0;
+  while (bresp.size() < 2 && now < 500) {
+    bool aw_fire = bus.awvalid && bus.awready;
+    bool w_fire = bus.wvalid && bus.wready;
+    if (bus.bvalid && bus.bready) bresp.push_back(bus.bresp);
+    if (aw_fire) ++aw_sent;
+    if (w_fire) ++w_sent;
+    dram.cycle(bus, now++);
+    bus.awvalid = aw_sent < 2;
+    bus.awaddr = aw_sent == 0 ? 0x1000 : 0x2000;
+    bus.awlen = 0;
+    bus.wvalid = w_sent < 2;
+    bus.wstrb = 0xffffffffu;
+    bus.wlast = true;
+    bus.bready = true;
+  }
+  expect(bresp.size() == 2 && bresp[0] == kRespOkay && bresp[1] == kRespSlvErr, "DRAM answers a chosen write SLVERR");
+
+  // Read one burst at a time: three beats with DECERR on the second, then 32 single beats
+  std::vector<uint8_t> rresp;
+  int ar_sent = 0;
+  size_t beats = 0;
+  bool open = false;
+  while (beats < 35 && now < 5000) {
+    if (bus.arvalid && bus.arready) {
+      ++ar_sent;
+      open = true;
+    }
+    if (bus.rvalid && bus.rready) {
+      if (bus.rid == 1) rresp.push_back(bus.rresp);
+      if (bus.rlast) open = false;
+      ++beats;
+    }
+    dram.cycle(bus, now++);
+    bus.arvalid = ar_sent < 33 && !open;
+    bus.arid = ar_sent == 0 ? 1 : 2;
+    bus.araddr = ar_sent == 0 ? 0x3000 : 0x4000;
+    bus.arlen = ar_sent == 0 ? 2 : 0;
+    bus.rready = true;
+  }
+  expect(rresp.size() == 3 && rresp[0] == kRespOkay && rresp[1] == kRespDecErr && rresp[2] == kRespOkay,
+         "DRAM answers the chosen beat of a read DECERR");
+  expect(dram.error_bursts.size() == 2, "DRAM records both erroring bursts");
+  uint64_t shortest = ~0ull, longest = 0;
+  for (const auto& r : dram.read_log) {
+    shortest = std::min(shortest, r.first_valid - r.accepted);
+    longest = std::max(longest, r.first_valid - r.accepted);
+  }
+  expect(shortest >= 10 && longest <= 40 && longest > shortest, "DRAM read latency spreads from 10 to 40 cycles");
 }
 
 // Build one program packet set with correct spare beats and CRCs
@@ -529,6 +601,7 @@ int main() {
   failures().quiet = true;
   test_crc();
   test_dram();
+  test_dram_faults();
   test_nand();
   test_ref();
   if (errors) {
