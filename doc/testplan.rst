@@ -24,9 +24,10 @@ Host master        AXI4 master with a configurable set of IDs (the ID width is 8
                    backpressure on R and B, optional W data ahead of its AW, and
                    illegal bursts for the error tests
 DRAM slave         Sparse memory whose unwritten beats hold seeded random data, fixed
-                   round trip (40 cycles unless set), random backpressure on every
-                   channel, out-of-order return across read IDs, writes completed in
-                   order. It checks the bridge's bursts (INCR, 32-byte beats, at most
+                   round trip (40 cycles unless set) or one drawn per read from a
+                   range, random backpressure on every channel, out-of-order return
+                   across read IDs, writes completed in order, and SLVERR or DECERR
+                   on bursts that a test chooses. It checks the bridge's bursts (INCR, 32-byte beats, at most
                    16 beats, no 4 KiB crossing, writes on ID 0) and reports every
                    written beat to the snoopers.
 NAND channels      One model per channel with a queue per die, cache read and cache
@@ -631,6 +632,55 @@ while it was in flight. It times NAND reads from the command handshake to the
 completion handshake with the same die and tag. The test makes the bridge
 quiet for 2,000 cycles before each snapshot, so that no latency lands near
 one.
+
+Region bases, poisoned beats, flush status and DRAM errors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+================== ======================================================== =================== ===============================
+Test               Checks                                                   Specification       Cover points
+                                                                            section
+================== ======================================================== =================== ===============================
+base_l2p_recovery  BASE_L2P written with 00010000h 100 to 60,000 cycles     Registers, DRAM     base write during recovery
+                   into a blank recovery, then 1,500 bursts of 1 to 4 beats layout
+                   (INCR and WRAP, some partial) on 200 random frames and
+                   every written line read back. Every region base reads
+                   its reset value and every NAND command stays inside the
+                   geometry
+base_l2p_idle      the same write after 300 bursts on 50 frames and 2,000   Registers, DRAM     base write with data cached
+                   idle cycles                                              layout
+hit_second_beat    512 lines of 32 frames written, then 600 reads one at a  Latency and         hit that starts at beat 1
+                   time that start at beat 1 (one beat, two-beat INCR into  bandwidth
+                   the next line, two-beat WRAP) with a DRAM round trip of
+                   10 to 40 cycles. The AR handshake to the first R valid,
+                   less the AR-to-R time of the DRAM read of the first
+                   beat, is at most 8 cycles for every read; prints worst
+                   and mean
+poison_beat_writes A flushed frame is made uncorrectable at every retry     Responses, Where    full and empty beats over
+                   level after a reset, and all its 128 beats answer        requests meet       poison, partial write refused
+                   SLVERR. A full beat alone, or a full and an empty beat
+                   in one burst, answers OKAY, reads back with OKAY and
+                   leaves the other beat poisoned. A partial write answers
+                   SLVERR and leaves its beat poisoned
+flush_status       flush_req raised during recovery and held, then a flush  Persistence flush,  flush requested in recovery
+                   under 300 writes. STATUS and IRQ_STATUS are polled       Interrupts
+                   every 200 or 300 cycles: STATUS bit 3 matches
+                   ``flush_ack`` within two cycles, FLUSH_DONE is set only
+                   after ``flush_ack`` rose and within three cycles of
+                   it, and ``flush_ack`` is high only with the port open
+dram_errors        six L2P write bursts of recovery answered SLVERR or      DRAM AXI4 master,   write and read error
+                   DECERR, then six reads with the top ID bit set under     Error log and       responses
+                   writes, reads and flushes. Each burst leaves one entry   interrupt
+                   (source 7, code 9, its address bits 33:2) with the
+                   ERRLOG interrupt bit and no overflow, and the written
+                   lines read back
+================== ======================================================== =================== ===============================
+
+The NAND model fails the test at any command whose block or page lies outside
+the geometry, so a mapping read from DRAM that the bridge never initialized
+shows up as a failure. The region base tests first check that the DRAM model
+returns random data, not zeros, at the address that the written base would
+point to. ``hit_second_beat`` fails if any of its reads causes a host-class
+NAND read, because every read must be a hit.
 
 Collection
 ~~~~~~~~~~

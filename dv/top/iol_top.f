@@ -16,4 +16,5 @@ dv/top/tests_power.cpp
 dv/top/tests_path.cpp
 dv/top/tests_wear.cpp
 dv/top/tests_journal.cpp
+dv/top/tests_ports.cpp
 dv/top/main.cpp

@@ -1,0 +1,684 @@
+// Top-level tests of region bases, hit latency, poisoned beats, flush status and DRAM errors
+
+#include <algorithm>
+
+#include "tests.h"
+
+namespace iol {
+namespace {
+
+constexpr uint32_t kRegBaseSeq = 0x078;
+constexpr uint32_t kBaseL2pWritten = 0x00010000u;
+constexpr uint32_t kStatusPortOpen = 1u << 0;
+constexpr uint32_t kStatusFlushAck = 1u << 3;
+constexpr uint32_t kIrqErrlog = 1u << 0;
+constexpr uint32_t kIrqFlushDone = 1u << 7;
+constexpr uint32_t kErrSourceDram = 7;
+constexpr uint32_t kErrCodeDramResp = 9;
+constexpr int kDramIdBits = 8;
+constexpr int64_t kHitBound = 8;
+
+// Region bases are read-only and keep their reset values
+struct BaseReg {
+  uint32_t addr;
+  uint32_t value;
+  const char* name;
+};
+const BaseReg kBases[] = {
+    {kRegBaseL2p, 0x00000000u, "BASE_L2P"},         {kRegBaseP2l, 0x00080000u, "BASE_P2L"},
+    {kRegBaseCache, 0x00100000u, "BASE_CACHE"},     {kRegBaseStaging, 0x00108000u, "BASE_STAGING"},
+    {kRegBaseJournal, 0x00108200u, "BASE_JOURNAL"}, {kRegBasePoison, 0x00108400u, "BASE_POISON"},
+    {kRegBaseSeq, 0x00200000u, "BASE_SEQ"},
+};
+
+class Port {
+ public:
+  explicit Port(Env& e) : env(e) {}
+
+  Env& env;
+  std::set<uint64_t> lines;
+
+  static uint64_t addr(uint64_t lfn, int line, int half = 0) {
+    return (lfn << 12) | (uint64_t(line) << 6) | (uint64_t(half) << 5);
+  }
+  uint32_t id() { return uint32_t(env.rng.below(8)); }
+  Rng& rng() { return env.rng; }
+  uint64_t long_wait() const { return 50 * env.config.watchdog; }
+  void room(size_t limit = 16) {
+    env.wait_until([&] { return env.host.pending() < limit; }, long_wait(), "room in the host queue");
+  }
+  void idle() { env.wait_host_idle(long_wait()); }
+
+  // Note every line a write touches, empty strobes included
+  void note_lines(uint64_t address, int beats, int burst) {
+    for (uint64_t a : RefModel::beat_addresses(address, beats, 5, burst)) lines.insert(a >> 6);
+  }
+  std::shared_ptr<HostTxn> write(uint64_t address, const std::vector<Beat>& data, const std::vector<uint32_t>& strb,
+                                 int burst = kBurstIncr) {
+    room();
+    note_lines(address, int(data.size()), burst);
+    return env.host.write(id(), address, data, strb, burst);
+  }
+  std::shared_ptr<HostTxn> write_random(uint64_t address, int beats, bool partial, int burst = kBurstIncr) {
+    room();
+    note_lines(address, beats, burst);
+    return env.host.write_random(id(), address, beats, rng(), partial, burst);
+  }
+  std::shared_ptr<HostTxn> read(uint64_t address, int beats, int burst = kBurstIncr) {
+    room();
+    return env.host.read(id(), address, beats, burst);
+  }
+
+  // Read every written line, two beats each
+  void read_back(const char* what) {
+    std::printf("cycle %llu: reading back %zu written lines (%s)\n", (unsigned long long)env.now(), lines.size(), what);
+    uint64_t before = env.ref.checked_beats;
+    for (uint64_t index : lines) read(index << 6, 2);
+    idle();
+    uint64_t checked = env.ref.checked_beats - before;
+    std::printf("cycle %llu: %llu beats checked against the reference model\n", (unsigned long long)env.now(),
+                (unsigned long long)checked);
+    env.check(checked == 2 * lines.size(),
+              strf("read-back checked %llu beats, expected %zu", (unsigned long long)checked, 2 * lines.size()));
+  }
+
+  // One random burst of 1 to 4 beats, INCR or WRAP, inside one frame
+  void random_burst(const std::vector<uint64_t>& frames, bool write) {
+    uint64_t lfn = frames[rng().below(frames.size())];
+    int burst = rng().chance(0.3) ? kBurstWrap : kBurstIncr;
+    int beats = burst == kBurstWrap ? (rng().chance(0.5) ? 2 : 4) : int(rng().range(1, 4));
+    int first = burst == kBurstWrap ? int(rng().below(kBeatsPerFrame))
+                                    : int(rng().below(uint64_t(kBeatsPerFrame - beats + 1)));
+    uint64_t address = (lfn << 12) | (uint64_t(first) << 5);
+    if (write)
+      write_random(address, beats, rng().chance(0.3), burst);
+    else
+      read(address, beats, burst);
+  }
+};
+
+void bring_up(Env& env) {
+  std::printf("cycle %llu: reset\n", (unsigned long long)env.now());
+  env.reset();
+  env.wait_port_open();
+  env.apply_timing_registers();
+}
+
+std::vector<uint64_t> random_frames(Env& env, size_t count) {
+  std::set<uint64_t> picked;
+  while (picked.size() < count) picked.insert(env.rng.below(env.config.logical_frames - 1));
+  return std::vector<uint64_t>(picked.begin(), picked.end());
+}
+
+// Region bases ---------------------------------------------------------------------
+
+// Read every base and note what differs, so that the traffic still runs after a mismatch
+void check_bases(Env& env, const char* when, std::vector<std::string>& errors) {
+  size_t before = errors.size();
+  for (const auto& base : kBases) {
+    bool error = false;
+    uint32_t value = env.apb_read(base.addr, &error);
+    if (error) errors.push_back(strf("%s read answered PSLVERR %s", base.name, when));
+    if (value != base.value)
+      errors.push_back(strf("%s reads %08x %s, expected its reset value %08x", base.name, value, when, base.value));
+  }
+  for (size_t k = before; k < errors.size(); ++k) std::printf("MISMATCH: %s\n", errors[k].c_str());
+  std::printf("cycle %llu: %zu region bases differ from their reset values %s\n", (unsigned long long)env.now(),
+              errors.size() - before, when);
+}
+
+void write_base_l2p(Env& env) {
+  std::printf("cycle %llu: writing BASE_L2P = %08x\n", (unsigned long long)env.now(), kBaseL2pWritten);
+  bool error = true;
+  env.apb_write(kRegBaseL2p, kBaseL2pWritten, 0xf, &error);
+  std::printf("cycle %llu: BASE_L2P write completed\n", (unsigned long long)env.now());
+  env.check(!error, "BASE_L2P write answered PSLVERR, a read-only register ignores writes without error");
+}
+
+void base_l2p_case(Env& env, bool in_recovery) {
+  Port p(env);
+  std::vector<std::string> errors;
+
+  // Write BASE_L2P during recovery, or once the port is idle after traffic
+  if (in_recovery) {
+    std::printf("cycle %llu: reset\n", (unsigned long long)env.now());
+    env.reset();
+    uint64_t delay = env.rng.range(100, 60000);
+    std::printf("cycle %llu: waiting %llu cycles into recovery\n", (unsigned long long)env.now(),
+                (unsigned long long)delay);
+    env.run(delay);
+    write_base_l2p(env);
+    env.wait_port_open();
+    env.apply_timing_registers();
+  } else {
+    bring_up(env);
+    std::vector<uint64_t> warm = random_frames(env, 50);
+    std::printf("cycle %llu: 300 bursts on 50 frames\n", (unsigned long long)env.now());
+    for (int i = 0; i < 300; ++i) p.random_burst(warm, p.rng().chance(0.5));
+    p.idle();
+    env.run(2000);
+    write_base_l2p(env);
+  }
+
+  // The test relies on DRAM noise where the bridge never wrote
+  Beat unwritten = env.dram.peek(uint64_t(kBaseL2pWritten) << 12);
+  env.check(unwritten != zero_beat(), "the DRAM model returns zeros for never-written bytes, the test needs noise");
+  check_bases(env, "after the BASE_L2P write", errors);
+
+  // Run mixed bursts over 200 random frames
+  std::vector<uint64_t> frames = random_frames(env, 200);
+  uint64_t nand_reads = env.nand.reads;
+  std::printf("cycle %llu: 1,500 bursts of 1 to 4 beats, INCR and WRAP, on 200 frames\n", (unsigned long long)env.now());
+  for (int i = 0; i < 1500; ++i) p.random_burst(frames, p.rng().chance(0.5));
+  p.idle();
+  std::printf("cycle %llu: traffic done, %llu NAND reads during it\n", (unsigned long long)env.now(),
+              (unsigned long long)(env.nand.reads - nand_reads));
+
+  // Read back and check the bases again
+  p.read_back("after traffic");
+  check_bases(env, "at the end", errors);
+  env.check(errors.empty(), errors.empty() ? "" : errors[0]);
+}
+
+void test_base_l2p_recovery(Env& env) { base_l2p_case(env, true); }
+void test_base_l2p_idle(Env& env) { base_l2p_case(env, false); }
+
+// Read hits that start at the second beat of a line --------------------------------
+
+// Cycles from the host AR to the first R valid, less the round trip of the DRAM read
+// that served the first beat, a host-class read (ID top bit clear)
+bool hit_extra(Env& env, const HostTxn& t, int64_t* extra) {
+  uint64_t offset = t.burst.addr & 0xfe0u;
+  const DramRead* found = nullptr;
+  for (const auto& r : env.dram.read_log) {
+    if ((r.id >> (kDramIdBits - 1)) & 1) continue;
+    if (r.accepted < t.ordered || r.first_valid > t.first_valid) continue;
+    uint64_t low = r.addr & 0xfffu;
+    if (offset < low || offset >= low + uint64_t(r.beats) * kBeatBytes) continue;
+    if (!found || r.accepted < found->accepted) found = &r;
+  }
+  if (!found) return false;
+  *extra = int64_t(t.first_valid - t.ordered) - int64_t(found->first_valid - found->accepted);
+  return true;
+}
+
+struct Stats {
+  const char* name;
+  uint64_t count = 0;
+  int64_t worst = -1000000;
+  double total = 0;
+  void add(int64_t value) {
+    ++count;
+    worst = std::max(worst, value);
+    total += double(value);
+  }
+  double mean() const { return count ? total / double(count) : 0.0; }
+};
+
+void test_hit_second_beat(Env& env) {
+  Port p(env);
+  bring_up(env);
+
+  // Write 256 pairs of adjacent lines in 32 frames, two-beat INCR with every strobe
+  std::vector<std::pair<uint64_t, int>> pairs;
+  for (uint64_t lfn : random_frames(env, 32)) {
+    std::vector<int> starts;
+    for (int line = 0; line < 64; line += 2) starts.push_back(line);
+    for (int k = 0; k < 8; ++k) {
+      int pick = int(p.rng().below(starts.size()));
+      pairs.push_back({lfn, starts[pick]});
+      starts.erase(starts.begin() + pick);
+    }
+  }
+  std::printf("cycle %llu: writing %zu lines\n", (unsigned long long)env.now(), 2 * pairs.size());
+  for (auto& [lfn, line] : pairs) {
+    p.write_random(Port::addr(lfn, line), 2, false);
+    p.write_random(Port::addr(lfn, line + 1), 2, false);
+  }
+  p.idle();
+  env.run(2000);
+
+  // Answer every DRAM read after 10 to 40 cycles, with no AR stall and no R bubble
+  env.dram.config().latency = 10;
+  env.dram.config().latency_max = 40;
+  env.dram.config().ar_stall = 0.0;
+  env.dram.config().r_stall = 0.0;
+
+  // Read one burst at a time, each starting at beat 1 of a written line
+  Stats stats[3] = {{"one beat INCR"}, {"two-beat INCR"}, {"two-beat WRAP"}};
+  uint64_t host_nand_reads = env.nand.host_reads;
+  int unmatched = 0;
+  int late = 0;
+  const int reads = 600;
+  std::printf("cycle %llu: %d single reads starting at beat 1\n", (unsigned long long)env.now(), reads);
+  for (int i = 0; i < reads; ++i) {
+    int kind = i % 3;
+    auto& [lfn, start] = pairs[p.rng().below(pairs.size())];
+    int line = kind == 1 ? start : start + int(p.rng().below(2));
+    uint64_t address = Port::addr(lfn, line, 1);
+    auto txn = kind == 0 ? p.read(address, 1) : p.read(address, 2, kind == 2 ? kBurstWrap : kBurstIncr);
+    p.idle();
+    int64_t extra = 0;
+    if (!hit_extra(env, *txn, &extra)) {
+      if (++unmatched <= 4)
+        std::printf("read %d at %llx: no host-class DRAM read served its first beat\n", i,
+                    (unsigned long long)address);
+      continue;
+    }
+    stats[kind].add(extra);
+    if (extra > kHitBound && ++late <= 8)
+      std::printf("read %d at %llx (%s): %lld cycles beyond the DRAM latency\n", i, (unsigned long long)address,
+                  stats[kind].name, (long long)extra);
+  }
+
+  // Report and judge every kind
+  for (const auto& s : stats) {
+    std::printf("%s hits at beat 1: worst %lld, mean %.2f cycles beyond the DRAM latency over %llu reads (bound %lld)\n",
+                s.name, (long long)s.worst, s.mean(), (unsigned long long)s.count, (long long)kHitBound);
+    env.check(s.count > 0, strf("no %s read was timed", s.name));
+    env.check(s.worst <= kHitBound, strf("%s read hit at beat 1 took %lld cycles beyond the DRAM latency, bound %lld",
+                                         s.name, (long long)s.worst, (long long)kHitBound));
+  }
+  env.check(unmatched == 0, strf("%d reads had no host-class DRAM read for their first beat", unmatched));
+  env.check(env.nand.host_reads == host_nand_reads,
+            strf("%llu host-class NAND reads during the hits, every read should hit",
+                 (unsigned long long)(env.nand.host_reads - host_nand_reads)));
+}
+
+// Writes over poisoned beats -------------------------------------------------------
+
+// Read one beat alone and return whether it answered SLVERR
+bool beat_poisoned(Port& p, uint64_t lfn, int line, int half) {
+  auto txn = p.read(Port::addr(lfn, line, half), 1);
+  p.idle();
+  return txn->slverr_beats != 0;
+}
+
+void expect_beats(Port& p, uint64_t lfn, int line, bool beat0, bool beat1, const char* what) {
+  bool got0 = beat_poisoned(p, lfn, line, 0);
+  bool got1 = beat_poisoned(p, lfn, line, 1);
+  std::printf("cycle %llu: line %d after %s: beat 0 %s, beat 1 %s\n", (unsigned long long)p.env.now(), line, what,
+              got0 ? "SLVERR" : "OKAY", got1 ? "SLVERR" : "OKAY");
+  p.env.check(got0 == beat0, strf("line %d beat 0 answered %s after %s, expected %s", line, got0 ? "SLVERR" : "OKAY",
+                                  what, beat0 ? "SLVERR" : "OKAY"));
+  p.env.check(got1 == beat1, strf("line %d beat 1 answered %s after %s, expected %s", line, got1 ? "SLVERR" : "OKAY",
+                                  what, beat1 ? "SLVERR" : "OKAY"));
+}
+
+void expect_bresp(Port& p, const std::shared_ptr<HostTxn>& txn, uint8_t want, const char* what) {
+  p.idle();
+  std::printf("cycle %llu: %s: BRESP %d\n", (unsigned long long)p.env.now(), what, txn->bresp);
+  p.env.check(txn->bresp == want, strf("%s answered BRESP %d, expected %d", what, txn->bresp, want));
+}
+
+void test_poison_beat_writes(Env& env) {
+  Port p(env);
+  bring_up(env);
+
+  // Write 16 whole frames and flush them, then reset so that none is cached
+  std::vector<uint64_t> frames;
+  for (int i = 0; i < 16; ++i) frames.push_back(1200 + uint64_t(i) * 7);
+  for (uint64_t lfn : frames) p.write_random(Port::addr(lfn, 0), kBeatsPerFrame, false);
+  p.idle();
+  env.flush(p.long_wait());
+  std::printf("cycle %llu: reset\n", (unsigned long long)env.now());
+  env.reset();
+  env.wait_port_open();
+  env.apply_timing_registers();
+
+  // Make every NAND copy of one frame unreadable at every retry level
+  uint64_t victim = frames[5];
+  int copies = 0;
+  for (uint32_t pfa : env.nand.frames_of_type(kPageData)) {
+    const FrameInfo* info = env.nand.frame_info(pfa);
+    if (!info || info->lfn != victim) continue;
+    env.nand.set_read_fault(pfa, 8);
+    ++copies;
+    std::printf("LFN %llu home %s made uncorrectable\n", (unsigned long long)victim, Pfa::str(pfa).c_str());
+  }
+  env.check(copies > 0, strf("no NAND copy of LFN %llu found", (unsigned long long)victim));
+  env.nand.arm_lfn_fault(uint32_t(victim), 8);
+  env.ref.mark_suspect_frame(victim);
+  env.throw_if_failed();
+
+  // Read its 64 lines: every beat is poisoned
+  std::vector<std::shared_ptr<HostTxn>> reads;
+  for (int line = 0; line < 64; ++line) reads.push_back(p.read(Port::addr(victim, line), 2));
+  p.idle();
+  int poisoned = 0;
+  for (const auto& txn : reads) poisoned += txn->slverr_beats;
+  std::printf("cycle %llu: %d of 128 beats of LFN %llu answered SLVERR\n", (unsigned long long)env.now(), poisoned,
+              (unsigned long long)victim);
+  env.check(poisoned == 128, strf("%d of 128 beats of an uncorrectable frame answered SLVERR", poisoned));
+  env.throw_if_failed();
+
+  // Write beat 1 alone with every strobe: OKAY, and beat 0 stays poisoned
+  const uint32_t all = 0xffffffffu;
+  expect_bresp(p, p.write(Port::addr(victim, 10, 1), {p.rng().beat()}, {all}), kRespOkay,
+               "one full beat at beat 1 of a poisoned line");
+  expect_beats(p, victim, 10, true, false, "a full write of beat 1");
+
+  // Write both beats with every strobe on one and none on the other: OKAY
+  expect_bresp(p, p.write(Port::addr(victim, 20), {p.rng().beat(), p.rng().beat()}, {all, 0}), kRespOkay,
+               "full beat 0 and empty beat 1 of a poisoned line");
+  expect_beats(p, victim, 20, false, true, "a full beat 0 and an empty beat 1");
+  expect_bresp(p, p.write(Port::addr(victim, 30), {p.rng().beat(), p.rng().beat()}, {0, all}), kRespOkay,
+               "empty beat 0 and full beat 1 of a poisoned line");
+  expect_beats(p, victim, 30, true, false, "an empty beat 0 and a full beat 1");
+
+  // Write some strobes of a poisoned beat: SLVERR, and the beat stays poisoned
+  expect_bresp(p, p.write(Port::addr(victim, 40), {p.rng().beat()}, {0x0000ffffu}), kRespSlvErr,
+               "a partial beat 0 of a poisoned line");
+  expect_beats(p, victim, 40, true, true, "a partial write of beat 0");
+  expect_bresp(p, p.write(Port::addr(victim, 50), {p.rng().beat(), p.rng().beat()}, {0xff00ff00u, all}), kRespSlvErr,
+               "a partial beat 0 and a full beat 1 of a poisoned line");
+  expect_beats(p, victim, 50, true, false, "a partial beat 0 and a full beat 1");
+
+  // Read the written lines whole once more
+  auto line10 = p.read(Port::addr(victim, 10), 2);
+  p.idle();
+  env.check(line10->slverr_beats == 1,
+            strf("two-beat read of line 10 answered %d SLVERR beats, expected 1", line10->slverr_beats));
+}
+
+// FLUSH_DONE and STATUS bit 3 -------------------------------------------------------
+
+// Level of flush_ack in every cycle, kept as the cycles where it changed
+class AckWatch {
+ public:
+  explicit AckWatch(Env& e) : env_(e) {
+    env_.monitors.push_back([this](uint64_t now) {
+      bool ack = env_.pins.misc.rst_n && env_.pins.misc.flush_ack;
+      if (ack != level_) {
+        changes_.push_back(now);
+        if (ack) rises_.push_back(now);
+        level_ = ack;
+      }
+    });
+    slot_ = env_.monitors.size() - 1;
+  }
+  ~AckWatch() {
+    if (slot_ < env_.monitors.size()) env_.monitors[slot_] = [](uint64_t) {};
+  }
+
+  bool level_at(uint64_t cycle) const {
+    size_t n = size_t(std::upper_bound(changes_.begin(), changes_.end(), cycle) - changes_.begin());
+    return n & 1;
+  }
+  // First rise of flush_ack after a cycle, or ~0
+  uint64_t rise_after(uint64_t cycle) const {
+    auto it = std::upper_bound(rises_.begin(), rises_.end(), cycle);
+    return it == rises_.end() ? ~0ull : *it;
+  }
+  bool level() const { return level_; }
+
+ private:
+  Env& env_;
+  size_t slot_ = 0;
+  bool level_ = false;
+  std::vector<uint64_t> changes_;
+  std::vector<uint64_t> rises_;
+};
+
+// Read STATUS and IRQ_STATUS and compare them with the pin
+struct FlushPoller {
+  Env& env;
+  AckWatch& watch;
+  uint64_t cleared_at = 0;
+  int polls = 0;
+  uint32_t last_status = ~0u;
+  uint32_t last_irq = ~0u;
+
+  void poll() {
+    uint32_t status = env.apb_read(kRegStatus);
+    uint64_t at_status = env.now() - 1;
+    uint32_t irq = env.apb_read(kRegIrqStatus);
+    uint64_t at_irq = env.now() - 1;
+    ++polls;
+    bool pin = watch.level_at(at_status);
+    if ((status & kStatusFlushAck) != (last_status & kStatusFlushAck) || (irq & kIrqFlushDone) != (last_irq & kIrqFlushDone))
+      std::printf("cycle %llu: STATUS %08x, IRQ_STATUS %02x, flush_ack %d\n", (unsigned long long)at_status, status, irq,
+                  pin);
+    last_status = status;
+    last_irq = irq;
+
+    // STATUS bit 3 follows the pin, allowing two cycles for a change to reach it
+    bool bit = (status & kStatusFlushAck) != 0;
+    bool near = bit == watch.level_at(at_status) || (at_status >= 1 && bit == watch.level_at(at_status - 1)) ||
+                (at_status >= 2 && bit == watch.level_at(at_status - 2));
+    env.check(near, strf("cycle %llu: STATUS %08x bit 3 is %d while flush_ack is %d", (unsigned long long)at_status,
+                         status, bit, pin));
+
+    // A flush requested before the port opens is acknowledged after it has opened
+    if (pin) env.check(status & kStatusPortOpen, strf("cycle %llu: flush_ack high while STATUS %08x shows the host port closed",
+                                        (unsigned long long)at_status, status));
+
+    // FLUSH_DONE is set only by a rise of flush_ack since it was cleared, and soon after one
+    uint64_t rise = watch.rise_after(cleared_at);
+    bool done = (irq & kIrqFlushDone) != 0;
+    if (done)
+      env.check(rise <= at_irq, strf("cycle %llu: IRQ_STATUS %02x has FLUSH_DONE set but flush_ack has not risen since "
+                                     "cycle %llu",
+                                     (unsigned long long)at_irq, irq, (unsigned long long)cleared_at));
+    else
+      env.check(rise == ~0ull || rise + 3 > at_irq,
+                strf("cycle %llu: IRQ_STATUS %02x has FLUSH_DONE clear %llu cycles after flush_ack rose",
+                     (unsigned long long)at_irq, irq, (unsigned long long)(at_irq - rise)));
+  }
+
+  // Poll every few hundred cycles until a condition holds
+  void poll_until(const std::function<bool()>& done, uint64_t every, uint64_t limit, const char* what) {
+    uint64_t start = env.now();
+    while (!done()) {
+      if (env.now() - start > limit)
+        throw TestFailure(strf("%s not seen within %llu cycles", what, (unsigned long long)limit));
+      poll();
+      env.run(every);
+    }
+  }
+
+  void clear() {
+    env.apb_write(kRegIrqStatus, kIrqFlushDone);
+    cleared_at = env.now();
+    std::printf("cycle %llu: FLUSH_DONE cleared\n", (unsigned long long)env.now());
+  }
+};
+
+// Hold flush_req until flush_ack rises, polling, then lower it and poll again
+void flush_with_polls(Env& env, FlushPoller& poller, AckWatch& watch, uint64_t every) {
+  uint64_t start = env.now();
+  env.pins.misc.flush_req = true;
+  std::printf("cycle %llu: flush_req raised\n", (unsigned long long)env.now());
+  poller.poll_until([&] { return watch.level(); }, every, 2000000, "flush_ack");
+  std::printf("cycle %llu: flush_ack high %llu cycles after the request\n", (unsigned long long)env.now(),
+              (unsigned long long)(env.now() - start));
+  for (int i = 0; i < 3; ++i) {
+    poller.poll();
+    env.run(every);
+  }
+  env.pins.misc.flush_req = false;
+  env.wait_until([&] { return !env.pins.misc.flush_ack; }, 1000, "flush_ack to fall");
+  for (int i = 0; i < 3; ++i) {
+    env.run(every);
+    poller.poll();
+  }
+  uint32_t irq = env.apb_read(kRegIrqStatus);
+  env.check(irq & kIrqFlushDone, strf("IRQ_STATUS %02x: FLUSH_DONE not set after the handshake", irq));
+  poller.clear();
+  poller.poll();
+}
+
+void test_flush_status(Env& env) {
+  Port p(env);
+  AckWatch watch(env);
+  FlushPoller poller{env, watch};
+
+  // Raise flush_req during recovery and poll until the handshake ends
+  std::printf("cycle %llu: reset\n", (unsigned long long)env.now());
+  env.reset();
+  env.run(200);
+  flush_with_polls(env, poller, watch, 300);
+  env.wait_port_open();
+  env.apply_timing_registers();
+  std::printf("cycle %llu: %d polls during and after recovery\n", (unsigned long long)env.now(), poller.polls);
+
+  // Queue writes and flush while they run
+  std::vector<uint64_t> frames = random_frames(env, 100);
+  for (int i = 0; i < 300; ++i) {
+    uint64_t address = Port::addr(frames[i % 100], int(p.rng().below(64)));
+    p.note_lines(address, 2, kBurstIncr);
+    env.host.write_random(p.id(), address, 2, p.rng(), p.rng().chance(0.2));
+  }
+  env.run(500);
+  flush_with_polls(env, poller, watch, 200);
+  p.idle();
+  std::printf("cycle %llu: %d polls in all\n", (unsigned long long)env.now(), poller.polls);
+  p.read_back("after the flushes");
+}
+
+// DRAM error responses --------------------------------------------------------------
+
+struct LogEntry {
+  uint32_t code;
+  uint32_t source;
+  uint32_t info;
+};
+
+// Pop every entry of the error log and compare them with the expected DRAM errors
+void check_dram_log(Env& env, std::vector<uint32_t> expected, const char* when) {
+  env.run(64);
+  uint32_t status = env.apb_read(kRegErrlogStatus);
+  uint32_t irq = env.apb_read(kRegIrqStatus);
+  uint32_t count = status & 0x1f;
+  std::printf("cycle %llu: %s: ERRLOG_STATUS %08x, IRQ_STATUS %02x, %zu DRAM error bursts expected\n",
+              (unsigned long long)env.now(), when, status, irq, expected.size());
+  env.check(!((status >> 8) & 1), strf("%s: error log overflow set", when));
+  env.check(count == expected.size(),
+            strf("%s: the error log holds %u entries, expected %zu DRAM errors", when, count, expected.size()));
+  if (!expected.empty()) env.check(irq & kIrqErrlog, strf("%s: IRQ_STATUS %02x without the ERRLOG bit", when, irq));
+
+  // Pop the entries in order
+  std::vector<LogEntry> entries;
+  for (uint32_t k = 0; k < count; ++k) {
+    uint32_t entry = env.apb_read(kRegErrlogEntry);
+    uint32_t info = env.apb_read(kRegErrlogInfo);
+    env.apb_write(kRegErrlogPop, 0);
+    entries.push_back(LogEntry{entry & 0xf, (entry >> 4) & 0xf, info});
+    std::printf("  entry %u: source %u, code %u, information %08x\n", k, (entry >> 4) & 0xf, entry & 0xf, info);
+  }
+
+  // Each entry is one erroring burst, source 7, code 9, its address bits 33:2
+  std::vector<uint32_t> seen;
+  for (const auto& e : entries) {
+    env.check(e.source == kErrSourceDram && e.code == kErrCodeDramResp,
+              strf("%s: error log entry with source %u and code %u, expected source 7 code 9", when, e.source, e.code));
+    seen.push_back(e.info);
+  }
+  std::sort(seen.begin(), seen.end());
+  std::sort(expected.begin(), expected.end());
+  for (uint32_t info : expected)
+    env.check(std::binary_search(seen.begin(), seen.end(), info),
+              strf("%s: no error log entry with information %08x", when, info));
+  env.check(seen == expected, strf("%s: logged information words differ from the erroring bursts", when));
+
+  // The log is empty and its level bit falls
+  env.run(4);
+  status = env.apb_read(kRegErrlogStatus);
+  irq = env.apb_read(kRegIrqStatus);
+  env.check((status & 0x1f) == 0, strf("%s: ERRLOG_STATUS %08x after every entry was popped", when, status));
+  env.check(!(irq & kIrqErrlog), strf("%s: IRQ_STATUS %02x keeps the ERRLOG bit with the log empty", when, irq));
+}
+
+void test_dram_errors(Env& env) {
+  Port p(env);
+  const uint64_t l2p_end = kDramL2pBase + env.config.logical_frames * 4;
+  const int planned = 6;
+
+  // Answer some L2P write bursts of recovery and later some background reads with an error
+  bool writes_on = true;
+  bool reads_on = false;
+  int writes_left = planned;
+  int reads_left = planned;
+  uint64_t l2p_writes = 0;
+  uint64_t next_write = env.rng.range(5, 40);
+  uint64_t background_reads = 0;
+  uint64_t next_read = env.rng.range(3, 12);
+  std::vector<uint32_t> write_infos;
+  std::vector<uint32_t> read_infos;
+  int which = 0;
+  env.dram.inject = [&](bool write, uint32_t id, uint64_t addr, int beats, uint64_t) {
+    DramFault fault;
+    uint8_t resp = (which & 1) ? kRespDecErr : kRespSlvErr;
+    if (write && writes_on && writes_left > 0 && addr < l2p_end && ++l2p_writes == next_write) {
+      next_write += env.rng.range(5, 40);
+      --writes_left;
+      ++which;
+      fault.resp = resp;
+      write_infos.push_back(uint32_t(addr >> 2));
+    }
+    if (!write && reads_on && reads_left > 0 && ((id >> (kDramIdBits - 1)) & 1) && ++background_reads == next_read) {
+      next_read += env.rng.range(3, 12);
+      --reads_left;
+      ++which;
+      fault.resp = resp;
+      fault.beat = env.rng.chance(0.3) ? -1 : int(env.rng.below(uint64_t(beats)));
+      read_infos.push_back(uint32_t(addr >> 2));
+    }
+    if (fault.resp != kRespOkay)
+      std::printf("cycle %llu: DRAM %s burst at %09llx, %d beats, ID %u answered %s\n", (unsigned long long)env.now(),
+                  write ? "write" : "read", (unsigned long long)addr, beats, id,
+                  fault.resp == kRespDecErr ? "DECERR" : "SLVERR");
+    return fault;
+  };
+
+  // Recover with errors on the L2P initialization
+  bring_up(env);
+  writes_on = false;
+  env.check(write_infos.size() == size_t(planned),
+            strf("only %zu of %d L2P write bursts were answered with an error during recovery", write_infos.size(),
+                 planned));
+  check_dram_log(env, write_infos, "after recovery");
+  env.throw_if_failed();
+
+  // Write and read frames, then flush, until the background reads got their errors
+  reads_on = true;
+  std::vector<uint64_t> written;
+  for (int round = 0; round < 8 && reads_left > 0; ++round) {
+    std::vector<uint64_t> frames = random_frames(env, 64);
+    std::printf("cycle %llu: round %d, %d read errors left\n", (unsigned long long)env.now(), round, reads_left);
+    for (size_t i = 0; i < frames.size(); ++i) {
+      if (i % 2 == 0) {
+        p.write_random(Port::addr(frames[i], int(p.rng().below(64))), 2, true);
+        written.push_back(frames[i]);
+      } else {
+        p.read(Port::addr(frames[i], int(p.rng().below(64))), 2);
+      }
+    }
+    p.idle();
+    env.flush(p.long_wait());
+  }
+  reads_on = false;
+  env.check(read_infos.size() == size_t(planned),
+            strf("only %zu of %d background read bursts were answered with an error", read_infos.size(), planned));
+  env.wait_quiet(500, p.long_wait());
+  check_dram_log(env, read_infos, "after background reads");
+  std::printf("DRAM error responses: %llu R beats, %llu B\n", (unsigned long long)env.dram.error_beats,
+              (unsigned long long)env.dram.error_writes);
+  env.check(env.dram.error_writes == uint64_t(planned), strf("%llu B error responses were taken, expected %d",
+                                                            (unsigned long long)env.dram.error_writes, planned));
+
+  // The data of the erroring bursts was used as is
+  p.read_back("after DRAM errors");
+}
+
+// Register every test of this file
+static TestRegistrar base_l2p_recovery({"base_l2p_recovery", "DRAM layout; Registers", false, test_base_l2p_recovery});
+static TestRegistrar base_l2p_idle({"base_l2p_idle", "DRAM layout; Registers", false, test_base_l2p_idle});
+static TestRegistrar hit_second_beat({"hit_second_beat", "Latency and bandwidth", false, test_hit_second_beat});
+static TestRegistrar poison_beat_writes({"poison_beat_writes", "Responses; Where requests meet", false,
+                                        test_poison_beat_writes});
+static TestRegistrar flush_status({"flush_status", "Persistence flush; Interrupts", false, test_flush_status});
+static TestRegistrar dram_errors({"dram_errors", "DRAM AXI4 master; Error log and interrupt", false, test_dram_errors});
+
+}  // namespace
+}  // namespace iol
