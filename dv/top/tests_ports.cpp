@@ -602,7 +602,7 @@ void test_dram_errors(Env& env) {
   uint64_t l2p_writes = 0;
   uint64_t next_write = env.rng.range(5, 40);
   uint64_t background_reads = 0;
-  uint64_t next_read = env.rng.range(3, 12);
+  uint64_t next_read = env.rng.range(5, 40);
   std::vector<uint32_t> write_infos;
   std::vector<uint32_t> read_infos;
   int which = 0;
@@ -617,7 +617,7 @@ void test_dram_errors(Env& env) {
       write_infos.push_back(uint32_t(addr >> 2));
     }
     if (!write && reads_on && reads_left > 0 && ((id >> (kDramIdBits - 1)) & 1) && ++background_reads == next_read) {
-      next_read += env.rng.range(3, 12);
+      next_read += env.rng.range(5, 40);
       --reads_left;
       ++which;
       fault.resp = resp;
