@@ -473,6 +473,7 @@ module iol_dram (
 
   // Poison path
   wire pp_take_read;
+  wire pp_take_bypass;
   wire pp_take_write;
   wire pp_ar_req;
   wire pp_ar_map;
@@ -486,6 +487,7 @@ module iol_dram (
   wire [1:0] pp_bits_q;
   wire pp_err_q;
   wire pp_hrd_poison;
+  wire pp_hrd_drop;
   wire [DATA_W-1:0] pmap_data;
   wire [STRB_W-1:0] pmap_strb;
   wire wr_poison_done;
@@ -537,7 +539,13 @@ module iol_dram (
       .hw_tag(hw_tag),
       .hw_addr(hw_addr),
       .hw_frame(hw_frame),
+      .dir_drd_valid(dir_drd_valid),
+      .dir_drd_poison(dir_drd_poison),
+      .dir_drd_tag(dir_drd_tag),
+      .dir_drd_frame(dir_drd_frame),
+      .drd_addr(drd_addr),
       .pp_take_read(pp_take_read),
+      .pp_take_bypass(pp_take_bypass),
       .pp_take_write(pp_take_write),
       .pp_ar_req(pp_ar_req),
       .pp_ar_map(pp_ar_map),
@@ -558,6 +566,7 @@ module iol_dram (
       .r_last(m_axi_rlast),
       .r_data(m_axi_rdata),
       .pp_hrd_poison(pp_hrd_poison),
+      .pp_hrd_drop(pp_hrd_drop),
       .pmap_data(pmap_data),
       .pmap_strb(pmap_strb),
       .wr_poison_done(wr_poison_done),
@@ -583,6 +592,7 @@ module iol_dram (
       .r_valid(r_fire),
       .r_id(m_axi_rid),
       .r_last(m_axi_rlast),
+      .r_resp(m_axi_rresp),
       .r_host(r_host),
       .r_pmap(r_pmap),
       .r_tag(r_tag),
@@ -617,7 +627,9 @@ module iol_dram (
       .cand_page(cand_page),
       .cand_first(cand_first),
       .cand_last(cand_last),
-      .read_hazard_q(read_hazard_q)
+      .read_hazard_q(read_hazard_q),
+      .drm_rd_err_valid(drm_rd_err_valid),
+      .drm_rd_err_info(drm_rd_err_info)
   );
 
   iol_dram_wr #(
@@ -638,6 +650,7 @@ module iol_dram (
       .m_axi_wvalid(m_axi_wvalid),
       .m_axi_wready(m_axi_wready),
       .b_valid(b_fire),
+      .b_resp(m_axi_bresp),
       .hw_valid(hw_valid),
       .hw_poison(hw_poison),
       .hw_tag(hw_tag),
@@ -686,18 +699,20 @@ module iol_dram (
       .cand_page(cand_page),
       .cand_first(cand_first),
       .cand_last(cand_last),
-      .read_hazard_q(read_hazard_q)
+      .read_hazard_q(read_hazard_q),
+      .drm_wr_err_valid(drm_wr_err_valid),
+      .drm_wr_err_info(drm_wr_err_info)
   );
 
   // Pop the queue heads that were granted
-  assign hr_in_valid = dir_drd_valid && !ar_take_bypass;
+  assign hr_in_valid = dir_drd_valid && !ar_take_bypass && !pp_take_bypass;
   assign hr_pop = ar_take_host || pp_take_read;
   assign hw_pop = sel_host || pp_take_write;
   assign bh_pop = (bg_rd_grant & {NUM_BG{ar_take_bg}}) | (bg_wr_grant & {NUM_BG{sel_bg}});
 
   // Read data goes on to its client in the cycle it arrives; every client
   // registers it, and the host's read hit budget has no cycle to spare here.
-  assign drm_hrd_valid = r_host;
+  assign drm_hrd_valid = r_host && !pp_hrd_drop;
   assign drm_hrd_tag = r_tag;
   assign drm_hrd_beat = m_axi_rlast;
   assign drm_hrd_data = m_axi_rdata;
@@ -732,15 +747,10 @@ module iol_dram (
   assign drm_gc_dmb_tag = b_bg_tag_q;
   assign drm_pwr_dmb_tag = b_bg_tag_q;
 
-  assign drm_rd_err_valid = 1'b0;
-  assign drm_rd_err_info = {ERR_INFO_W{1'b0}};
-  assign drm_wr_err_valid = 1'b0;
-  assign drm_wr_err_info = {ERR_INFO_W{1'b0}};
-
-  // Room is checked before every push, and a DRAM error response is taken as data
+  // Room is checked before every push, and writes all use one ID
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_dram = &{1'b0, hw_in_ready, hr_in_ready, m_axi_bid, m_axi_bresp, m_axi_rresp,
-      mis_dmw_last, pgw_dmw_last, map_dmw_last, gc_dmw_last, pwr_dmw_last};
+  wire unused_dram = &{1'b0, hw_in_ready, hr_in_ready, m_axi_bid, mis_dmw_last, pgw_dmw_last,
+      map_dmw_last, gc_dmw_last, pwr_dmw_last};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
