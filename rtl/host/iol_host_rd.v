@@ -424,10 +424,13 @@ module iol_host_rd (
   // It still enters the queue, where it stays as the head if R is stalled. This saves the cycle
   // that a read starting at the second beat of a line needs to meet the hit latency, because the
   // DRAM returns that beat second.
-  wire direct = bypass && (outq_count_q == {OUTQ_CNT_W{1'b0}}) && !p1_valid_q;
-  wire [OUTQ_W-1:0] outq_head = direct ? byp_entry : outq_q[outq_rd_q];
+  // The empty queue alone selects the straight-through fields, so that the bypass decision
+  // drives only RVALID and stays off the select of the 256 data bits.
+  wire outq_empty = (outq_count_q == {OUTQ_CNT_W{1'b0}});
+  wire direct = bypass && outq_empty && !p1_valid_q;
+  wire [OUTQ_W-1:0] outq_head = outq_empty ? byp_entry : outq_q[outq_rd_q];
 
-  assign s_axi_rvalid = (outq_count_q != {OUTQ_CNT_W{1'b0}}) || direct;
+  assign s_axi_rvalid = !outq_empty || direct;
   assign s_axi_rid = outq_head[HOST_ID_W+DATA_W+2:DATA_W+3];
   assign s_axi_rdata = outq_head[3+:DATA_W];
   assign s_axi_rresp = outq_head[2:1];
