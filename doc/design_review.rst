@@ -130,7 +130,7 @@ die, programs at power failure) added DR-18 to DR-22.
      - The directory never starts cleaning a frame whose fill is pending or running.
        As a second line of defence, a fill close that marks lines dirty in a frame
        being cleaned sets the redirty flag.
-     - ``make model`` (host_line, case a)
+     - ``make model`` (host_line, case a); ``top_r2_1_partial_clean`` in ``make test`` (passes, 1,126,484 cycles, every partial line read back after the second flush and the reset)
    * - R2-2
      - GC reads L2P, the evictor's cleaning of the same frame then completes, and
        GC merges the frame from the stale address. Its CAS fails, but the
