@@ -20,14 +20,22 @@ SEED = ROOT / "scripts/mutants.seed"
 WORK = ROOT / "build/mutants"
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
 HEADER = ("# Deliberate test bugs. Each row is applied to a copy of the tree under build/mutants/<id>/,\n"
-          "# never to the design, and the named test must fail on that copy.\n")
+          "# never to the design, and the named test must fail on that copy. A row whose last column\n"
+          "# begins with \"plants nothing:\" changes a constant to the value it already has, so it is not run.\n")
 UNIT_FOLDERS = {"page_writer": "rtl/pgw"}
 CPU_SECONDS = {}
 MAX_WAIVERS = 2
+REQUIRED_FAULTS = 30
 
-# Limits of an equivalence job: CPU seconds of each of its processes, and wall seconds in all
-EQY_CPU_SECONDS = 1200
-EQY_WALL_SECONDS = 7200
+# A row whose last column begins with this text stays in the table but plants no fault, so it is not run
+PLANTS_NOTHING = "plants nothing:"
+
+# Limits of an equivalence proof: CPU seconds of each of its processes, and wall seconds in all
+PROOF_CPU_SECONDS = 1200
+PROOF_WALL_SECONDS = 7200
+
+# A row whose last column begins with this text is settled by the SymbiYosys job it names
+PROOF = "sby "
 
 # Lines that hold logic, and the names that mark control logic
 SKIP_LINE = re.compile(r"^\s*(//|`|module\b|input\b|output\b|inout\b|integer\b|localparam\b"
@@ -75,22 +83,73 @@ def shuffle(items, count, purpose):
     return result.stdout.split("\n")[:-1]
 
 
-ZERO = re.compile(r"^(\d*'[dbh])?0+$|^\{[^{}]*\{1'b0\}\}$")
-ONES = re.compile(r"^1'b1$|^~0$|^\{[^{}]*\{1'b1\}\}$")
+LITERAL = re.compile(r"^(\d+)?\s*'[sS]?([bBoOdDhH])\s*([0-9a-fA-F_]+)$")
+REPLICATION = re.compile(r"^\{[^{}]+\{\s*1'b([01])\s*\}\s*\}$")
+CONSTANT_PART = re.compile(r"\s*(?:(?:localparam|parameter|integer|signed)\s+|\[[^\]]*\]\s*)*([A-Za-z_]\w*)\s*=\s*(.+)$",
+                           re.S)
 
 
-def constant_names():
-    """Return the localparams whose value is zero, as name to "0"."""
-    names = {}
-    for path in list((ROOT / "rtl").glob("**/*.vh")) + list((ROOT / "rtl").glob("**/*.v")):
-        for name, value in re.findall(r"localparam\s+(?:\[[^\]]*\]\s*)?(\w+)\s*=\s*([^;]+);",
-                                      path.read_text(errors="replace")):
-            if ZERO.match(value.strip()):
-                names[name] = "0"
+def constant_kind(value, names):
+    """Return "zero" or "ones" when a constant expression is all zeros or all ones of its width."""
+    value = value.strip()
+    while value.startswith("(") and value.endswith(")") and value.count("(") == 1:
+        value = value[1:-1].strip()
+    if value in names:
+        return names[value]
+    if re.fullmatch(r"\d+", value):
+        return "zero" if int(value) == 0 else None
+    if value in ("~0", "-1"):
+        return "ones"
+    match = REPLICATION.match(value)
+    if match:
+        return "zero" if match.group(1) == "0" else "ones"
+    match = LITERAL.match(value)
+    if not match:
+        return None
+    digits = match.group(3).replace("_", "")
+    number = int(digits, {"b": 2, "o": 8, "d": 10, "h": 16}[match.group(2).lower()])
+    if number == 0:
+        return "zero"
+    if match.group(1) and number == (1 << int(match.group(1))) - 1:
+        return "ones"
+    return None
+
+
+def declared_constants(text, names):
+    """Add the localparams and parameters of a source text to names, as name to constant kind."""
+    text = re.sub(r"//[^\n]*", "", text)
+    for statement in re.findall(r"\b(?:localparam|parameter)\b([^;]*);", text):
+        depth, start, parts = 0, 0, []
+        for index, char in enumerate(statement):
+            depth += {"(": 1, "{": 1, "[": 1, ")": -1, "}": -1, "]": -1}.get(char, 0)
+            if char == "," and depth == 0:
+                parts.append(statement[start:index])
+                start = index + 1
+        parts.append(statement[start:])
+        for part in parts:
+            match = CONSTANT_PART.match(part)
+            if match:
+                names[match.group(1)] = constant_kind(match.group(2), names)
     return names
 
 
-ZERO_NAMES = constant_names()
+def include_constants():
+    """Return the constants of the shared include files."""
+    names = {}
+    for path in sorted((ROOT / "rtl").glob("**/*.vh")):
+        declared_constants(path.read_text(errors="replace"), names)
+    return names
+
+
+INCLUDE_CONSTANTS = include_constants()
+FILE_CONSTANTS = {}
+
+
+def constants_of(path):
+    """Return the constants that a source file sees: the include files' and its own."""
+    if path not in FILE_CONSTANTS:
+        FILE_CONSTANTS[path] = declared_constants(path.read_text(errors="replace"), dict(INCLUDE_CONSTANTS))
+    return FILE_CONSTANTS[path]
 
 
 def assigned_name(text):
@@ -125,8 +184,9 @@ def assignment_rhs(text):
     return match.end(1), match.end(2)
 
 
-def operators(line):
+def operators(line, names=None):
     """Return the applicable faults of a line as (name, new text), leaving its comment alone."""
+    names = INCLUDE_CONSTANTS if names is None else names
     text, mark, comment = line.partition("//")
     text = text.rstrip() if mark else text
     tail = line[len(text):]
@@ -152,11 +212,11 @@ def operators(line):
         faults.append((name, text[:match.start()] + new + text[match.end():]))
     rhs = assignment_rhs(text)
     if rhs:
-        # A stuck value equal to the constant already there would be no fault
-        value = text[rhs[0]:rhs[1]].strip()
-        if not ZERO.match(value) and ZERO_NAMES.get(value) != "0":
+        # A stuck value equal to the constant already there would plant nothing
+        kind = constant_kind(text[rhs[0]:rhs[1]], names)
+        if kind != "zero":
             faults.append(("stuck at 0", text[:rhs[0]] + "0" + text[rhs[1]:]))
-        if not ONES.match(value):
+        if kind != "ones":
             faults.append(("stuck at 1", text[:rhs[0]] + "~0" + text[rhs[1]:]))
     return [(name, new + tail) for name, new in faults if new != text]
 
@@ -171,7 +231,7 @@ def candidates(unit):
                 continue
             if not LOGIC_LINE.search(code):
                 continue
-            if operators(text):
+            if operators(text, constants_of(path)):
                 lines.append((f"{path.relative_to(ROOT)}:{number}", text, classify(text)))
     return lines
 
@@ -188,7 +248,7 @@ def draw(args):
             sys.exit(f"mutants: {args.unit} has only {len(names)} {kind} lines for {count} rows")
         for place in shuffle(names, count, f"lines:{args.unit}:{kind}:{len(rows)}"):
             text = next(item[1] for item in pool if item[0] == place)
-            faults = operators(text)
+            faults = operators(text, constants_of(ROOT / place.split(":")[0]))
             choice = shuffle([name for name, _ in faults], 1, f"operator:{place}")[0]
             new = dict(faults)[choice]
             file, line = place.split(":")
@@ -203,7 +263,7 @@ def draw(args):
     return 0
 
 
-def run_one(row, jobs):
+def run_one(row):
     """Apply one row to a copy of the tree and run its test; return the outcome."""
     copy = WORK / row["id"]
     if copy.exists():
@@ -223,19 +283,20 @@ def run_one(row, jobs):
     lines[index] = row["new"]
     target.write_text("\n".join(lines))
 
-    # A row that names an equivalence job is settled by the equivalence checker
-    if row["waiver"].startswith("eqy "):
+    # A row that names a proof job is settled by the miter in that job, which compares the original
+    # with the copy from reset on
+    if row["waiver"].startswith(PROOF):
         job = (ROOT / row["waiver"].split()[1]).read_text()
-        config = WORK / f"{row['id']}.eqy"
+        config = WORK / f"{row['id']}.sby"
         config.write_text(job.replace("GOLD", str(ROOT)).replace("GATE", str(copy)))
         # Limit the CPU time of each solver process rather than the wall time alone, because the
         # planted faults run at a low priority and a loaded machine can stretch their wall time
         # many times over
         with open(WORK / f"{row['id']}.log", "w") as handle:
-            process = subprocess.Popen(["prlimit", f"--cpu={EQY_CPU_SECONDS}", "eqy", "-f", "-j", str(jobs),
-                                        "-d", str(WORK / f"{row['id']}_eqy"), str(config)],
+            process = subprocess.Popen(["prlimit", f"--cpu={PROOF_CPU_SECONDS}", "sby", "-f",
+                                        "-d", str(WORK / f"{row['id']}_sby"), str(config)],
                                        cwd=WORK, stdout=handle, stderr=subprocess.STDOUT, start_new_session=True)
-            timer = threading.Timer(EQY_WALL_SECONDS, os.killpg, [process.pid, signal.SIGKILL])
+            timer = threading.Timer(PROOF_WALL_SECONDS, os.killpg, [process.pid, signal.SIGKILL])
             timer.start()
 
             # Wait here rather than in Popen, so that the CPU time of the job and its solvers is known
@@ -261,33 +322,56 @@ def run_one(row, jobs):
     return {"fail": "killed", "pass": "survived", "build": "not built", "timeout": "timed out"}.get(status, status)
 
 
+def plants_nothing(row):
+    return row["waiver"].startswith(PLANTS_NOTHING)
+
+
 def run(args):
     if not TABLE.exists():
         print("mutants: dv/mutants.tsv is missing")
         print("0 passed, 1 failed")
         return 1
-    rows = load_table()
-    if args.ids:
-        rows = [row for row in rows if row["id"] in args.ids]
+    table = load_table()
     print(HEADER, end="")
-    if not rows:
-        print("mutants: the table has no rows yet")
-        print("0 passed, 0 failed")
-        return 0
+    failed = 0
+
+    # Count the real faults and the waivers of the whole table
+    real = [row for row in table if not plants_nothing(row)]
+    waivers = sum(1 for row in real if row["waiver"] and not row["waiver"].startswith(PROOF))
+    print(f"mutants: the table holds {len(real)} real faults, {len(table) - len(real)} rows that plant "
+          f"nothing and {waivers} waivers")
+    if len(real) < REQUIRED_FAULTS:
+        print(f"mutants: {len(real)} real faults, fewer than the {REQUIRED_FAULTS} required")
+        failed += 1
+    if waivers > MAX_WAIVERS:
+        print(f"mutants: {waivers} waivers, more than the {MAX_WAIVERS} allowed")
+        failed += 1
+
+    # Pick the rows to run, and name the ones that plant nothing
+    rows = table
+    if args.ids:
+        unknown = sorted(set(args.ids) - {row["id"] for row in table})
+        if unknown:
+            print(f"mutants: no such rows: {' '.join(unknown)}")
+            failed += 1
+        rows = [row for row in table if row["id"] in args.ids]
+    for row in rows:
+        if plants_nothing(row):
+            print(f"mutants: {row['id']} not run, {row['waiver']}")
+    rows = [row for row in rows if not plants_nothing(row)]
 
     # Run the rows, a few at a time
-    waivers = sum(1 for row in rows if row["waiver"] and not row["waiver"].startswith("eqy "))
     outcomes = {}
     print(f"mutants: running {len(rows)} rows, {args.jobs} at a time", flush=True)
     started = time.time()
     # Start the rows that rebuild the top level first, because they take longest
     ordered = sorted(rows, key=lambda row: not row["test"].startswith("top_"))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_one, row, args.jobs): row["id"] for row in ordered}
+        futures = {pool.submit(run_one, row): row["id"] for row in ordered}
         for future in concurrent.futures.as_completed(futures):
             outcomes[futures[future]] = future.result()
             print(f"mutants: {futures[future]} {outcomes[futures[future]]}", flush=True)
-    killed = failed = 0
+    killed = 0
     print(f"{'id':4} {'unit':12} {'kind':8} {'test':24} {'outcome':10} place")
     for row in rows:
         outcome = outcomes[row["id"]]
@@ -305,10 +389,7 @@ def run(args):
     runs = sum(entry[2] for entry in CPU_SECONDS.values() if entry[0] == "test")
     proofs = sum(entry[1] for entry in CPU_SECONDS.values() if entry[0] == "equivalence")
     print(f"mutants: CPU time {builds:.0f} s in test builds, {runs:.0f} s in test runs and {proofs:.0f} s in "
-          f"equivalence jobs, over {time.time() - started:.0f} s of wall time")
-    if waivers > MAX_WAIVERS:
-        print(f"mutants: {waivers} waivers, more than the {MAX_WAIVERS} allowed")
-        failed += 1
+          f"equivalence proofs, over {time.time() - started:.0f} s of wall time")
     print(f"{killed} passed, {failed} failed")
     return 1 if failed else 0
 
