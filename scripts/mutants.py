@@ -338,8 +338,8 @@ def run(args):
     # Count the real faults and the waivers of the whole table
     real = [row for row in table if not plants_nothing(row)]
     waivers = sum(1 for row in real if row["waiver"] and not row["waiver"].startswith(PROOF))
-    print(f"mutants: the table holds {len(real)} real faults, {len(table) - len(real)} rows that plant "
-          f"nothing and {waivers} waivers")
+    print(f"mutants: the table holds {len(real)} real faults, {waivers} of them waived, and "
+          f"{len(table) - len(real)} rows that plant nothing")
     if len(real) < REQUIRED_FAULTS:
         print(f"mutants: {len(real)} real faults, fewer than the {REQUIRED_FAULTS} required")
         failed += 1
