@@ -988,7 +988,7 @@ end, so they take the cores that the other steps leave idle.
 
 ``make ci`` uses one job per core. ``make ci JOBS=2`` (or ``.ci/run --jobs
 2``) runs every step with two jobs: two tests at a time, two proofs at a time
-and two planted faults at a time, each equivalence job on two processes. At
+and two planted faults at a time, each proof on two processes. At
 the end ``make ci`` prints the CPU seconds of all steps and the time that two
 cores would need at least, which is that sum divided by two. The estimate
 holds when both cores stay busy. The longest runs start first, so that only a
@@ -1033,11 +1033,46 @@ Several CI rows are shortened versions of longer tests, with the same checks:
 Each planted fault is applied to a copy of the tree, whose testbench is built
 and run against the row's test. The builds share the compiler cache of the
 main tree, so they take the simulator's runtime library and the harness's own
-C++ from the cache. Only the register row (M24) builds the top level. The page
-writer's rows M26 and M27 run against ``pgw_seed1``, which kills both. A row
-settled by the equivalence checker limits each of its processes to 1,200 CPU
-seconds and the job to 7,200 seconds of wall time, because the faults run at a
-low priority and a loaded machine stretches their wall time many times over.
+C++ from the cache. The register row (M24) and the power-loss rows (M31 and
+M32) name top-level tests, because those units have no testbench of their own
+for these lines. The page writer's rows M26 and M27 run against ``pgw_seed1``,
+which kills both.
+
+The table in ``dv/mutants.tsv`` holds 35 rows, and 31 of them plant a fault.
+Rows M05, M12, M17 and M25 replace a constant with the value it already has
+(MEV_READ_WAIT is 3'd0, FL_IDLE is 2'd0, D_FREE is 3'd0, and
+``{BURST_IDX_W{1'b0}}`` is zero). They stay in the table with a last column
+that begins with "plants nothing", and they are neither run nor counted. The
+draw skips such faults, also where the constant is a localparam of any width,
+and ``make mutants`` fails while fewer than 30 real faults stand. Rows M31 to
+M36 were drawn to reach that number.
+
+M09 (the reset value of ``formatting_q`` in the mapping's DRAM client) and M32
+(the reset value of ``unit_lfn_q`` in the image reload) survive their tests
+and are proved equivalent by SymbiYosys. Each job reads the original and the
+changed file as two libraries and binds one to each copy of a miter. The miter
+asserts reset in the first cycle, lets the reset input toggle freely later,
+and compares the outputs in every cycle, a payload only while its valid is
+high. Helper assertions hold every other register equal and let the changed
+register differ only in the states that never read it, so k-induction at
+depth 2 closes the proof. The M09 miter ties ``format_start`` high, as the
+mapping unit does, and the M32 miter runs the reload with two dies of four
+blocks of four pages and four sets. M07 is the only waiver, and its reason is
+in the table.
+
+A proof of this structure sees reset values. Two 2-bit counters that differ
+only in their reset value (0 and 1), with the low bit as output, passed the
+equivalence job that M09 used before (``prep``, ``async2sync`` and strategy
+``sat``, which match registers by name), and the miter job failed on them in
+its first step. A row settled by a proof limits each of its processes to 1,200
+CPU seconds and the job to 7,200 seconds of wall time, because the faults run
+at a low priority and a loaded machine stretches their wall time many times
+over.
+
+A run of ``make mutants`` with two jobs, on two cores while the machine
+carried a load of about 6, passed all 31 real faults: 28 killed by their tests,
+M09 and M32 proved equivalent and M07 waived. It took 1,646 CPU seconds over
+828 seconds of wall time.
 
 Simulation speed
 ~~~~~~~~~~~~~~~~
@@ -1067,12 +1102,11 @@ Top-level build, small geometry            273 CPU s                            
                                            block rows, 730,702 and 136 with two
 Other collector rows with two block rows   542,158 to 717,415 cycles, 103 to 134 CPU s  ``make test``
                                            each
-Planted fault M24 (registers)              294 CPU s, 275 of them in the top-level      ``make mutants``
-                                           build
-Planted faults of unit rows                12 to 171 CPU s each, 1,372 in all for 21    ``make mutants``
-                                           rows, and 95 and 54 for M26 and M27
-                                           against ``pgw_seed1``
-Equivalence jobs of M09, M12, M17 and M25  255, 69, 545 and 253 CPU s                   ``make mutants``
+Planted faults M24 and M31 (top level)     171 and 229 CPU s, 158 and 159 of them in    ``make mutants``
+                                           the top-level builds
+Planted faults of unit rows                13 to 72 CPU s each, 1,006 in all for 27     ``make mutants``
+                                           rows
+Proofs of planted faults M09 and M32       43 and 196 CPU s                             ``make mutants``
 Proofs                                     459 CPU s for the block manager (depth 37),  ``make formal``
                                            395 for the miss replay and 318 for the die
                                            scheduler, all passed
@@ -1086,8 +1120,10 @@ planted faults 3,584, the proofs 981, the coverage report 17 and elaboration
 4. The whole list and the coverage report were not run again after the
 changes. The steps and parts that were run, each with two jobs, give these
 figures: lint 62 CPU seconds, elaboration 5, the proofs 746 (1,587 seconds
-of wall time), the planted faults 2,919 (2,117 seconds of wall time, 28
-killed or proved equivalent and M07 waived), and the 62 unit tests about
+of wall time), the planted faults 2,919 (2,117 seconds of wall time, counted
+then as 28 killed or proved equivalent and M07 waived, although four of the
+five equivalence jobs were on rows that plant nothing and the fifth did not see
+reset values), and the 62 unit tests about
 1,570 CPU seconds with coverage, of which 1,457 were builds (1,419 in one run
 of ``make test``, and 155 for the three builds of ``tb_iol_dir`` that an
 earlier run had made). Of the planted faults, the equivalence jobs took 1,602
@@ -1102,9 +1138,8 @@ on 2 cores (the sum divided by two), above CI's 120-minute limit, and at least
 33 minutes on 8 cores.
 
 The largest remaining costs are the top-level runs with coverage (each bring-up
-alone recovers for 96,035 cycles on the test geometry), the equivalence jobs of
-the planted faults, which prove each of up to 5,452 partitions in a process of
-its own, and the two wear-leveling tests of about 3.1 million cycles each. With
+alone recovers for 96,035 cycles on the test geometry) and the two
+wear-leveling tests of about 3.1 million cycles each. With
 24 passes instead of 32, ``top_wear_level`` took 3,105,582 cycles and moved
 only 4 of 72 cold blocks, so its row keeps 32 passes.
 
