@@ -224,6 +224,24 @@ void NandModel::accept_command(int channel, uint64_t word, uint64_t now) {
     channels_[channel].program_order.push_back(cmd.data);
   }
   dies_[cmd.die].queue.push_back(cmd);
+  if (on_command) {
+    NandCommandView view{channel, cmd.op, cmd.die, cmd.block, cmd.page, cmd.frame_mask, cmd.retry, cmd.host, cmd.tag};
+    on_command(view, now);
+  }
+}
+
+NandPacketView NandModel::packet_view(int channel, const ReadOut& out) const {
+  NandPacketView view;
+  view.channel = channel;
+  view.die = out.cmd.die;
+  view.block = out.cmd.block;
+  view.page = out.cmd.page;
+  view.frame = out.frames[out.next];
+  view.retry = out.cmd.retry;
+  view.host = out.cmd.host;
+  view.uncorrectable = out.uncorrectable[out.next];
+  view.tag = out.cmd.tag;
+  return view;
 }
 
 NandModel::ReadOut NandModel::build_read(const Command& cmd, uint64_t now) {
@@ -283,6 +301,11 @@ void NandModel::start_program(Die& d, Command& cmd, uint64_t now) {
   auto next = program_fail_next_.find(cmd.die);
   if (next != program_fail_next_.end() && next->second > 0) {
     --next->second;
+    ok = false;
+  }
+  auto typed = program_fail_type_.find({cmd.die, uint8_t(cmd.data->beats[0].field(96, 8))});
+  if (typed != program_fail_type_.end() && typed->second > 0) {
+    --typed->second;
     ok = false;
   }
   cmd.will_fail = !ok;
@@ -357,6 +380,8 @@ void NandModel::finish_active(int die, uint64_t now) {
       ++program_failures;
       failed_program_blocks.insert({cmd.die, cmd.block});
     }
+    if (on_program_done)
+      on_program_done(cmd.die, cmd.block, cmd.page, uint8_t(cmd.data->beats[0].field(96, 8)), cmd.will_fail, now);
     complete(die, cmd, !cmd.will_fail, cmd.will_fail, false, false, 0);
     d.last_pass = !cmd.will_fail;
     d.last_fail = cmd.will_fail;
@@ -431,6 +456,10 @@ void NandModel::step_die(int die, uint64_t now) {
         if (d.resumed && config_.min_run && now - d.resume_start < config_.min_run && now + config_.t_suspend < d.end)
           failures().fail(strf("die %d suspended after %llu cycles of resumed run, minimum %llu", die,
                                (unsigned long long)(now - d.resume_start), (unsigned long long)config_.min_run));
+        if (d.resumed) {
+          ++resumed_runs_suspended;
+          shortest_resumed_run = std::min(shortest_resumed_run, now - d.resume_start);
+        }
         d.suspending = true;
         d.suspend_done = now + config_.t_suspend;
         d.suspend_cmd = cmd;
@@ -519,6 +548,7 @@ void NandModel::cycle(std::vector<NandBus>& buses, uint64_t now) {
       last_activity = now;
       Die& d = dies_[ch.current_die];
       ReadOut& out = d.out.front();
+      if (ch.beat == 0 && on_packet_first_beat) on_packet_first_beat(packet_view(c, out), now);
       if (++ch.beat == kPacketBeats) {
         ch.beat = 0;
         ch.current_die = -1;
@@ -546,7 +576,7 @@ void NandModel::cycle(std::vector<NandBus>& buses, uint64_t now) {
 
     if (!(bus.rd_tvalid && !bus.rd_tready)) {
       bus.rd_tvalid = false;
-      if (ch.current_die < 0) {
+      if (ch.current_die < 0 && !hold_reads) {
         // Choose the next packet, host class first, then oldest
         int best = -1;
         for (int die = c; die < config_.dies; die += config_.channels) {
@@ -562,6 +592,7 @@ void NandModel::cycle(std::vector<NandBus>& buses, uint64_t now) {
         }
         ch.current_die = best;
         ch.beat = 0;
+        if (best >= 0 && on_packet_offer) on_packet_offer(packet_view(c, dies_[best].out.front()), now);
       }
       if (ch.current_die >= 0 && !rng_.chance(config_.rd_gap)) {
         const ReadOut& out = dies_[ch.current_die].out.front();

@@ -23,6 +23,30 @@ struct NandConfig {
   bool start_erased = true;
 };
 
+// One read packet offered on a channel, or one command taken from a queue
+struct NandPacketView {
+  int channel;
+  int die;
+  int block;
+  int page;
+  int frame;
+  int retry;
+  bool host;
+  bool uncorrectable;
+  int tag;
+};
+struct NandCommandView {
+  int channel;
+  int op;
+  int die;
+  int block;
+  int page;
+  int frame_mask;
+  int retry;
+  bool host;
+  int tag;
+};
+
 // Spare fields of one stored frame
 struct FrameInfo {
   uint32_t lfn;
@@ -46,6 +70,11 @@ class NandModel {
   void fail_next_programs(int die, int count) { program_fail_next_[die] += count; }
   void fail_erase(int die, int block) { erase_fail_.insert(block_key(die, block)); }
   void set_factory_bad(int die, int block) { block_state(die, block).factory_bad = true; }
+  // Fail the next programs on a die whose frame 0 carries this page type
+  void fail_programs_of_type(int die, uint8_t type, int count) { program_fail_type_[{die, type}] += count; }
+
+  // Hold every channel's read stream at its next packet boundary
+  bool hold_reads = false;
 
   // Backdoor views
   const FrameInfo* frame_info(uint32_t pfa) const;
@@ -86,6 +115,17 @@ class NandModel {
   // Called when a host-class read command is accepted or completes
   std::function<void(int die, int tag, uint64_t now)> on_host_read_issue;
   std::function<void(int die, int tag, uint64_t now)> on_read_complete;
+
+  // Called for every command taken, for every read packet when it is first offered and
+  // when its first beat is taken, and for every program when its array time ends
+  std::function<void(const NandCommandView& command, uint64_t now)> on_command;
+  std::function<void(const NandPacketView& packet, uint64_t now)> on_packet_offer;
+  std::function<void(const NandPacketView& packet, uint64_t now)> on_packet_first_beat;
+  std::function<void(int die, int block, int page, uint8_t type, bool failed, uint64_t now)> on_program_done;
+
+  // Resumed runs of programs and erases that ended in a new suspend
+  uint64_t resumed_runs_suspended = 0;
+  uint64_t shortest_resumed_run = ~0ull;
 
  private:
   struct ProgramBuffer {
@@ -165,6 +205,7 @@ class NandModel {
                 int state);
   int die_state(const Die& d) const;
   ReadOut build_read(const Command& cmd, uint64_t now);
+  NandPacketView packet_view(int channel, const ReadOut& out) const;
   int queued(int channel) const;
 
   NandConfig config_;
@@ -179,6 +220,7 @@ class NandModel {
   std::unordered_map<uint32_t, int> lfn_fault_;
   std::unordered_set<uint64_t> program_fail_;
   std::unordered_map<int, int> program_fail_next_;
+  std::map<std::pair<int, uint8_t>, int> program_fail_type_;
   std::unordered_set<uint64_t> erase_fail_;
 
   // Erase commands finished per block since the last reset, passed or failed
