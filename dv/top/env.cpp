@@ -335,6 +335,14 @@ void Env::apb_write(uint32_t addr, uint32_t value, uint32_t strb, bool* error) {
   apb_transfer(true, addr, value, strb, nullptr, error);
 }
 
+Env::ApbResult Env::apb_access(bool write, uint32_t addr, uint32_t value, uint32_t strb) {
+  ApbResult result;
+  apb_transfer(write, addr, value, strb, &result.data, &result.error);
+  result.waits = apb_waits_;
+  result.done = now_;
+  return result;
+}
+
 void Env::apply_timing_registers() {
   // The minimum resumed run scales with the NAND timings
   TimingSet t = timing_set(config.ci_timing);

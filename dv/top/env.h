@@ -62,6 +62,16 @@ class Env {
   void apb_write(uint32_t addr, uint32_t value, uint32_t strb = 0xf, bool* error = nullptr);
   void apply_timing_registers();
 
+  // APB transfer whose setup phase reaches the design in the coming cycle, also
+  // while the bridge leaves reset, with the wait states it took
+  struct ApbResult {
+    uint32_t data = 0;
+    bool error = false;
+    uint64_t waits = 0;
+    uint64_t done = 0;
+  };
+  ApbResult apb_access(bool write, uint32_t addr, uint32_t value = 0, uint32_t strb = 0xf);
+
   // Traffic helpers
   void wait_host_idle(uint64_t limit);
   void wait_quiet(uint64_t quiet, uint64_t limit);
