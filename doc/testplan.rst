@@ -31,9 +31,14 @@ DRAM slave         Sparse memory whose unwritten beats hold seeded random data, 
                    written beat to the snoopers.
 NAND channels      One model per channel with a queue per die, cache read and cache
                    program, suspend and resume, status, host-class packets first at
-                   packet boundaries, and fault injection. It computes CRC-32C on
-                   every programmed frame and flags a mismatch.
-APB master         Setup and access phases, PREADY sampled in the access phase
+                   packet boundaries, and fault injection (reads by frame and level,
+                   programs by die, page or page type, erases). It computes CRC-32C on
+                   every programmed frame and flags a mismatch. A test can hold every
+                   read stream at its next packet boundary and watch the commands,
+                   packets and programs.
+APB master         Setup and access phases, PREADY sampled in the access phase. A
+                   transfer can start its setup phase in the first cycle after
+                   ``rst_n`` rises, and the harness counts its wait states.
 Reference model    Flat host memory with the persistence rule, described below
 Shadow mapping     L2P rebuilt from the journal entries written to DRAM
 ================== =====================================================================
@@ -121,9 +126,8 @@ The mapping checks hold only while the shadow mapping is complete, so a test
 stops them after its first reset in mid-run and says so in its log.
 
 Every reset prints the recovery time, counted from the cycle in which ``rst_n``
-rises to the first APB read that completes with STATUS bit 0 set. Because
-``pready`` stays low until recovery ends, this read completes in the cycle the
-recovery ends. The specification sets no bound on recovery, so the harness
+rises to the first APB read that completes with STATUS bit 0 set. The harness
+reads STATUS every few cycles, so the time can be up to 12 cycles long. The specification sets no bound on recovery, so the harness
 allows 2,000,000 cycles at the fast timings and 12,000,000 at the CI ones
 before it fails the test. Tests that reset in mid-run present one AR and one AW from the
 first cycle after ``rst_n`` rises, and the reference model checks both against
@@ -631,6 +635,67 @@ while it was in flight. It times NAND reads from the command handshake to the
 completion handshake with the same die and tag. The test makes the bridge
 quiet for 2,000 cycles before each snapshot, so that no latency lands near
 one.
+
+The register port, the error log and the read-retry limit have tests of their
+own. All but ``table_copy_fail`` run on 8 dies of 16 blocks of 8 pages, where a
+blank recovery takes about 45,000 cycles.
+
+=================== ============================================================ =================== =============================
+Test                Checks                                                       Specification       Cover points
+                                                                                 section
+=================== ============================================================ =================== =============================
+regs_first_access   ten resets, each followed by one APB transfer whose setup    Registers, Reset    access in the first cycle
+                    phase comes in the first cycle after ``rst_n`` rises (for                        after reset, reset in
+                    ID also the second and third): ID, CTRL, VERSION and                             mid-traffic
+                    GEOMETRY read their reset values, IRQ_ENABLE 5Ah and CTRL 5
+                    take effect, a pop of the empty log and an IRQ_STATUS clear
+                    leave both clean. No PSLVERR, exactly one wait state for a
+                    setup phase at the first edge, at most one at the second,
+                    none at the third, and an ID read right after it with no
+                    wait state. Two more resets come with host reads and writes
+                    in flight, and every written line is read back
+regs_fields         every read-write register written with FFFFFFFFh reads back  Registers           reserved bits, byte strobes
+                    only its field bits, a write to its reserved bytes alone
+                    leaves it unchanged, and one of its reserved bits alone
+                    reads zero. The region bases keep their reset values after
+                    any write, without PSLVERR. MIN_RUN written 70,000 reads
+                    4,464, and with tPROG 20,000 and read misses during a flush
+                    a resumed program is suspended again no sooner than 4,464
+                    cycles and no later than 1,500 cycles after that
+errlog_full         RETRY_LIMIT 0 written in the first cycle after a reset, and  Error log and       log full, overflow, refill
+                    36 frames in as many page pairs uncorrectable at every       interrupt,
+                    level before the recovery scan. The read stream is held      Interrupts
+                    for 1,500 cycles after 19, 35 and 36 uncorrectable packets.
+                    After 19 the log holds 16 entries with overflow and 16 pops
+                    empty it, after 16 more it holds 16 without overflow, and
+                    after one more, with the overflow cleared, overflow and
+                    UNCORRECTABLE are set again. Every entry has code 1 from
+                    source 3 and names the page pair of a packet of its phase,
+                    and entries accepted plus entries dropped equal the packets
+retry_limit_lowered RETRY_LIMIT 6 and a frame uncorrectable at every level,      Registers, Error    limit lowered during a retry
+                    read by a host miss. RETRY_LIMIT 1 is written once the       log and interrupt
+                    first beat of the level-3 packet is taken. Reads of the
+                    frame go out at levels 0 to 4 and no more, no assertion
+                    fires, the host read gets SLVERR on both beats and the log
+                    has code 1 from source 3
+table_copy_fail     a factory bad block on die 2, whose failed erase after the   Block table, Error  block table copy fails
+                    first recovery makes the die write a block table copy that   log and interrupt
+                    fails its program, and then a failed copy of a persistence
+                    flush on die 5 while host writes go on. For each, an entry
+                    with code 3 from source 8 naming the copy's page pair,
+                    BLOCK_RETIRED, the copy written again on another block, and
+                    no later program to the failed block
+=================== ============================================================ =================== =============================
+
+A write that acts twice cannot be told from one that acts once on IRQ_ENABLE
+or CTRL, and the log is empty after every reset, so ``regs_first_access``
+checks only that the write took effect and that the pop did not underflow.
+The recovery scan reads page 0 of a block twice, so ``errlog_full`` counts
+the uncorrectable packets that the NAND model offered, not the faulty frames.
+The expected entries come from the rule of the specification that every
+uncorrectable read of a frame at the retry limit is one entry with code 1 from
+the die scheduler. An entry matches a packet by page pair, because the
+specification names the PFA concerned without saying which slot.
 
 Collection
 ~~~~~~~~~~

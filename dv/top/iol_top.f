@@ -13,6 +13,7 @@ dv/top/tests.cpp
 dv/top/tests_gc.cpp
 dv/top/tests_map.cpp
 dv/top/tests_power.cpp
+dv/top/tests_regs.cpp
 dv/top/tests_path.cpp
 dv/top/tests_wear.cpp
 dv/top/tests_journal.cpp
