@@ -670,14 +670,14 @@ errlog_full         RETRY_LIMIT 0 written in the first cycle after a reset, and 
                     empty it, after 16 more it holds 16 without overflow, and
                     after one more, with the overflow cleared, overflow and
                     UNCORRECTABLE are set again. Every entry has code 1 from
-                    source 3 and names the page pair of a packet of its phase,
-                    and entries accepted plus entries dropped equal the packets
+                    source 3 and names the frame of a packet of its phase, and
+                    entries accepted plus entries dropped equal the packets
 retry_limit_lowered RETRY_LIMIT 6 and a frame uncorrectable at every level,      Registers, Error    limit lowered during a retry
                     read by a host miss. RETRY_LIMIT 1 is written once the       log and interrupt
                     first beat of the level-3 packet is taken. Reads of the
                     frame go out at levels 0 to 4 and no more, no assertion
                     fires, the host read gets SLVERR on both beats and the log
-                    has code 1 from source 3
+                    has code 1 from source 3 with the frame's PFA
 table_copy_fail     a factory bad block on die 2, whose failed erase after the   Block table, Error  block table copy fails
                     first recovery makes the die write a block table copy that   log and interrupt
                     fails its program, and then a failed copy of a persistence
@@ -692,10 +692,10 @@ or CTRL, and the log is empty after every reset, so ``regs_first_access``
 checks only that the write took effect and that the pop did not underflow.
 The recovery scan reads page 0 of a block twice, so ``errlog_full`` counts
 the uncorrectable packets that the NAND model offered, not the faulty frames.
-The expected entries come from the rule of the specification that every
-uncorrectable read of a frame at the retry limit is one entry with code 1 from
-the die scheduler. An entry matches a packet by page pair, because the
-specification names the PFA concerned without saying which slot.
+The expected entries come from the rule of the specification that every read
+of a frame that ends uncorrectable is one entry with code 1 from the die
+scheduler, with the PFA of the frame, and that the scan logs nothing else for
+it.
 
 Collection
 ~~~~~~~~~~

@@ -511,10 +511,10 @@ struct HoldWatch {
   uint64_t held_at = 0;
 };
 
-// Uncorrectable packets by page pair, of a part of the offered list
-std::map<uint32_t, int> pair_counts(const std::vector<uint32_t>& offered, size_t from, size_t to) {
+// Uncorrectable packets by frame, of a part of the offered list
+std::map<uint32_t, int> frame_counts(const std::vector<uint32_t>& offered, size_t from, size_t to) {
   std::map<uint32_t, int> counts;
-  for (size_t i = from; i < to && i < offered.size(); ++i) ++counts[page_pair(offered[i])];
+  for (size_t i = from; i < to && i < offered.size(); ++i) ++counts[offered[i]];
   return counts;
 }
 
@@ -576,20 +576,18 @@ void test_errlog_full(Env& env) {
                      watch.offered.size()));
   checks.expect((irq & kIrqOverflow) && (irq & kIrqUncorrectable),
                 strf("IRQ_STATUS %08x after the log overflowed on uncorrectable reads", irq));
-  // Each entry names the page pair of one uncorrectable packet of this phase
-  std::map<uint32_t, int> first_pairs = pair_counts(watch.offered, 0, watch.offered.size());
+  // Each entry names the frame of one uncorrectable packet of this phase
+  std::map<uint32_t, int> first_frames = frame_counts(watch.offered, 0, watch.offered.size());
   size_t accepted = 0;
   for (int i = 0; i < kLogDepth; ++i) {
     LogEntry e = pop_entry(env);
-    bool known = first_pairs[page_pair(e.info)] > 0;
-    if (known) --first_pairs[page_pair(e.info)];
+    bool known = first_frames[e.info] > 0;
+    if (known) --first_frames[e.info];
     checks.expect(e.code == kCodeUncorrectable && e.source == kSourceScheduler && known,
                   strf("entry %d of the full log: code %d, source %d, information %08x (%s), not an error of the "
                        "phase or named twice",
                        i, e.code, e.source, e.info, Pfa::str(e.info).c_str()));
-    if (i < 4)
-      std::printf("entry %d: code %d, source %d, information %s (%s the uncorrectable frame)\n", i, e.code, e.source,
-                  Pfa::str(e.info).c_str(), watch.faulty.count(e.info) ? "exactly" : "page pair of");
+    if (i < 4) std::printf("entry %d: code %d, source %d, information %s\n", i, e.code, e.source, Pfa::str(e.info).c_str());
     ++accepted;
   }
   log = env.apb_read(kRegErrlogStatus);
@@ -637,11 +635,11 @@ void test_errlog_full(Env& env) {
   env.apply_timing_registers();
   env.apb_write(kRegRetryLimit, 7);
   env.run(2000);
-  std::map<uint32_t, int> second_pairs = pair_counts(watch.offered, first, first + kRefill);
+  std::map<uint32_t, int> second_frames = frame_counts(watch.offered, first, first + kRefill);
   std::vector<LogEntry> rest = pop_all(env);
   for (const auto& e : rest) {
-    bool known = second_pairs[page_pair(e.info)] > 0;
-    if (known) --second_pairs[page_pair(e.info)];
+    bool known = second_frames[e.info] > 0;
+    if (known) --second_frames[e.info];
     checks.expect(e.code == kCodeUncorrectable && e.source == kSourceScheduler && known,
                   strf("entry of the refilled log: code %d, source %d, information %08x (%s), not an error of the "
                        "refill or named twice",
@@ -746,7 +744,7 @@ void test_retry_limit_lowered(Env& env) {
   bool logged = false;
   for (const auto& e : pop_all(env)) {
     std::printf("error log: code %d, source %d, information %08x\n", e.code, e.source, e.info);
-    if (e.code == kCodeUncorrectable && e.source == kSourceScheduler && page_pair(e.info) == page_pair(home))
+    if (e.code == kCodeUncorrectable && e.source == kSourceScheduler && e.info == home)
       logged = true;
   }
   checks.expect(logged, "no entry with code 1 from the die scheduler for the lost frame");
