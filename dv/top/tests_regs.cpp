@@ -507,6 +507,7 @@ std::vector<uint32_t> pick_faulty_frames(Env& env, size_t count) {
 struct HoldWatch {
   std::set<uint32_t> faulty;
   std::vector<uint32_t> offered;
+  size_t taken = 0;
   size_t target = 0;
   uint64_t held_at = 0;
 };
@@ -518,10 +519,13 @@ std::map<uint32_t, int> frame_counts(const std::vector<uint32_t>& offered, size_
   return counts;
 }
 
+// Wait for the hold, then for the first beat of every offered packet and for its entry to land
 void wait_hold(Env& env, HoldWatch& watch, const char* what) {
   env.wait_until([&] { return env.nand.hold_reads; }, env.config.ci_timing ? 12000000 : 2000000, what);
   std::printf("cycle %llu: NAND reads held after %zu uncorrectable packets (%s)\n", (unsigned long long)env.now(),
               watch.offered.size(), what);
+  env.wait_until([&] { return watch.taken == watch.offered.size(); }, 1000, "the first beats of the held packets");
+  env.run(200);
 }
 
 void release_after_hold(Env& env, HoldWatch& watch, uint64_t cycles) {
@@ -553,6 +557,10 @@ void test_errlog_full(Env& env) {
       watch.held_at = now;
     }
   };
+  env.nand.on_packet_first_beat = [&](const NandPacketView& p, uint64_t) {
+    uint32_t pfa = Pfa::make(p.die, p.block, p.page, p.frame >> 2, p.frame & 3);
+    if (p.uncorrectable && watch.faulty.count(pfa)) ++watch.taken;
+  };
 
   // RETRY_LIMIT 0 at once, so that every uncorrectable scan packet is one error
   std::printf("cycle %llu: reset with %zu frames uncorrectable at every level, RETRY_LIMIT 0 in the first cycle\n",
@@ -566,7 +574,6 @@ void test_errlog_full(Env& env) {
 
   // Phase 1: more errors than the log holds, while nobody pops
   wait_hold(env, watch, "the first errors");
-  env.run(300);
   uint32_t log = env.apb_read(kRegErrlogStatus);
   uint32_t irq = env.apb_read(kRegIrqStatus);
   std::printf("cycle %llu: ERRLOG_STATUS %08x, IRQ_STATUS %08x after %zu errors\n", (unsigned long long)env.now(), log,
@@ -605,7 +612,6 @@ void test_errlog_full(Env& env) {
   // Phase 2: exactly fill the log again
   watch.target = first + kRefill;
   wait_hold(env, watch, "errors that fill the log");
-  env.run(300);
   log = env.apb_read(kRegErrlogStatus);
   irq = env.apb_read(kRegIrqStatus);
   std::printf("cycle %llu: ERRLOG_STATUS %08x, IRQ_STATUS %08x with the log filled again\n",
@@ -619,7 +625,6 @@ void test_errlog_full(Env& env) {
   // Phase 3: the first entry that meets the full log sets overflow again
   watch.target = total;
   wait_hold(env, watch, "one more error");
-  env.run(300);
   log = env.apb_read(kRegErrlogStatus);
   irq = env.apb_read(kRegIrqStatus);
   std::printf("cycle %llu: ERRLOG_STATUS %08x, IRQ_STATUS %08x after one error more than the log holds\n",
@@ -664,6 +669,7 @@ void test_errlog_full(Env& env) {
   checks.expect(accepted == 2 * kLogDepth && dropped == produced - 2 * kLogDepth,
                 strf("%zu entries accepted and %zu dropped for %zu errors", accepted, dropped, produced));
   env.nand.on_packet_offer = nullptr;
+  env.nand.on_packet_first_beat = nullptr;
   checks.finish();
 }
 
