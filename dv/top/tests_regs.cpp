@@ -345,6 +345,7 @@ void measure_min_run(Env& env, Checks& checks, uint32_t written, uint64_t expect
 
   // Programs of a flush while read misses keep arriving on every die
   uint64_t suspended = env.nand.resumed_runs_suspended;
+  env.nand.shortest_resumed_run = ~0ull;
   for (uint64_t i = 0; i < 128; ++i) load.write_frame(8000 + i);
   load.idle();
   env.pins.misc.flush_req = true;
