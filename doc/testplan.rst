@@ -34,8 +34,8 @@ NAND channels      One model per channel with a queue per die, cache read and ca
                    packet boundaries, and fault injection (reads by frame and level,
                    programs by die, page or page type, erases). It computes CRC-32C on
                    every programmed frame and flags a mismatch. A test can hold every
-                   read stream at its next packet boundary and watch the commands,
-                   packets and programs.
+                   read stream before the first packet of its next read and watch the
+                   commands, packets and programs.
 APB master         Setup and access phases, PREADY sampled in the access phase. A
                    transfer can start its setup phase in the first cycle after
                    ``rst_n`` rises, and the harness counts its wait states.
@@ -664,14 +664,15 @@ regs_fields         every read-write register written with FFFFFFFFh reads back 
                     cycles and no later than 1,500 cycles after that
 errlog_full         RETRY_LIMIT 0 written in the first cycle after a reset, and  Error log and       log full, overflow, refill
                     36 frames in as many page pairs uncorrectable at every       interrupt,
-                    level before the recovery scan. The read stream is held      Interrupts
-                    for 1,500 cycles after 19, 35 and 36 uncorrectable packets.
+                    level before the recovery scan. Once 19, 35 and 36 reads     Interrupts
+                    with an uncorrectable frame have begun, no further read
+                    starts until 1,500 cycles after the begun reads ended.
                     After 19 the log holds 16 entries with overflow and 16 pops
                     empty it, after 16 more it holds 16 without overflow, and
                     after one more, with the overflow cleared, overflow and
                     UNCORRECTABLE are set again. Every entry has code 1 from
-                    source 3 and names the frame of a packet of its phase, and
-                    entries accepted plus entries dropped equal the packets
+                    source 3 and names the frame of a read of its phase, and
+                    entries accepted plus entries dropped equal the reads
 retry_limit_lowered RETRY_LIMIT 6 and a frame uncorrectable at every level,      Registers, Error    limit lowered during a retry
                     read by a host miss. RETRY_LIMIT 1 is written once the       log and interrupt
                     first beat of the level-3 packet is taken. Reads of the
@@ -691,7 +692,11 @@ A write that acts twice cannot be told from one that acts once on IRQ_ENABLE
 or CTRL, and the log is empty after every reset, so ``regs_first_access``
 checks only that the write took effect and that the pop did not underflow.
 The recovery scan reads page 0 of a block twice, so ``errlog_full`` counts
-the uncorrectable packets that the NAND model offered, not the faulty frames.
+the reads of a faulty frame that the NAND model began, not the faulty frames.
+It holds the read streams between reads rather than between packets, because
+the die scheduler can log a frame only once its whole read has ended, and the
+bridge takes one channel's packets at a time, so the begun reads take up to
+a few thousand cycles to end.
 The expected entries come from the rule of the specification that every read
 of a frame that ends uncorrectable is one entry with code 1 from the die
 scheduler, with the PFA of the frame, and that the scan logs nothing else for

@@ -121,6 +121,14 @@ bool NandModel::busy() const {
   return false;
 }
 
+bool NandModel::reads_streaming() const {
+  for (const auto& d : dies_)
+    if (!d.out.empty() && d.out.front().next > 0) return true;
+  for (const auto& c : channels_)
+    if (c.current_die >= 0) return true;
+  return false;
+}
+
 int NandModel::suspended_programs() const {
   int n = 0;
   for (const auto& d : dies_)
@@ -241,6 +249,10 @@ NandPacketView NandModel::packet_view(int channel, const ReadOut& out) const {
   view.host = out.cmd.host;
   view.uncorrectable = out.uncorrectable[out.next];
   view.tag = out.cmd.tag;
+  view.first_of_read = out.next == 0;
+  view.uncorrectable_frames = 0;
+  for (size_t i = 0; i < out.frames.size(); ++i)
+    if (out.uncorrectable[i]) view.uncorrectable_frames |= 1 << out.frames[i];
   return view;
 }
 
@@ -576,12 +588,12 @@ void NandModel::cycle(std::vector<NandBus>& buses, uint64_t now) {
 
     if (!(bus.rd_tvalid && !bus.rd_tready)) {
       bus.rd_tvalid = false;
-      if (ch.current_die < 0 && !hold_reads) {
+      if (ch.current_die < 0) {
         // Choose the next packet, host class first, then oldest
         int best = -1;
         for (int die = c; die < config_.dies; die += config_.channels) {
           const Die& d = dies_[die];
-          if (d.out.empty()) continue;
+          if (d.out.empty() || (hold_reads && d.out.front().next == 0)) continue;
           if (best < 0) {
             best = die;
             continue;

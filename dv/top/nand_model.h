@@ -34,6 +34,8 @@ struct NandPacketView {
   bool host;
   bool uncorrectable;
   int tag;
+  bool first_of_read;
+  int uncorrectable_frames;
 };
 struct NandCommandView {
   int channel;
@@ -73,8 +75,10 @@ class NandModel {
   // Fail the next programs on a die whose frame 0 carries this page type
   void fail_programs_of_type(int die, uint8_t type, int count) { program_fail_type_[{die, type}] += count; }
 
-  // Hold every channel's read stream at its next packet boundary
+  // Hold every channel's read stream before the first packet of its next read; the
+  // packets of reads already begun go on
   bool hold_reads = false;
+  bool reads_streaming() const;
 
   // Backdoor views
   const FrameInfo* frame_info(uint32_t pfa) const;

@@ -508,7 +508,6 @@ std::vector<uint32_t> pick_faulty_frames(Env& env, size_t count) {
 struct HoldWatch {
   std::set<uint32_t> faulty;
   std::vector<uint32_t> offered;
-  size_t taken = 0;
   size_t target = 0;
   uint64_t held_at = 0;
 };
@@ -520,12 +519,15 @@ std::map<uint32_t, int> frame_counts(const std::vector<uint32_t>& offered, size_
   return counts;
 }
 
-// Wait for the hold, then for the first beat of every offered packet and for its entry to land
+// Wait for the hold, then for the reads already begun to end and for their entries to land
 void wait_hold(Env& env, HoldWatch& watch, const char* what) {
   env.wait_until([&] { return env.nand.hold_reads; }, env.config.ci_timing ? 12000000 : 2000000, what);
-  std::printf("cycle %llu: NAND reads held after %zu uncorrectable packets (%s)\n", (unsigned long long)env.now(),
-              watch.offered.size(), what);
-  env.wait_until([&] { return watch.taken == watch.offered.size(); }, 1000, "the first beats of the held packets");
+  std::printf("cycle %llu: NAND reads held after %zu reads with an uncorrectable packet (%s)\n",
+              (unsigned long long)env.now(), watch.offered.size(), what);
+  // The bridge takes one channel's packets at a time, so the begun reads can take a few thousand cycles
+  env.wait_until([&] { return !env.nand.reads_streaming(); }, 20000, "the reads already begun to end");
+  watch.held_at = env.now();
+  std::printf("cycle %llu: the reads already begun have ended\n", (unsigned long long)env.now());
   env.run(200);
 }
 
@@ -549,27 +551,26 @@ void test_errlog_full(Env& env) {
     watch.faulty.insert(pfa);
   }
   watch.target = first;
-  env.nand.on_packet_offer = [&](const NandPacketView& p, uint64_t now) {
-    uint32_t pfa = Pfa::make(p.die, p.block, p.page, p.frame >> 2, p.frame & 3);
-    if (!p.uncorrectable || !watch.faulty.count(pfa)) return;
-    watch.offered.push_back(pfa);
-    if (watch.offered.size() == watch.target) {
-      env.nand.hold_reads = true;
-      watch.held_at = now;
+  // Count each read with an uncorrectable frame when its first packet is offered, because the
+  // scheduler may log the frame only when the whole read has ended
+  env.nand.on_packet_offer = [&](const NandPacketView& p, uint64_t) {
+    if (!p.first_of_read) return;
+    for (int frame = 0; frame < kFramesPerPair; ++frame) {
+      uint32_t pfa = Pfa::make(p.die, p.block, p.page, frame >> 2, frame & 3);
+      if (!((p.uncorrectable_frames >> frame) & 1) || !watch.faulty.count(pfa)) continue;
+      watch.offered.push_back(pfa);
+      if (watch.offered.size() == watch.target) env.nand.hold_reads = true;
     }
-  };
-  env.nand.on_packet_first_beat = [&](const NandPacketView& p, uint64_t) {
-    uint32_t pfa = Pfa::make(p.die, p.block, p.page, p.frame >> 2, p.frame & 3);
-    if (p.uncorrectable && watch.faulty.count(pfa)) ++watch.taken;
   };
 
   // RETRY_LIMIT 0 at once, so that every uncorrectable scan packet is one error
   std::printf("cycle %llu: reset with %zu frames uncorrectable at every level, RETRY_LIMIT 0 in the first cycle\n",
               (unsigned long long)env.now(), frames.size());
+  // The wait states of this write are the subject of regs_first_access, which checks the same access
   Env::ApbResult limit = reset_with_access(env, true, kRegRetryLimit, 0, 0);
-  checks.expect(!limit.error && limit.waits <= 1,
-                strf("RETRY_LIMIT write after reset: %llu wait states, PSLVERR %d", (unsigned long long)limit.waits,
-                     limit.error));
+  std::printf("cycle %llu: RETRY_LIMIT written with %llu wait states\n", (unsigned long long)env.now(),
+              (unsigned long long)limit.waits);
+  checks.expect(!limit.error, "RETRY_LIMIT write after reset answered PSLVERR");
   uint32_t retry = env.apb_read(kRegRetryLimit);
   checks.expect(retry == 0, strf("RETRY_LIMIT reads %u during recovery", retry));
 
@@ -670,7 +671,6 @@ void test_errlog_full(Env& env) {
   checks.expect(accepted == 2 * kLogDepth && dropped == produced - 2 * kLogDepth,
                 strf("%zu entries accepted and %zu dropped for %zu errors", accepted, dropped, produced));
   env.nand.on_packet_offer = nullptr;
-  env.nand.on_packet_first_beat = nullptr;
   checks.finish();
 }
 
