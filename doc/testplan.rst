@@ -127,7 +127,8 @@ stops them after its first reset in mid-run and says so in its log.
 
 Every reset prints the recovery time, counted from the cycle in which ``rst_n``
 rises to the first APB read that completes with STATUS bit 0 set. The harness
-reads STATUS every few cycles, so the time can be up to 12 cycles long. The specification sets no bound on recovery, so the harness
+reads STATUS every 11 cycles or so, so the printed time can exceed the
+recovery's own by up to 12 cycles. The specification sets no bound on recovery, so the harness
 allows 2,000,000 cycles at the fast timings and 12,000,000 at the CI ones
 before it fails the test. Tests that reset in mid-run present one AR and one AW from the
 first cycle after ``rst_n`` rises, and the reference model checks both against
