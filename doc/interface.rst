@@ -636,10 +636,13 @@ Registers
 
 Registers are 32 bits on APB4. Accesses complete with ``pready`` high in the
 first cycle of the access phase, with no wait states. The one exception is an
-access whose setup phase comes before the bridge has left reset, for example
-in the first cycle after ``rst_n`` rises. It gets one wait state and then
-completes with the register's value. A write takes effect once, in the cycle
-in which ``pready`` is high. An access to an address not listed gets
+access whose setup phase comes before the bridge has left reset. Its
+``pready`` stays low until the first access cycle after the bridge has left
+reset, in which the register is read, and rises in the next cycle with the
+register's value. An access set up in the first cycle after ``rst_n`` rises
+therefore gets two wait states, one set up in the second cycle gets one, and
+a later one none. A write takes effect once, in the cycle in which ``pready``
+is high. An access to an address not listed gets
 ``pslverr`` and has no effect. Writes to read-only registers are ignored
 without error. Each register keeps only the bits of its fields, and every
 other bit is reserved, ignored when written and read as zero.

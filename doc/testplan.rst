@@ -700,10 +700,10 @@ regs_first_access   ten resets, each followed by one APB transfer whose setup   
                     ID also the second and third): ID, CTRL, VERSION and                             mid-traffic
                     GEOMETRY read their reset values, IRQ_ENABLE 5Ah and CTRL 5
                     take effect, a pop of the empty log and an IRQ_STATUS clear
-                    leave both clean. No PSLVERR, exactly one wait state for a
-                    setup phase at the first edge, at most one at the second,
-                    none at the third, and an ID read right after it with no
-                    wait state. Two more resets come with host reads and writes
+                    leave both clean. No PSLVERR, two wait states for a setup
+                    phase at the first edge, one at the second, none at the
+                    third, and an ID read right after it with no wait
+                    state. Two more resets come with host reads and writes
                     in flight, and every written line is read back
 regs_fields         every read-write register written with FFFFFFFFh reads back  Registers           reserved bits, byte strobes
                     only its field bits, a write to its reserved bytes alone

@@ -174,12 +174,12 @@ struct FirstAccess {
   int offset;
 };
 
-// Wait states allowed for a setup phase offset cycles after rst_n rises. The
-// bridge leaves reset two edges after rst_n rises, so a setup phase at the first
-// or second edge finds it in reset and gets one wait state, and a later one none.
+// Wait states of a setup phase offset cycles after rst_n rises. The bridge
+// leaves reset two edges after rst_n rises, and an access set up before that
+// completes in the cycle after its first access cycle out of reset.
 bool waits_allowed(int offset, uint64_t waits) {
-  if (offset == 0) return waits == 1;
-  if (offset == 1) return waits <= 1;
+  if (offset == 0) return waits == 2;
+  if (offset == 1) return waits == 1;
   return waits == 0;
 }
 
