@@ -1154,12 +1154,13 @@ Several CI rows are shortened versions of longer tests, with the same checks:
 Each planted fault is applied to a copy of the tree, whose testbench is built
 and run against the row's test. The builds share the compiler cache of the
 main tree, so they take the simulator's runtime library and the harness's own
-C++ from the cache. The register row (M24) and the power-loss rows (M31 and
-M32) name top-level tests, because those units have no testbench of their own
-for these lines. The page writer's rows M26 and M27 run against ``pgw_seed1``,
+C++ from the cache. The power-loss rows (M31 and M32) name top-level tests,
+because that unit has no testbench of its own for these lines. The page writer's rows M26 and M27 run against ``pgw_seed1``,
 which kills both.
 
-The table in ``dv/mutants.tsv`` holds 35 rows, and 31 of them plant a fault.
+The table in ``dv/mutants.tsv`` holds 34 rows, and 30 of them plant a fault.
+Row M24 left the table when the error log was rebuilt, because its line is
+gone.
 Rows M05, M12, M17 and M25 replace a constant with the value it already has
 (MEV_READ_WAIT is 3'd0, FL_IDLE is 2'd0, D_FREE is 3'd0, and
 ``{BURST_IDX_W{1'b0}}`` is zero). They stay in the table with a last column
@@ -1223,8 +1224,8 @@ Top-level build, small geometry            273 CPU s                            
                                            block rows, 730,702 and 136 with two
 Other collector rows with two block rows   542,158 to 717,415 cycles, 103 to 134 CPU s  ``make test``
                                            each
-Planted faults M24 and M31 (top level)     171 and 229 CPU s, 158 and 159 of them in    ``make mutants``
-                                           the top-level builds
+Planted fault M31 (top level)              229 CPU s, 159 of them in the top-level      ``make mutants``
+                                           build
 Planted faults of unit rows                13 to 72 CPU s each, 1,006 in all for 27     ``make mutants``
                                            rows
 Proofs of planted faults M09 and M32       43 and 196 CPU s                             ``make mutants``
