@@ -236,7 +236,7 @@ module iol_regs (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Capture the access in its setup phase. An access set up while the block was in reset is
-  // captured in its first access cycle instead and gets one wait state.
+  // captured in its first access cycle out of reset instead, and completes in the next cycle.
   reg setup_seen_q;
   wire capture = setup || (access && !setup_seen_q);
   wire write_commit = access && pwrite && setup_seen_q;

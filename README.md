@@ -46,7 +46,7 @@ DRAM port and the mapping. The lines are left out of the drawing.
 | AXI4 slave, INCR and WRAP bursts, per-ID order, same-line ordering, SLVERR and DECERR; reads and writes split by separate engines | built |
 | Frame directory, 16 ways, per-line valid and dirty masks, PLRU, pipelined lookup with bypass | built |
 | Miss handler, 32 frame entries, per-line fills, read-around, poison per beat, bounded stale re-lookup | built |
-| DRAM port with host-first arbitration, beat-counted fairness, line hazards, poison map | built |
+| DRAM port with host-first arbitration, beat-counted fairness, line hazards, poison map, error responses logged | built |
 | Evictor with frame and line budgets, demand cleaning and persistence-flush sweep | built |
 | Page writer with staged page pairs, hole lines staged in bursts, CRC computed while a frame buffer fills, poison in the spare beats, a fresh sequence number for each frame of new data when its job is taken, reprogram on failure, no further program on a block whose program failed | built |
 | Mapping with a non-blocking L2P cache (24 miss registers, at most 8 for background clients, write-back buffer, operations on one line in arrival order), compare-and-swap, valid and reader counts with back-pressure to the block manager, journal ring in DRAM, P2L | built |
@@ -55,7 +55,7 @@ DRAM port and the mapping. The lines are left out of the drawing.
 | Garbage collector, greedy and cost-benefit victims, cache-aware relocation (resident frames copied over their valid lines after a mapping check under the pin), merges, GC-stream cleaning of dirty frames, pacing per die (four GC page pairs per block below GC_LOW, idle program slots between the watermarks) | built; the steady-state target is missed (Known issues) |
 | Power-fail drain with whole and packed image frames, commit record, image reload; at power failure only page pairs already commanded are kept, every dirty frame is imaged, and a die holds one unfinished drain page pair at a time | built |
 | Recovery after every reset | built as a scan of every used block, drain blocks read once by the image reload; journal pages and checkpoints in NAND are not built |
-| APB4 registers, error log, interrupts, recovery status, GC counters, latency histograms | built |
+| APB4 registers with field-sized registers and fixed DRAM region bases, an error log that takes every unit's entries in the cycle they arrive, interrupts, recovery status, GC counters, latency histograms | built |
 | Static wear leveling (forced victims, worn blocks handed out last, erase count in BLOCK_INFO) | built |
 
 The interface, register map and NAND channel contract are specified in
@@ -131,7 +131,7 @@ other units followed.
 | Recovery of a blank NAND | none given | 96,046 cycles (fast timings) | `make test` (`top_flush`) |
 | Recovery after a flush of 1,140 frames | none given | 322,701 cycles; the flush itself took 379,744 cycles, and 187,716 cycles with the evictor's revisit queue, which landed after the CI run | `make test` (`top_flush`) |
 | Erase count spread with wear leveling, 8 dies of 16 blocks of 8 pages | the rule of the specification | CI version (WEAR_DELTA 1, 32 passes): peak spread 2 on every die during the hot traffic; the full run (WEAR_DELTA 2, 100 passes) passes its checks at rest, with a peak spread of 6 during the hot traffic (missed, Known issues) | `make test` (`top_wear_level`), `make test-long` (`top_wear_level_full`) |
-| Synthesis at the product size, slow corner | 2.5 ns | met by the estimate before placement with 126 ps to spare; 950,021 cells, 201,910 flops, 2,774 register-file macros | `make synth` |
+| Synthesis at the product size, slow corner | 2.5 ns | met by the estimate before placement with 75 ps to spare; 939,602 cells, 200,277 flops, 2,774 register-file macros | `make synth` |
 | Proofs | every proof passes | block manager to depth 34 (106 CPU s), miss replay unbounded (158 CPU s), die scheduler read bound unbounded (63 CPU s), beside the tests, each under a limit of 900 CPU s a process and 2,400 s of wall time |  `make ci` (`formal`), `make formal` |
 | Protocol models | no error | 19 of 20 configurations as expected in the last run, which was not repeated for this version because no model changed, on a machine at a load of about 28: the host line and mapping cache models and every counterexample passed (mapping cache 409,075 states in 45 s), and `dir_pipe` ran into the 300-second limit (80 s on an idle machine in the previous version; its model did not change) | `make model` |
 | Top-level simulation speed | none given | about 7,000 to 8,100 cycles per CPU second with coverage (loops unrolled at most eight deep in coverage builds), against 4,225 to 4,718 before | the binaries of `make test COVERAGE=1` (summary line of each run) |
@@ -146,18 +146,11 @@ Verilator counts no continuous assignment, so the line figure leaves those out.
 The coverage of the last CI run leaves out the data of the four tests that
 failed in it (see CI time below).
 
-The synthesis figure is an estimate before placement. Its worst slack bounds
-every path, so no path has less than 100 ps of slack in this run. The paths
-that had less than 100 ps in the runs of earlier versions were restructured
-without a pipeline stage, so no latency changed. The directory forms its
-response frame apart from the way decision and selects the cleaning pick with
-the one-hot PLRU victim. The block manager takes its RAM read enables and the
-free pool's read die off the stage-0 priority chain. The image reload
-registers its DRAM request addresses a cycle ahead and ORs the line offset into
-the aligned frame address. The paths closest to the limit are the host AR
-address into the read splitter's conflict flags (126 ps), the block table row
-into the list RAM write enable (133 ps) and the block manager's stage-1 die
-into the wear unit's flags (134 ps). The estimate varies between runs by about
+The synthesis figure is an estimate before placement. The paths closest to
+the limit start at the host read path's straight-through beat, which a read
+hit from the second beat of a line needs for its latency, and end at RLAST
+(75 ps) and RVALID (99 ps), beside the host AR burst type into the read
+splitter's conflict flags (99 ps). The estimate varies between runs by about
 40 ps for paths whose logic did not change. Place and route, the equivalence
 check of the routed netlist and the gate-level test (`make pnr`) are not built.
 
