@@ -1255,9 +1255,10 @@ build of M24 took 191 CPU seconds, less than on a fresh clone, because the
 compiler cache held objects of an earlier build without coverage. The two
 shortened rows save about 735 CPU seconds, and the runtime library at
 ``-O3`` about 4 % of the top-level runs, about 400 CPU seconds. That gives an
-estimate of about 15,800 CPU seconds for the CI list, or at least 131 minutes
-on 2 cores (the sum divided by two), above CI's 120-minute limit, and at least
-33 minutes on 8 cores.
+estimate of about 15,800 CPU seconds for the CI list of that version. The
+last ``.ci/run`` of the present list, with the planted faults proved by
+SymbiYosys instead, took 11,459 CPU seconds, or at least 95 minutes on 2 cores
+(the sum divided by two), and 34 minutes on 8 cores.
 
 The largest remaining costs are the top-level runs with coverage (each bring-up
 alone recovers for 96,035 cycles on the test geometry) and the two
