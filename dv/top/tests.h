@@ -3,6 +3,7 @@
 
 #include <cstdio>
 #include <cstdlib>
+#include <map>
 #include <set>
 
 #include "env.h"
@@ -56,6 +57,30 @@ void read_back_sampled(Env& env, Reader& reader, const std::set<uint64_t>& lfns,
       reader.read_line(lfn, int(reader.rng().below(64)));
   }
   reader.idle();
+}
+
+// Read back every written line, one burst for each run of written lines (a mask of
+// 64 lines per LFN), and return the beats that the reference model checked. The
+// reader gives room, id, addr and idle.
+template <class Reader>
+uint64_t read_back_written_lines(Env& env, Reader& reader, const std::map<uint64_t, uint64_t>& written) {
+  uint64_t before = env.ref.checked_beats;
+  for (const auto& [lfn, mask] : written) {
+    int line = 0;
+    while (line < 64) {
+      if (!((mask >> line) & 1)) {
+        ++line;
+        continue;
+      }
+      int run = 0;
+      while (line + run < 64 && ((mask >> (line + run)) & 1)) ++run;
+      reader.room();
+      env.host.read(reader.id(), reader.addr(lfn, line), 2 * run);
+      line += run;
+    }
+  }
+  reader.idle();
+  return env.ref.checked_beats - before;
 }
 
 // Geometry of a test row (+dies, +blocks, +pages, +logical_frames): rebuild the

@@ -74,23 +74,7 @@ class Traffic {
     for (const auto& [lfn, mask] : written_lines) lines += uint64_t(__builtin_popcountll(mask));
     std::printf("cycle %llu: reading back the %llu written lines of %zu frames (%s)\n", (unsigned long long)env.now(),
                 (unsigned long long)lines, written_lines.size(), what);
-    uint64_t beats = env.ref.checked_beats;
-    for (const auto& [lfn, mask] : written_lines) {
-      int line = 0;
-      while (line < 64) {
-        if (!((mask >> line) & 1)) {
-          ++line;
-          continue;
-        }
-        int run = 0;
-        while (line + run < 64 && ((mask >> (line + run)) & 1)) ++run;
-        room();
-        env.host.read(id(), addr(lfn, line), 2 * run);
-        line += run;
-      }
-    }
-    idle();
-    uint64_t checked = env.ref.checked_beats - beats;
+    uint64_t checked = read_back_written_lines(env, *this, written_lines);
     std::printf("cycle %llu: %llu beats checked\n", (unsigned long long)env.now(), (unsigned long long)checked);
     env.check(checked >= 2 * lines, strf("%llu beats checked %s, expected %llu", (unsigned long long)checked, what,
                                          (unsigned long long)(2 * lines)));

@@ -85,24 +85,8 @@ class Load {
   void verify(const char* what) {
     std::printf("cycle %llu: reading back the written lines of %zu frames (%s)\n", (unsigned long long)env.now(),
                 written.size(), what);
-    uint64_t before = env.ref.checked_beats;
-    for (const auto& [lfn, mask] : written) {
-      int line = 0;
-      while (line < 64) {
-        if (!((mask >> line) & 1)) {
-          ++line;
-          continue;
-        }
-        int run = 0;
-        while (line + run < 64 && ((mask >> (line + run)) & 1)) ++run;
-        room();
-        env.host.read(id(), addr(lfn, line), 2 * run);
-        line += run;
-      }
-    }
-    idle();
-    std::printf("cycle %llu: %llu beats checked\n", (unsigned long long)env.now(),
-                (unsigned long long)(env.ref.checked_beats - before));
+    uint64_t checked = read_back_written_lines(env, *this, written);
+    std::printf("cycle %llu: %llu beats checked\n", (unsigned long long)env.now(), (unsigned long long)checked);
   }
 };
 
