@@ -180,4 +180,4 @@ In short:
 | Sequence limit | the page writer has the input that holds fresh sequence numbers below the journal's durable limit, tied to all ones until the journal writer exists |
 | Area | the directory's and mapping's two-port RAMs and the wear-leveling shadow table map to 2,774 small register-file macros at the product size |
 | Place and route | `make pnr` is not built, so no routed timing, equivalence check of the routed netlist or gate-level test exists |
-| CI time | The last `.ci/run`, on a fresh clone with an empty HOME on 8 cores, took 34 minutes against the half hour aimed at, and ended with 236 passed and 0 failed: lint 26 in 27 s; test 139 passed in 1,679 s (9,485 CPU s), with the nine listed known issues failing as listed; planted faults 29 in 501 s beside the other steps (1,536 CPU s; of the 30 real faults 27 killed by their tests, M09 and M32 proved equivalent from reset, M07 survives under its waiver; the four rows that plant nothing are not run); proofs 3 in 650 s beside the tests (406 CPU s); coverage report 38 in 8 s; elab 1 in 1 s. It took 11,459 CPU s, so 2 cores need at least about 95 minutes, inside CI's 120-minute limit. The longest step was the run of `top_recovery_fill`, 505 s. The commits after that run change only documents, one RTL comment and the known-issues list |
+| CI time | The last `.ci/run`, on a fresh clone with an empty HOME on 8 cores, took 34 minutes against the half hour aimed at, and ended with 236 passed and 0 failed: lint 26 in 27 s; test 139 passed in 1,679 s (9,485 CPU s), with the nine listed known issues failing as listed; planted faults 29 in 501 s beside the other steps (1,536 CPU s; of the 30 real faults 27 killed by their tests, M09 and M32 proved equivalent from reset, M07 survives under its waiver; the four rows that plant nothing are not run); proofs 3 in 650 s beside the tests (406 CPU s); coverage report 38 in 8 s; elab 1 in 1 s. It took 11,459 CPU s, so 2 cores need at least about 95 minutes, inside CI's 120-minute limit. The longest step was the run of `top_recovery_fill`, 505 s. The commits after that run change only documents, one RTL comment, the known-issues list and one read-back helper of the top harness, after which the four tests that use it (`top_accept_power_short`, `top_table_copy_fail`, `top_regs_fields`, `top_regs_first_access`) were run again and pass |
