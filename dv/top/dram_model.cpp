@@ -58,19 +58,26 @@ bool DramModel::overlaps_read(uint64_t addr, int beats) const {
   return false;
 }
 
-int DramModel::pick_read(uint64_t now) {
-  // Keep per-ID order and choose among the heads that are due
+std::vector<int> DramModel::due_heads(uint64_t now, int* oldest) const {
+  // Take the oldest burst of each ID, and keep those that are due
   std::vector<int> heads;
   std::unordered_set<uint32_t> seen;
-  int oldest = -1;
+  *oldest = -1;
   for (int i = 0; i < int(reads_.size()); ++i) {
     const auto& r = reads_[i];
     if (seen.count(r.id)) continue;
     seen.insert(r.id);
     if (r.ready_at > now) continue;
     heads.push_back(i);
-    if (oldest < 0 || r.order < reads_[oldest].order) oldest = i;
+    if (*oldest < 0 || r.order < reads_[*oldest].order) *oldest = i;
   }
+  return heads;
+}
+
+int DramModel::pick_read(uint64_t now) {
+  // Keep per-ID order and choose among the heads that are due
+  int oldest = -1;
+  std::vector<int> heads = due_heads(now, &oldest);
   if (heads.empty()) return -1;
   if (!config_.out_of_order) return oldest;
   return heads[rng_.below(heads.size())];
@@ -149,6 +156,16 @@ void DramModel::cycle(AxiBus& bus, uint64_t now) {
     if (r.sent == r.beats) {
       reads_.erase(reads_.begin() + current_);
       current_ = -1;
+    } else if (config_.interleave > 0.0) {
+      // Move to another ID's due burst between beats; the started burst stays its ID's head
+      int oldest = -1;
+      std::vector<int> others;
+      for (int i : due_heads(now + 1, &oldest))
+        if (reads_[i].id != r.id) others.push_back(i);
+      if (!others.empty() && rng_.chance(config_.interleave)) {
+        current_ = others[rng_.below(others.size())];
+        ++interleave_switches;
+      }
     }
   }
 
@@ -171,6 +188,11 @@ void DramModel::cycle(AxiBus& bus, uint64_t now) {
       ReadBurst& r = reads_[current_];
       if (r.sent == 0 && !r.presented) {
         r.presented = true;
+        for (const auto& other : reads_)
+          if (other.order < r.order && !other.presented) {
+            ++reordered_reads;
+            break;
+          }
         last_read_latency = now + 1 - r.accepted;
         recent_reads.push_back({r.accepted, now + 1});
         recent_read_ids.push_back(r.id);

@@ -15,6 +15,9 @@ struct DramConfig {
   double r_stall = 0.0;
   double b_stall = 0.0;
   bool out_of_order = true;
+  // Chance that the next R beat comes from another due burst of another ID, taken after
+  // each beat that does not end its burst
+  double interleave = 0.0;
   int max_reads = 64;
   int max_writes = 16;
   int write_response_delay = 4;
@@ -84,6 +87,8 @@ class DramModel {
   uint64_t read_bursts = 0;
   uint64_t write_bursts = 0;
   uint64_t read_beats = 0;
+  uint64_t interleave_switches = 0;
+  uint64_t reordered_reads = 0;
   uint64_t hazards = 0;
   uint64_t last_activity = 0;
 
@@ -114,6 +119,7 @@ class DramModel {
 
   void check_request(const char* channel, uint32_t id, uint64_t addr, int len, int size,
                      int burst);
+  std::vector<int> due_heads(uint64_t now, int* oldest) const;
   int pick_read(uint64_t now);
   bool overlaps_write(uint64_t addr, int beats) const;
   bool overlaps_read(uint64_t addr, int beats) const;

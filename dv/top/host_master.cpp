@@ -128,6 +128,7 @@ void HostMaster::cycle(AxiBus& bus, uint64_t now) {
       int index = t->beats_done++;
       ref_.read_beat(t->expect, index, bus.rdata, bus.rresp);
       if (bus.rresp == kRespSlvErr) ++t->slverr_beats;
+      t->rresp.push_back(bus.rresp);
       ++read_beats;
       bool last = t->beats_done == t->burst.beats;
       if (bus.rlast != last)

@@ -29,6 +29,7 @@ struct HostTxn {
   int w_sent = 0;
   uint8_t bresp = 0;
   int slverr_beats = 0;
+  std::vector<uint8_t> rresp;
 };
 
 class HostMaster {

@@ -88,12 +88,16 @@ void test_dram() {
   std::vector<std::deque<int>> order(4);
   int beats_seen = 0;
   bool ok = true;
+  bool whole = true;
+  int open_id = -1;
   while (beats_seen < 4 * 8 && now < 6000) {
     if (bus.arvalid && bus.arready) ++ar_sent;
     if (bus.rvalid && bus.rready) {
       int id = int(bus.rid);
       int n = got[id]++;
       if (bus.rdata != data[id * 8 % 24 + n % 8]) ok = false;
+      if (open_id >= 0 && open_id != id) whole = false;
+      open_id = bus.rlast ? -1 : id;
       ++beats_seen;
     }
     dram.cycle(bus, now++);
@@ -104,6 +108,7 @@ void test_dram() {
     bus.rready = rng.chance(0.7);
   }
   expect(beats_seen == 32 && ok, "DRAM read data matches per ID");
+  expect(whole && dram.interleave_switches == 0, "DRAM returns each burst whole unless asked to interleave");
   expect(dram.last_read_latency >= 10, "DRAM latency is at least the configured value");
 
   // A 4 KiB crossing is a protocol error
@@ -184,6 +189,60 @@ void test_dram_faults() {
     longest = std::max(longest, r.first_valid - r.accepted);
   }
   expect(shortest >= 10 && longest <= 40 && longest > shortest, "DRAM read latency spreads from 10 to 40 cycles");
+}
+
+void test_dram_interleave() {
+  std::printf("selftest: DRAM read interleaving\n");
+  DramConfig config;
+  config.latency = 10;
+  config.latency_max = 40;
+  config.interleave = 0.5;
+  DramModel dram(config, 11);
+  AxiBus bus;
+  uint64_t now = 0;
+
+  // Issue three 4-beat bursts on each of four IDs and take every beat. A second burst of one ID
+  // that started inside the first would break the per-ID order of addresses.
+  const int ids = 4;
+  const int per_id = 3;
+  const int beats = 4;
+  std::vector<std::deque<uint64_t>> expected(ids);
+  int ar_sent = 0;
+  int taken = 0;
+  int open_id = -1;
+  bool in_order = true;
+  bool last_ok = true;
+  int mixed = 0;
+  std::vector<int> burst_beats(ids, 0);
+  while (taken < ids * per_id * beats && now < 5000) {
+    if (bus.arvalid && bus.arready) {
+      for (int k = 0; k < beats; ++k) expected[bus.arid].push_back(bus.araddr + uint64_t(k) * kBeatBytes);
+      ++ar_sent;
+    }
+    if (bus.rvalid && bus.rready) {
+      int id = int(bus.rid);
+      if (expected[id].empty() || bus.rdata != dram.peek(expected[id].front())) in_order = false;
+      if (!expected[id].empty()) expected[id].pop_front();
+      if (open_id >= 0 && open_id != id) ++mixed;
+      if (bus.rlast != (++burst_beats[id] % beats == 0)) last_ok = false;
+      open_id = bus.rlast ? -1 : id;
+      ++taken;
+    }
+    dram.cycle(bus, now++);
+    bus.arvalid = ar_sent < ids * per_id;
+    bus.arid = uint32_t(ar_sent % ids);
+    bus.araddr = 0x8000 + uint64_t(ar_sent) * 0x100;
+    bus.arlen = beats - 1;
+    bus.arsize = 5;
+    bus.arburst = kBurstIncr;
+    bus.rready = true;
+  }
+  expect(taken == ids * per_id * beats, "DRAM returns every interleaved beat");
+  expect(in_order, "interleaved DRAM keeps per-ID order and each ID's bursts whole");
+  expect(last_ok, "interleaved DRAM marks the last beat of each burst");
+  expect(mixed > 0 && dram.interleave_switches > 0, "DRAM interleaves beats of different IDs when asked");
+  std::printf("selftest: %d beats taken inside another ID's burst, %llu switches\n", mixed,
+              (unsigned long long)dram.interleave_switches);
 }
 
 // Build one program packet set with correct spare beats and CRCs
@@ -602,6 +661,7 @@ int main() {
   test_crc();
   test_dram();
   test_dram_faults();
+  test_dram_interleave();
   test_nand();
   test_ref();
   if (errors) {

@@ -17,6 +17,10 @@ constexpr uint32_t kErrSourceDram = 7;
 constexpr uint32_t kErrCodeDramResp = 9;
 constexpr int kDramIdBits = 8;
 constexpr int64_t kHitBound = 8;
+constexpr uint64_t kPoisonEntryBytes = 16;
+
+// Poison map span at the product's 32,768 cache frames, which covers every smaller cache
+constexpr uint64_t kDramPoisonEnd = kDramPoisonBase + kPoisonEntryBytes * 2048 * 16;
 
 // Region bases are read-only and keep their reset values
 struct BaseReg {
@@ -185,20 +189,49 @@ void test_base_l2p_idle(Env& env) { base_l2p_case(env, false); }
 
 // Read hits that start at the second beat of a line --------------------------------
 
-// Cycles from the host AR to the first R valid, less the round trip of the DRAM read
-// that served the first beat, a host-class read (ID top bit clear)
-bool hit_extra(Env& env, const HostTxn& t, int64_t* extra) {
+// DRAM reads of the cache frames and of the poison map, by address
+bool in_cache_region(const DramRead& r) { return r.addr >= kDramCacheBase && r.addr < kDramStagingBase; }
+bool in_poison_region(const DramRead& r) { return r.addr >= kDramPoisonBase && r.addr < kDramPoisonEnd; }
+int64_t dram_latency(const DramRead& r) { return int64_t(r.first_valid - r.accepted); }
+int64_t host_latency(const HostTxn& t) { return int64_t(t.first_valid - t.ordered); }
+
+// A DRAM read that started after the host AR and whose first beat came no later than the host's
+bool inside(const DramRead& r, const HostTxn& t) { return r.accepted >= t.ordered && r.first_valid <= t.first_valid; }
+
+// Earliest host-class read of the cache region that covers the offset of the host read's first beat
+const DramRead* line_read(Env& env, const HostTxn& t) {
   uint64_t offset = t.burst.addr & 0xfe0u;
   const DramRead* found = nullptr;
   for (const auto& r : env.dram.read_log) {
     if ((r.id >> (kDramIdBits - 1)) & 1) continue;
-    if (r.accepted < t.ordered || r.first_valid > t.first_valid) continue;
+    if (!in_cache_region(r) || !inside(r, t)) continue;
     uint64_t low = r.addr & 0xfffu;
     if (offset < low || offset >= low + uint64_t(r.beats) * kBeatBytes) continue;
     if (!found || r.accepted < found->accepted) found = &r;
   }
+  return found;
+}
+
+// Earliest poison-map read of either ID class during the host read
+const DramRead* map_read(Env& env, const HostTxn& t) {
+  const DramRead* found = nullptr;
+  for (const auto& r : env.dram.read_log)
+    if (in_poison_region(r) && inside(r, t) && (!found || r.accepted < found->accepted)) found = &r;
+  return found;
+}
+
+// Whether a poison-map read covers the entry of the cache frame that a line read names
+bool covers_entry(const DramRead& map, const DramRead& line) {
+  uint64_t entry = kDramPoisonBase + ((line.addr - kDramCacheBase) >> 12) * kPoisonEntryBytes;
+  return entry >= map.addr && entry < map.addr + uint64_t(map.beats) * kBeatBytes;
+}
+
+// Cycles from the host AR to the first R valid, less the round trip of the DRAM read
+// that served the first beat
+bool hit_extra(Env& env, const HostTxn& t, int64_t* extra) {
+  const DramRead* found = line_read(env, t);
   if (!found) return false;
-  *extra = int64_t(t.first_valid - t.ordered) - int64_t(found->first_valid - found->accepted);
+  *extra = host_latency(t) - dram_latency(*found);
   return true;
 }
 
@@ -215,11 +248,10 @@ struct Stats {
   double mean() const { return count ? total / double(count) : 0.0; }
 };
 
-void test_hit_second_beat(Env& env) {
-  Port p(env);
-  bring_up(env);
-
-  // Write 256 pairs of adjacent lines in 32 frames, two-beat INCR with every strobe
+// Write 256 pairs of adjacent lines in 32 frames, two-beat INCR with every strobe, and
+// return the frame and first line of each pair once every B has come and 2,000 cycles passed
+std::vector<std::pair<uint64_t, int>> write_line_pairs(Port& p) {
+  Env& env = p.env;
   std::vector<std::pair<uint64_t, int>> pairs;
   for (uint64_t lfn : random_frames(env, 32)) {
     std::vector<int> starts;
@@ -237,6 +269,13 @@ void test_hit_second_beat(Env& env) {
   }
   p.idle();
   env.run(2000);
+  return pairs;
+}
+
+void test_hit_second_beat(Env& env) {
+  Port p(env);
+  bring_up(env);
+  std::vector<std::pair<uint64_t, int>> pairs = write_line_pairs(p);
 
   // Answer every DRAM read after 10 to 40 cycles, with no AR stall and no R bubble
   env.dram.config().latency = 10;
@@ -280,6 +319,97 @@ void test_hit_second_beat(Env& env) {
                                          s.name, (long long)s.worst, (long long)kHitBound));
   }
   env.check(unmatched == 0, strf("%d reads had no host-class DRAM read for their first beat", unmatched));
+  env.check(env.nand.host_reads == host_nand_reads,
+            strf("%llu host-class NAND reads during the hits, every read should hit",
+                 (unsigned long long)(env.nand.host_reads - host_nand_reads)));
+}
+
+// Read hits under an interleaving DRAM -----------------------------------------------
+
+void test_hit_interleave(Env& env) {
+  Port p(env);
+  bring_up(env);
+  std::vector<std::pair<uint64_t, int>> pairs = write_line_pairs(p);
+
+  // Answer every DRAM read after 10 to 40 cycles, out of order and with beats of different IDs
+  // interleaved, with no AR stall and no R bubble
+  DramConfig& dram = env.dram.config();
+  dram.latency = 10;
+  dram.latency_max = 40;
+  dram.ar_stall = 0.0;
+  dram.r_stall = 0.0;
+  dram.out_of_order = true;
+  dram.interleave = 0.5;
+  uint64_t switches = env.dram.interleave_switches;
+  uint64_t reordered = env.dram.reordered_reads;
+  uint64_t dram_reads = env.dram.read_bursts;
+
+  // Read one burst at a time, 1 or 2 beats from beat 0 or beat 1 of a written line
+  Stats stats[4] = {{"one beat from beat 0"}, {"two beats from beat 0"}, {"one beat from beat 1"},
+                    {"two beats from beat 1"}};
+  uint64_t host_nand_reads = env.nand.host_reads;
+  uint64_t checked = env.ref.checked_beats;
+  uint64_t beats = 0;
+  int unmatched = 0;
+  int late = 0;
+  const int reads = 800;
+  std::printf("cycle %llu: %d single INCR reads, half of them from beat 1\n", (unsigned long long)env.now(), reads);
+  for (int i = 0; i < reads; ++i) {
+    int kind = i % 4;
+    int half = kind / 2;
+    int length = 1 + kind % 2;
+    auto& [lfn, start] = pairs[p.rng().below(pairs.size())];
+    int line = half && length == 2 ? start : start + int(p.rng().below(2));
+    uint64_t address = Port::addr(lfn, line, half);
+    auto txn = p.read(address, length);
+    p.idle();
+    beats += uint64_t(length);
+    const DramRead* served = line_read(env, *txn);
+    if (!served) {
+      if (++unmatched <= 4)
+        std::printf("read %d at %llx: no host-class DRAM read of the cache served its first beat\n", i,
+                    (unsigned long long)address);
+      continue;
+    }
+    int64_t extra = host_latency(*txn) - dram_latency(*served);
+    stats[kind].add(extra);
+    if (extra > kHitBound && ++late <= 8) {
+      std::string others;
+      for (const auto& r : env.dram.read_log)
+        if (&r != served && r.accepted <= txn->first_valid && r.first_valid >= txn->ordered)
+          others += strf(", ID %u at %09llx AR %+lld first R %+lld", r.id, (unsigned long long)r.addr,
+                         (long long)(int64_t(r.accepted) - int64_t(txn->ordered)),
+                         (long long)(int64_t(r.first_valid) - int64_t(txn->ordered)));
+      std::printf("read %d at %llx (%s): host %lld cycles, DRAM read ID %u at %09llx AR %+lld first R %+lld, "
+                  "%lld beyond; other DRAM reads%s\n",
+                  i, (unsigned long long)address, stats[kind].name, (long long)host_latency(*txn), served->id,
+                  (unsigned long long)served->addr, (long long)(int64_t(served->accepted) - int64_t(txn->ordered)),
+                  (long long)(int64_t(served->first_valid) - int64_t(txn->ordered)), (long long)extra,
+                  others.empty() ? " none" : others.c_str());
+    }
+  }
+  switches = env.dram.interleave_switches - switches;
+  reordered = env.dram.reordered_reads - reordered;
+  dram_reads = env.dram.read_bursts - dram_reads;
+  checked = env.ref.checked_beats - checked;
+  std::printf("cycle %llu: %llu DRAM reads during the hits, %llu returned ahead of an older read, %llu switches to "
+              "another burst between beats\n",
+              (unsigned long long)env.now(), (unsigned long long)dram_reads, (unsigned long long)reordered,
+              (unsigned long long)switches);
+
+  // Report and judge every kind
+  for (const auto& s : stats) {
+    std::printf("%s: worst %lld, mean %.2f cycles beyond the DRAM latency over %llu hits (bound %lld)\n", s.name,
+                (long long)s.worst, s.mean(), (unsigned long long)s.count, (long long)kHitBound);
+    env.check(s.count > 0, strf("no read of %s was timed", s.name));
+    env.check(s.worst <= kHitBound, strf("read hit of %s took %lld cycles beyond the DRAM latency, bound %lld", s.name,
+                                         (long long)s.worst, (long long)kHitBound));
+  }
+  std::printf("%d of %d hits over the bound\n", late, reads);
+  env.check(unmatched == 0, strf("%d reads had no host-class DRAM read for their first beat", unmatched));
+  env.check(checked == beats, strf("%llu of %llu read beats checked against the reference model",
+                                   (unsigned long long)checked, (unsigned long long)beats));
+  env.check(switches > 0, "the DRAM never interleaved beats of different bursts during the hits");
   env.check(env.nand.host_reads == host_nand_reads,
             strf("%llu host-class NAND reads during the hits, every read should hit",
                  (unsigned long long)(env.nand.host_reads - host_nand_reads)));
@@ -379,6 +509,193 @@ void test_poison_beat_writes(Env& env) {
   p.idle();
   env.check(line10->slverr_beats == 1,
             strf("two-beat read of line 10 answered %d SLVERR beats, expected 1", line10->slverr_beats));
+}
+
+// Hits on poisoned frames ------------------------------------------------------------
+
+void test_poison_hit_order(Env& env) {
+  Port p(env);
+  bring_up(env);
+
+  // Write 8 whole frames and flush them, then reset so that none is cached
+  std::vector<uint64_t> frames = random_frames(env, 8);
+  for (uint64_t lfn : frames) p.write_random(Port::addr(lfn, 0), kBeatsPerFrame, false);
+  p.idle();
+  env.flush(p.long_wait());
+  std::printf("cycle %llu: reset\n", (unsigned long long)env.now());
+  env.reset();
+  env.wait_port_open();
+  env.apply_timing_registers();
+
+  // Make every NAND copy of four frames unreadable at every retry level
+  std::vector<uint64_t> victims;
+  for (size_t i = 1; i < frames.size(); i += 2) victims.push_back(frames[i]);
+  for (uint64_t lfn : victims) {
+    int copies = 0;
+    for (uint32_t pfa : env.nand.frames_of_type(kPageData)) {
+      const FrameInfo* info = env.nand.frame_info(pfa);
+      if (!info || info->lfn != lfn) continue;
+      env.nand.set_read_fault(pfa, 8);
+      ++copies;
+    }
+    std::printf("LFN %llu: %d NAND copies made uncorrectable\n", (unsigned long long)lfn, copies);
+    env.check(copies > 0, strf("no NAND copy of LFN %llu found", (unsigned long long)lfn));
+    env.nand.arm_lfn_fault(uint32_t(lfn), 8);
+    env.ref.mark_suspect_frame(lfn);
+  }
+  env.throw_if_failed();
+
+  // Read their 256 lines: every beat is poisoned and the frames stay cached
+  std::vector<std::shared_ptr<HostTxn>> fills;
+  for (uint64_t lfn : victims)
+    for (int line = 0; line < 64; ++line) fills.push_back(p.read(Port::addr(lfn, line), 2));
+  p.idle();
+  int poisoned = 0;
+  for (const auto& txn : fills) poisoned += txn->slverr_beats;
+  const int all_beats = int(victims.size()) * kBeatsPerFrame;
+  std::printf("cycle %llu: %d of %d beats of the four frames answered SLVERR\n", (unsigned long long)env.now(), poisoned,
+              all_beats);
+  env.check(poisoned == all_beats, strf("%d of %d beats of uncorrectable frames answered SLVERR", poisoned, all_beats));
+  env.throw_if_failed();
+
+  // Write half of each frame's lines whole, which clears their poison
+  std::map<uint64_t, uint64_t> clean;
+  std::vector<std::shared_ptr<HostTxn>> writes;
+  for (uint64_t lfn : victims) {
+    std::vector<int> lines;
+    for (int line = 0; line < 64; ++line) lines.push_back(line);
+    uint64_t& mask = clean[lfn];
+    for (int k = 0; k < 32; ++k) {
+      int pick = int(p.rng().below(lines.size()));
+      mask |= 1ull << lines[pick];
+      lines.erase(lines.begin() + pick);
+    }
+    for (int line = 0; line < 64; ++line)
+      if ((mask >> line) & 1) writes.push_back(p.write_random(Port::addr(lfn, line), 2, false));
+  }
+  p.idle();
+  int refused = 0;
+  for (const auto& txn : writes) refused += txn->bresp != kRespOkay;
+  std::printf("cycle %llu: %zu lines written whole, %d answered other than OKAY\n", (unsigned long long)env.now(),
+              writes.size(), refused);
+  env.check(refused == 0, strf("%d full-line writes over poisoned beats answered other than OKAY", refused));
+  env.run(2000);
+
+  // Answer every DRAM read whole after 10 to 40 cycles, in any order across IDs, with no stall
+  DramConfig& dram = env.dram.config();
+  dram.latency = 10;
+  dram.latency_max = 40;
+  dram.ar_stall = 0.0;
+  dram.r_stall = 0.0;
+  dram.out_of_order = true;
+  dram.interleave = 0.0;
+  uint64_t reordered = env.dram.reordered_reads;
+
+  // Read one burst at a time at a clean or a poisoned line
+  Stats map_first{"hits whose poison-map read returned first"};
+  Stats line_first{"hits whose line read returned first"};
+  Stats without_map{"hits without a poison-map read"};
+  Stats* kinds[3] = {&map_first, &line_first, &without_map};
+  uint64_t host_nand_reads = env.nand.host_reads;
+  uint64_t checked = env.ref.checked_beats;
+  uint64_t beats = 0;
+  int unmatched = 0;
+  int late_by_kind[3] = {0, 0, 0};
+  int wrong = 0;
+  int other_entry = 0;
+  int poisoned_first = 0;
+  const int reads = 300;
+  std::printf("cycle %llu: %d single INCR reads of 1 or 2 beats at clean and poisoned lines\n",
+              (unsigned long long)env.now(), reads);
+  for (int i = 0; i < reads; ++i) {
+    uint64_t lfn = victims[p.rng().below(victims.size())];
+    int length = 1 + int(p.rng().below(2));
+    int half = int(p.rng().below(2));
+    bool want_clean = p.rng().chance(0.5);
+    uint64_t mask = clean[lfn];
+    std::vector<int> candidates;
+    for (int line = 0; line < (half && length == 2 ? 63 : 64); ++line)
+      if (((mask >> line) & 1) == (want_clean ? 1u : 0u)) candidates.push_back(line);
+    int line = candidates[p.rng().below(candidates.size())];
+    uint64_t address = Port::addr(lfn, line, half);
+    auto txn = p.read(address, length);
+    p.idle();
+    beats += uint64_t(length);
+    poisoned_first += !want_clean;
+
+    // Poisoned beats answer SLVERR and clean ones OKAY, whose data the reference model checks
+    for (int k = 0; k < length; ++k) {
+      int beat_line = line + (half + k) / 2;
+      uint8_t want = ((mask >> beat_line) & 1) ? kRespOkay : kRespSlvErr;
+      uint8_t got = k < int(txn->rresp.size()) ? txn->rresp[k] : 0xff;
+      if (got != want && ++wrong <= 8)
+        std::printf("read %d at %llx beat %d (line %d, %s): RRESP %d, expected %d\n", i, (unsigned long long)address, k,
+                    beat_line, want == kRespOkay ? "clean" : "poisoned", got, want);
+    }
+
+    // Time the hit against the longer of its line read and its poison-map read
+    const DramRead* served = line_read(env, *txn);
+    if (!served) {
+      if (++unmatched <= 4)
+        std::printf("read %d at %llx: no host-class DRAM read of the cache served its first beat\n", i,
+                    (unsigned long long)address);
+      continue;
+    }
+    const DramRead* map = map_read(env, *txn);
+    int64_t dram_time = dram_latency(*served);
+    if (map) {
+      dram_time = std::max(dram_time, dram_latency(*map));
+      if (!covers_entry(*map, *served)) ++other_entry;
+    }
+    int64_t extra = host_latency(*txn) - dram_time;
+    bool map_ahead = map && map->first_valid <= served->first_valid;
+    int kind = !map ? 2 : map_ahead ? 0 : 1;
+    kinds[kind]->add(extra);
+    if (extra > kHitBound && ++late_by_kind[kind] <= 4) {
+      int line_reads = 0;
+      for (const auto& r : env.dram.read_log)
+        if (in_cache_region(r) && inside(r, *txn) && (r.addr & ~0xfffull) == (served->addr & ~0xfffull)) ++line_reads;
+      std::string map_text = "no map read";
+      if (map)
+        map_text = strf("map read ID %u at %09llx AR %+lld first R %+lld", map->id, (unsigned long long)map->addr,
+                        (long long)(int64_t(map->accepted) - int64_t(txn->ordered)),
+                        (long long)(int64_t(map->first_valid) - int64_t(txn->ordered)));
+      std::printf("read %d at %llx (%s, %s first beat): host %lld cycles, line read ID %u at %09llx AR %+lld "
+                  "first R %+lld, %s, %lld beyond, %d DRAM reads of the cached frame\n",
+                  i, (unsigned long long)address, length == 1 ? "one beat" : "two beats",
+                  want_clean ? "clean" : "poisoned",
+                  (long long)host_latency(*txn), served->id, (unsigned long long)served->addr,
+                  (long long)(int64_t(served->accepted) - int64_t(txn->ordered)),
+                  (long long)(int64_t(served->first_valid) - int64_t(txn->ordered)), map_text.c_str(),
+                  (long long)extra, line_reads);
+    }
+  }
+  int late = late_by_kind[0] + late_by_kind[1] + late_by_kind[2];
+  reordered = env.dram.reordered_reads - reordered;
+  checked = env.ref.checked_beats - checked;
+
+  // Report and judge
+  std::printf("cycle %llu: %d reads, %d from a poisoned beat, %llu DRAM reads returned ahead of an older one\n",
+              (unsigned long long)env.now(), reads, poisoned_first, (unsigned long long)reordered);
+  int64_t worst = -1000000;
+  for (int k = 0; k < 3; ++k) {
+    const Stats* s = kinds[k];
+    std::printf("%s: %llu, worst %lld, mean %.2f cycles beyond the DRAM latency, %d over the bound of %lld\n", s->name,
+                (unsigned long long)s->count, s->count ? (long long)s->worst : 0LL, s->mean(), late_by_kind[k],
+                (long long)kHitBound);
+    worst = std::max(worst, s->worst);
+  }
+  std::printf("%llu of %d hits had a poison-map read, %d of them at another frame's entry; %d over the bound\n",
+              (unsigned long long)(map_first.count + line_first.count), reads, other_entry, late);
+  env.check(late == 0, strf("%d of %d hits on poisoned frames exceeded the bound of %lld cycles, worst %lld", late,
+                            reads, (long long)kHitBound, (long long)worst));
+  env.check(wrong == 0, strf("%d beats answered the wrong response for their poison", wrong));
+  env.check(unmatched == 0, strf("%d reads had no host-class DRAM read for their first beat", unmatched));
+  env.check(checked == beats, strf("%llu of %llu read beats checked against the reference model",
+                                   (unsigned long long)checked, (unsigned long long)beats));
+  env.check(env.nand.host_reads == host_nand_reads,
+            strf("%llu host-class NAND reads during the hits, every read should hit",
+                 (unsigned long long)(env.nand.host_reads - host_nand_reads)));
 }
 
 // FLUSH_DONE and STATUS bit 3 -------------------------------------------------------
@@ -675,8 +992,12 @@ void test_dram_errors(Env& env) {
 static TestRegistrar base_l2p_recovery({"base_l2p_recovery", "DRAM layout; Registers", false, test_base_l2p_recovery});
 static TestRegistrar base_l2p_idle({"base_l2p_idle", "DRAM layout; Registers", false, test_base_l2p_idle});
 static TestRegistrar hit_second_beat({"hit_second_beat", "Latency and bandwidth", false, test_hit_second_beat});
+static TestRegistrar hit_interleave({"hit_interleave", "Latency and bandwidth; DRAM AXI4 master", false,
+                                     test_hit_interleave});
 static TestRegistrar poison_beat_writes({"poison_beat_writes", "Responses; Where requests meet", false,
                                         test_poison_beat_writes});
+static TestRegistrar poison_hit_order({"poison_hit_order", "Latency and bandwidth; Responses", false,
+                                       test_poison_hit_order});
 static TestRegistrar flush_status({"flush_status", "Persistence flush; Interrupts", false, test_flush_status});
 static TestRegistrar dram_errors({"dram_errors", "DRAM AXI4 master; Error log and interrupt", false, test_dram_errors});
 
