@@ -660,12 +660,27 @@ hit_second_beat    512 lines of 32 frames written, then 600 reads one at a  Late
                    less the AR-to-R time of the DRAM read of the first
                    beat, is at most 8 cycles for every read; prints worst
                    and mean
+hit_interleave     the same 512 lines, then 800 reads one at a time of 1    Latency and         hit while R beats of other
+                   or 2 beats (INCR, half from beat 1) with a DRAM round    bandwidth, DRAM     IDs interleave
+                   trip of 10 to 40 cycles that returns IDs out of order    AXI4 master
+                   and interleaves beats of different IDs. Every hit meets
+                   the same 8-cycle bound; prints worst and mean of each
+                   kind and the DRAM's reorders and switches between
+                   bursts
 poison_beat_writes A flushed frame is made uncorrectable at every retry     Responses, Where    full and empty beats over
                    level after a reset, and all its 128 beats answer        requests meet       poison, partial write refused
                    SLVERR. A full beat alone, or a full and an empty beat
                    in one burst, answers OKAY, reads back with OKAY and
                    leaves the other beat poisoned. A partial write answers
                    SLVERR and leaves its beat poisoned
+poison_hit_order   four flushed frames made uncorrectable after a reset     Latency and         poison map returned after
+                   answer SLVERR on all 512 beats, and half of their lines  bandwidth,          the line, and before it
+                   are then written whole. Of 300 reads one at a time (1    Responses
+                   or 2 beats from beat 0 or 1, DRAM of 10 to 40 cycles
+                   that reorders IDs) poisoned beats answer SLVERR and
+                   clean ones OKAY, and every hit is at most 8 cycles
+                   beyond the longer of its line read and its poison-map
+                   read; prints how many hits had a map read
 flush_status       flush_req raised during recovery and held, then a flush  Persistence flush,  flush requested in recovery
                    under 300 writes. STATUS and IRQ_STATUS are polled       Interrupts
                    every 200 or 300 cycles: STATUS bit 3 matches
@@ -684,8 +699,11 @@ The NAND model fails the test at any command whose block or page lies outside
 the geometry, so a mapping read from DRAM that the bridge never initialized
 shows up as a failure. The region base tests first check that the DRAM model
 returns random data, not zeros, at the address that the written base would
-point to. ``hit_second_beat`` fails if any of its reads causes a host-class
-NAND read, because every read must be a hit.
+point to. ``hit_second_beat``, ``hit_interleave`` and ``poison_hit_order`` fail
+if any of their timed reads causes a host-class NAND read, because every read
+must be a hit. The harness finds the DRAM reads of a hit by address, the line
+read in the cache frames and the poison-map read in the poison map, whatever
+the ID class of the map read.
 
 The register port, the error log and the read-retry limit have tests of their
 own. All but ``table_copy_fail`` run on 8 dies of 16 blocks of 8 pages, where a
