@@ -349,7 +349,8 @@ may hold when ``power_fail`` rises, one for every 128 image frames and one for
 the commit record.
 
 If ``power_fail`` rises after a reset but before the host port has opened,
-recovery stops and ``drain_done`` rises within four cycles. A ``power_fail``
+recovery stops and ``drain_done`` rises within four cycles of the rise, or of
+the bridge leaving reset if ``power_fail`` rose before that. A ``power_fail``
 that is still high when ``rst_n`` rises counts as such a power failure. Only
 the NAND commands stop: the L2P initialization in DRAM goes on,
 RECOVERY_STATUS stays 1 and RECOVERY_CYCLES keeps counting until reset. NAND
@@ -639,9 +640,9 @@ first cycle of the access phase, with no wait states. The one exception is an
 access whose setup phase comes before the bridge has left reset. Its
 ``pready`` stays low until the first access cycle after the bridge has left
 reset, in which the register is read, and rises in the next cycle with the
-register's value. An access set up in the first cycle after ``rst_n`` rises
-therefore gets two wait states, one set up in the second cycle gets one, and
-a later one none. A write takes effect once, in the cycle in which ``pready``
+register's value. An access whose setup phase is sampled at the first rising
+edge of ``clk`` after ``rst_n`` rises therefore gets two wait states, one
+sampled at the second edge gets one, and a later one none. A write takes effect once, in the cycle in which ``pready``
 is high. An access to an address not listed gets
 ``pslverr`` and has no effect. Writes to read-only registers are ignored
 without error. Each register keeps only the bits of its fields, and every
@@ -880,8 +881,7 @@ information word.
 Source             Code   Event                                          Information word
 ================== ====== ============================================== ======================
 1 host interface   7, 8   a burst refused by its decode (SLVERR, DECERR) host address 43:12
-1 host interface   7      a line answered with SLVERR (a poisoned beat   LFN
-                          read, or a partial write to a poisoned beat)
+1 host interface   7      a partial write to a poisoned beat             LFN
 2 miss handler     1, 5   a fill or read-around packet uncorrectable     LFN
                           after every retry (1) or failing its CRC (5)
 2 miss handler     6      a stale mapping on the fourth read in a row    LFN

@@ -38,8 +38,9 @@ NAND channels      One model per channel with a queue per die, cache read and ca
                    read stream before the first packet of its next read and watch the
                    commands, packets and programs.
 APB master         Setup and access phases, PREADY sampled in the access phase. A
-                   transfer can start its setup phase in the first cycle after
-                   ``rst_n`` rises, and the harness counts its wait states.
+                   transfer's setup phase can be sampled at the first rising edge
+                   of ``clk`` after ``rst_n`` rises, and the harness counts its
+                   wait states.
 Reference model    Flat host memory with the persistence rule, described below
 Shadow mapping     L2P rebuilt from the journal entries written to DRAM
 ================== =====================================================================
