@@ -241,13 +241,14 @@ module tb_iol_dram;
     int len;
     int done;
     int due;
+    bit err;
   } burst_t;
   burst_t reads[$];
   burst_t writes[$];
-  burst_t sending;
-  bit sending_valid;
-  int send_index;
-  bit sending_err;
+  int sending;
+  logic [DATA_W-1:0] wq_data[$];
+  logic [STRB_W-1:0] wq_strb[$];
+  bit wq_last[$];
 
   // Error responses: a beat of a read or a write burst gets SLVERR or DECERR now and then, and
   // the port must log one entry per such burst with the burst's address bits 33:2
@@ -299,7 +300,10 @@ module tb_iol_dram;
     if (!rst_n) begin
       reads.delete();
       writes.delete();
-      sending_valid = 0;
+      sending = -1;
+      wq_data.delete();
+      wq_strb.delete();
+      wq_last.delete();
       rvalid <= 1'b0;
       bvalid <= 1'b0;
     end else begin
@@ -310,6 +314,7 @@ module tb_iol_dram;
         burst.beat = longint'(araddr) >> 5;
         burst.len  = int'(arlen) + 1;
         burst.done = 0;
+        burst.err  = 0;
         burst.due  = cycle + (directed ? DIRECTED_LATENCY : 10 + $urandom_range(0, 40));
         if (directed) begin
           ar_log_cycle.push_back(cycle);
@@ -328,25 +333,34 @@ module tb_iol_dram;
         burst.beat = longint'(awaddr) >> 5;
         burst.len  = int'(awlen) + 1;
         burst.done = 0;
+        burst.err  = 0;
         burst.due  = 0;
         foreach (reads[i])
         if (overlaps(burst.beat, burst.len, reads[i].beat, reads[i].len))
           fail($sformatf("write %h issued over a read in flight", awaddr));
-        if (sending_valid && overlaps(burst.beat, burst.len, sending.beat, sending.len))
-          fail($sformatf("write %h issued over a read being returned", awaddr));
         writes.push_back(burst);
       end
+      // Write data may come before its address, as AXI allows, and waits for it here
       if (wvalid && wready) begin
+        wq_data.push_back(wdata);
+        wq_strb.push_back(wstrb);
+        wq_last.push_back(wlast);
+        if (wq_data.size() > 64) fail("write data far ahead of its address");
+      end
+      while (wq_data.size() > 0) begin
         automatic int index = 0;
         while (index < writes.size() && writes[index].done == writes[index].len) index++;
-        if (index == writes.size()) fail("write data ahead of its address");
-        else begin
+        if (index == writes.size()) break;
+        begin
           automatic longint beat = writes[index].beat + writes[index].done;
-          mem[beat] = merge(mem_read(beat), wdata, wstrb);
+          mem[beat] = merge(mem_read(beat), wq_data[0], wq_strb[0]);
           writes[index].done++;
-          if (wlast != (writes[index].done == writes[index].len)) fail("wlast misplaced");
+          if (wq_last[0] != (writes[index].done == writes[index].len)) fail("wlast misplaced");
           if (writes[index].done == writes[index].len)
             writes[index].due = cycle + 3 + $urandom_range(0, 10);
+          void'(wq_data.pop_front());
+          void'(wq_strb.pop_front());
+          void'(wq_last.pop_front());
         end
       end
       // Write responses in order
@@ -361,38 +375,37 @@ module tb_iol_dram;
         bresp <= resp;
         if (resp != 2'b00) wr_err_expect.push_back(error_entry(writes[0].beat));
       end
-      // Read data: whole bursts, any due burst without an older one of its ID
-      if (rvalid && rlast) sending_valid = 0;
-      if (!sending_valid) begin
-        automatic int pick = -1;
+      // Read data: any due burst without an older one of its ID, and in random traffic a burst
+      // may stop between beats for one of another ID, as AXI allows
+      if (rvalid && rlast) begin
+        reads.delete(sending);
+        sending = -1;
+      end
+      if (sending < 0 || (!directed && $urandom_range(0, 2) == 0)) begin
+        automatic int pick = sending;
         foreach (reads[i]) begin
           automatic bit older = 0;
           for (int j = 0; j < i; j++) if (reads[j].id == reads[i].id) older = 1;
           if (!older && reads[i].due <= cycle && (pick < 0 || $urandom_range(0, 1) == 1)) pick = i;
         end
-        if (pick >= 0) begin
-          sending = reads[pick];
-          reads.delete(pick);
-          sending_valid = 1;
-          send_index = 0;
-          sending_err = 0;
-        end
+        sending = pick;
       end
-      if (sending_valid) begin
+      if (sending >= 0) begin
         automatic logic [1:0] resp = error_resp(40);
+        automatic int index = reads[sending].done;
         rvalid <= 1'b1;
-        rid <= sending.id;
-        rdata <= mem_read(sending.beat + send_index);
-        rlast <= send_index == sending.len - 1;
+        rid <= reads[sending].id;
+        rdata <= mem_read(reads[sending].beat + index);
+        rlast <= index == reads[sending].len - 1;
         rresp <= resp;
-        if (resp != 2'b00) sending_err = 1;
-        if (sending_err && send_index == sending.len - 1)
-          rd_err_expect.push_back(error_entry(sending.beat));
-        if (directed && send_index == 0) begin
+        if (resp != 2'b00) reads[sending].err = 1;
+        if (reads[sending].err && index == reads[sending].len - 1)
+          rd_err_expect.push_back(error_entry(reads[sending].beat));
+        if (directed && index == 0) begin
           r_log_cycle.push_back(cycle + 1);
-          r_log_id.push_back(sending.id);
+          r_log_id.push_back(reads[sending].id);
         end
-        send_index++;
+        reads[sending].done++;
       end else begin
         rvalid <= 1'b0;
       end
@@ -523,6 +536,7 @@ module tb_iol_dram;
   int line_rereads = 0;
   int rtag_line_beats[128];
   int split_lines = 0;
+  int split_plain = 0;
   bit stimulus_on;
 
   // Start a host read hit of one line, which the host wants from the given beat on
@@ -530,9 +544,10 @@ module tb_iol_dram;
     automatic longint beat = cache_beat(frame, line, 0);
     automatic bit poison = poisoned_frame(frame);
     rline_beat[tag] <= first;
-    // A poisoned line wanted from beat 1 comes beat 1 first; every other line beat 0 first
-    rtag_order[tag] = poison && first;
+    // A line wanted from beat 1 comes beat 1 first, every other line beat 0 first
+    rtag_order[tag] = first;
     if (poison && first) split_lines++;
+    if (!poison && first) split_plain++;
     drd_valid <= 1'b1;
     drd_frame <= FRAME_ID_W'(frame);
     drd_line <= LINE_W'(line);
@@ -550,9 +565,13 @@ module tb_iol_dram;
     mark(beat, 2, 1);
   endtask
 
-  // A poisoned line whose data came back before its map is read again
+  // Beats read for each host line, to find a line read twice
+  function automatic bit cache_read(logic [DRAM_ADDR_W-1:0] addr);
+    return addr[DRAM_ADDR_W-1:12] >= CACHE_BASE &&
+        addr[DRAM_ADDR_W-1:12] < CACHE_BASE + RO_FRAMES + HW_FRAMES;
+  endfunction
   always @(posedge clk)
-    if (rst_n && arvalid && arready && !arid[DRAM_ID_W-1]) begin
+    if (rst_n && arvalid && arready && !arid[DRAM_ID_W-1] && cache_read(araddr)) begin
       automatic int had = rtag_line_beats[arid[RTAG_W-1:0]];
       rtag_line_beats[arid[RTAG_W-1:0]] += int'(arlen) + 1;
       if (had <= 2 && rtag_line_beats[arid[RTAG_W-1:0]] > 2) line_rereads++;
@@ -849,8 +868,8 @@ module tb_iol_dram;
       return;
     end
 
-    // Find the read of the wanted beat; every read of the tag stays inside its line, and the
-    // reads of one ID return in order
+    // Find the read of the wanted beat; the reads of one ID return in order, and every read of
+    // the tag stays inside its line, or is the poison map read of its frame
     line_beat = cache_beat(frame, line, 0);
     wanted = line_beat + first;
     burst = -1;
@@ -861,6 +880,7 @@ module tb_iol_dram;
     foreach (ar_index[k]) begin
       automatic int i = ar_index[k];
       automatic longint beat = longint'(ar_log_addr[i]) >> 5;
+      if (beat == poison_beat(frame) && ar_log_len[i] == 1 && poisoned_frame(frame)) continue;
       if (beat < line_beat || beat + ar_log_len[i] > line_beat + 2)
         fail($sformatf("directed read of line %h reads %h, %0d beats", line_beat << 5,
                        ar_log_addr[i], ar_log_len[i]));
@@ -941,20 +961,20 @@ module tb_iol_dram;
     last_progress = cycle;
     repeat (3000) @(posedge clk);
     drain_and_compare();
-    $display("tb_iol_dram: %0d read and %0d write error entries, %0d poisoned lines read again",
+    $display("tb_iol_dram: %0d read and %0d write error entries, %0d lines read again",
              rd_err_entries, wr_err_entries, line_rereads);
     $display("tb_iol_dram: %0d beats with no strobe over a poisoned beat", empty_poisoned);
-    $display("tb_iol_dram: %0d poisoned lines wanted from beat 1", split_lines);
+    $display("tb_iol_dram: %0d poisoned and %0d plain lines wanted from beat 1", split_lines,
+             split_plain);
 
     // The port's share of the hit latency on a quiet port: one cycle from the request to the
-    // line read and the data passed on in the cycle it arrives, so a plain hit from beat 1 takes
-    // one more because its beat comes second. A poisoned way reads its map first and may take as
-    // long as a plain hit from beat 1, whatever beat it starts at.
+    // read of the wanted beat and the data passed on in the cycle it arrives. A poisoned way
+    // reads its map first and takes one more, whatever beat it starts at.
     errors_on = 0;
     directed  = 1;
     repeat (20) @(posedge clk);
     directed_hit(5, 20, 9, 0, 1);
-    directed_hit(8, 20, 10, 1, 2);
+    directed_hit(8, 20, 10, 1, 1);
     directed_hit(6, 3, 9, 0, 2);
     directed_hit(7, 3, 40, 0, 2);
     directed_hit(9, 3, 41, 1, 2);
@@ -966,8 +986,8 @@ module tb_iol_dram;
     if (dropped_writes == 0) fail("no dropped partial write seen");
     if (empty_poisoned == 0) fail("no beat with no strobe over a poisoned beat");
     if (rd_err_entries == 0 || wr_err_entries == 0) fail("no read or no write error entry seen");
-    if (line_rereads == 0) fail("no poisoned line read again");
-    if (split_lines == 0) fail("no poisoned line wanted from beat 1");
+    if (line_rereads != 0) fail($sformatf("%0d lines read twice from DRAM", line_rereads));
+    if (split_lines == 0 || split_plain == 0) fail("no poisoned or no plain line wanted from beat 1");
     if (errors == 0) $display("PASS tb_iol_dram: %0d checks", checks);
     else $fatal(1, "FAIL tb_iol_dram: %0d errors", errors);
     $finish;

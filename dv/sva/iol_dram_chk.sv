@@ -23,7 +23,7 @@ module iol_dram_chk (
     input logic ar_take_bypass,
     input logic pp_take_bypass,
     input logic r_host,
-    input logic pp_hrd_drop
+    input logic pp_r_map
 );
 
   // AXI requests hold until accepted
@@ -60,9 +60,9 @@ module iol_dram_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       pp_take_bypass |-> dir_drd_valid && dir_drd_poison && !hr_valid);
 
-  // Only host read data is held back
-  a_drop_host :
-  assert property (@(posedge clk) disable iff (!rst_n) pp_hrd_drop |-> r_host);
+  // Only a beat with a host-class ID is taken for a read hit's map
+  a_map_host :
+  assert property (@(posedge clk) disable iff (!rst_n) pp_r_map |-> r_host);
 
 endmodule
 
@@ -77,10 +77,11 @@ module iol_dram_poison_chk (
     input logic r_pmap,
     input logic r_pp_line,
     input logic pp_map_seen_q,
-    input logic pp_hrd_drop,
+    input logic pp_r_map,
     input logic pp_split_q,
-    input logic pp_r_half_q,
-    input logic pp_hrd_beat
+    input logic r_split_first,
+    input logic r_beat,
+    input logic r_last
 );
 
   localparam logic [2:0] PP_IDLE = 3'd0;
@@ -91,13 +92,12 @@ module iol_dram_poison_chk (
 
   // Line data reaches the host only after its map
   a_line_after_map :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      r_pp_line && !pp_map_seen_q |-> pp_hrd_drop);
+  assert property (@(posedge clk) disable iff (!rst_n) r_pp_line |-> pp_map_seen_q && !pp_r_map);
 
-  // A split line reaches the host beat 1 first
+  // A split line's beats are single bursts, beat 1 first
   a_split_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      r_pp_line && pp_split_q |-> pp_hrd_beat == !pp_r_half_q);
+      r_pp_line && pp_split_q |-> r_last && (r_beat == r_split_first));
 
 endmodule
 

@@ -489,10 +489,10 @@ module iol_dram (
   wire [TAG_W-1:0] pp_tag_q;
   wire [1:0] pp_bits_q;
   wire pp_err_q;
-  wire pp_hrd_beat;
+  wire pp_ar_host;
+  wire [RTAG_W-1:0] pp_ar_tag;
+  wire pp_r_map;
   wire pp_hrd_poison;
-  wire pp_hrd_drop;
-  wire pp_r_beat1;
   wire [DATA_W-1:0] pmap_data;
   wire [STRB_W-1:0] pmap_strb;
   wire wr_poison_done;
@@ -508,6 +508,8 @@ module iol_dram (
   wire r_host;
   wire r_pmap;
   wire [RTAG_W-1:0] r_tag;
+  wire r_beat;
+  wire r_split_first;
   wire [NUM_BG-1:0] r_to;
   wire [TAG_W-1:0] r_client_tag;
   wire [NUM_RCAND*RCAND_LINE_W-1:0] rcand_line_flat;
@@ -558,6 +560,8 @@ module iol_dram (
       .pp_ar_addr(pp_ar_addr),
       .pp_ar_len(pp_ar_len),
       .pp_ar_held(pp_ar_held),
+      .pp_ar_host(pp_ar_host),
+      .pp_ar_tag(pp_ar_tag),
       .ar_take_pp(ar_take_pp),
       .pp_aw_req(pp_aw_req),
       .pp_aw_map(pp_aw_map),
@@ -571,11 +575,11 @@ module iol_dram (
       .r_pmap(r_pmap),
       .r_tag(r_tag),
       .r_last(m_axi_rlast),
+      .r_beat(r_beat),
+      .r_split_first(r_split_first),
       .r_data(m_axi_rdata),
-      .pp_hrd_beat(pp_hrd_beat),
+      .pp_r_map(pp_r_map),
       .pp_hrd_poison(pp_hrd_poison),
-      .pp_hrd_drop(pp_hrd_drop),
-      .pp_r_beat1(pp_r_beat1),
       .pmap_data(pmap_data),
       .pmap_strb(pmap_strb),
       .wr_poison_done(wr_poison_done),
@@ -605,6 +609,8 @@ module iol_dram (
       .r_host(r_host),
       .r_pmap(r_pmap),
       .r_tag(r_tag),
+      .r_beat(r_beat),
+      .r_split_first(r_split_first),
       .r_to(r_to),
       .r_client_tag(r_client_tag),
       .hr_valid(hr_valid),
@@ -615,6 +621,7 @@ module iol_dram (
       .dir_drd_poison(dir_drd_poison),
       .dir_drd_tag(dir_drd_tag),
       .drd_addr(drd_addr),
+      .hst_rline_beat(hst_rline_beat),
       .bh_valid(bh_valid),
       .bh_write(bh_write),
       .bh_addr(bh_addr),
@@ -625,8 +632,9 @@ module iol_dram (
       .pp_ar_addr(pp_ar_addr),
       .pp_ar_len(pp_ar_len),
       .pp_ar_held(pp_ar_held),
-      .pp_r_beat1(pp_r_beat1),
-      .pp_tag(pp_tag_q[RTAG_W-1:0]),
+      .pp_ar_host(pp_ar_host),
+      .pp_ar_tag(pp_ar_tag),
+      .pp_r_map(pp_r_map),
       .ar_take_pp(ar_take_pp),
       .ar_take_host(ar_take_host),
       .ar_take_bypass(ar_take_bypass),
@@ -723,10 +731,11 @@ module iol_dram (
 
   // Read data goes on to its client in the cycle it arrives; every client
   // registers it, and the host's read hit budget has no cycle to spare here.
-  // A host line comes as one burst from beat 0, or from the poison path also as beat 1 then beat 0.
-  assign drm_hrd_valid = r_host && !pp_hrd_drop;
+  // A host line comes as one burst from beat 0, or as beat 1 then beat 0 when the host wants it
+  // from beat 1. A read hit's poison map beat shares the hit's ID and stays here.
+  assign drm_hrd_valid = r_host && !pp_r_map;
   assign drm_hrd_tag = r_tag;
-  assign drm_hrd_beat = pp_hrd_beat;
+  assign drm_hrd_beat = r_beat;
   assign drm_hrd_data = m_axi_rdata;
   assign drm_hrd_poison = pp_hrd_poison;
 

@@ -30,6 +30,8 @@ module iol_dram_poison (
     pp_ar_addr,
     pp_ar_len,
     pp_ar_held,
+    pp_ar_host,
+    pp_ar_tag,
     ar_take_pp,
     // write issue
     pp_aw_req,
@@ -45,11 +47,11 @@ module iol_dram_poison (
     r_pmap,
     r_tag,
     r_last,
+    r_beat,
+    r_split_first,
     r_data,
-    pp_hrd_beat,
+    pp_r_map,
     pp_hrd_poison,
-    pp_hrd_drop,
-    pp_r_beat1,
     // write data and responses
     pmap_data,
     pmap_strb,
@@ -105,6 +107,8 @@ module iol_dram_poison (
   output [DRAM_ADDR_W-1:0] pp_ar_addr;
   output [DLEN_W-1:0] pp_ar_len;
   output pp_ar_held;
+  output pp_ar_host;
+  output [RTAG_W-1:0] pp_ar_tag;
   input ar_take_pp;
 
   output pp_aw_req;
@@ -120,11 +124,11 @@ module iol_dram_poison (
   input r_pmap;
   input [RTAG_W-1:0] r_tag;
   input r_last;
+  input r_beat;
+  input r_split_first;
   input [DATA_W-1:0] r_data;
-  output pp_hrd_beat;
+  output pp_r_map;
   output pp_hrd_poison;
-  output pp_hrd_drop;
-  output pp_r_beat1;
 
   output [DATA_W-1:0] pmap_data;
   output [STRB_W-1:0] pmap_strb;
@@ -145,15 +149,14 @@ module iol_dram_poison (
   reg [LINE_W-1:0] pp_line_q;
   reg [DATA_W-1:0] pp_map_q;
   reg pp_map_seen_q;
-  reg pp_drop_q;
   reg pp_split_q;
   reg pp_ar_left_q;
-  reg pp_r_half_q;
   wire [7:0] pp_bit_index = {pp_half_q, pp_line_q, 1'b0};
 
   // Pick a poisoned access, a read from the queue head or straight from the directory
-  // A read sends its map read in the cycle it is taken and its line read right after, so that it
-  // meets the hit latency. A write needs the map before its data, so its accesses stay in turn.
+  // A read sends its map read in the cycle it is taken and its line read right after, both with
+  // the hit's ID, so the map returns first and the hit meets its latency. A write needs the map
+  // before its data, so its accesses stay in turn, and its map read takes the map's own ID.
   wire read_from_queue = hr_valid && hr_poison;
   wire read_bypass = !hr_valid && dir_drd_valid && dir_drd_poison;
   wire pp_read_want = read_from_queue || read_bypass;
@@ -187,6 +190,8 @@ module iol_dram_poison (
       (pp_state_q == PP_MAP_AR) ? pp_map_addr_q : pp_line_addr;
   assign pp_ar_len = (pp_ar_map || pp_split_q) ? BEAT_LEN : LINE_LEN;
   assign pp_ar_held = pp_line_second;
+  assign pp_ar_host = pp_state_q != PP_MAP_AR;
+  assign pp_ar_tag = pp_read_pick ? pp_read_tag : pp_tag_q[RTAG_W-1:0];
   assign pp_aw_req = (pp_state_q == PP_LINE_AW) || (pp_state_q == PP_MAP_AW);
   assign pp_aw_map = pp_state_q == PP_MAP_AW;
 
@@ -201,17 +206,13 @@ module iol_dram_poison (
   wire [DATA_W-1:0] pp_new_mask = {{(DATA_W - 2) {1'b0}}, 2'b11} << pp_bit_index;
   wire [DATA_W-1:0] pp_new_bits = {{(DATA_W - 2) {1'b0}}, wr_poison_bits} << pp_bit_index;
 
-  // Mark the beats of the poisoned line being read
-  // Reads of other IDs can return in any order, so line data can come before its map. Such a
-  // burst is dropped whole and read again once the map is in, because the host takes each beat
-  // once and with its poison.
-  wire r_pp_line = r_host && (pp_state_q == PP_LINE_R) && (r_tag == pp_tag_q[RTAG_W-1:0]);
-  wire r_pp_drop = pp_drop_q || !pp_map_seen_q;
-  wire r_pp_first = pp_split_q && !pp_r_half_q;
-  assign pp_hrd_beat   = (r_pp_line && pp_split_q) ? r_pp_first : r_last;
-  assign pp_hrd_poison = r_pp_line && pp_bits_q[pp_hrd_beat];
-  assign pp_hrd_drop   = r_pp_line && r_pp_drop;
-  assign pp_r_beat1    = r_pp_line && r_pp_first;
+  // Split the read hit's map beat from its line beats
+  wire r_pp_tag = r_host && (r_tag == pp_tag_q[RTAG_W-1:0]) &&
+      ((pp_state_q == PP_LINE_AR) || (pp_state_q == PP_LINE_R));
+  wire r_pp_line = r_pp_tag && pp_map_seen_q;
+  assign pp_r_map = r_pp_tag && !pp_map_seen_q;
+  assign pp_hrd_poison = r_pp_line && pp_bits_q[r_beat];
+  wire pp_map_beat = r_pmap || pp_r_map;
 
   // One poisoned host access at a time
   wire pp_b_line = b_take && b_pp && (b_source == SRC_HOST);
@@ -235,10 +236,8 @@ module iol_dram_poison (
       pp_err_q <= 1'b0;
       pp_pending_q <= 2'd0;
       pp_map_seen_q <= 1'b0;
-      pp_drop_q <= 1'b0;
       pp_split_q <= 1'b0;
       pp_ar_left_q <= 1'b0;
-      pp_r_half_q <= 1'b0;
     end else begin
       // Alternate reads and writes so that neither starves
       if (pp_read_take || pp_take_write) begin
@@ -248,7 +247,7 @@ module iol_dram_poison (
           ((pp_b_line || pp_b_map) ? 2'd1 : 2'd0);
 
       // Take the line's poison bits from the map beat
-      if (r_pmap) begin
+      if (pp_map_beat) begin
         pp_map_seen_q <= 1'b1;
         pp_bits_q <= pp_map_pair[{pp_half_q, pp_line_q}];
       end
@@ -275,33 +274,22 @@ module iol_dram_poison (
           end
         end
         PP_MAP_R: begin
-          // A write waits for its map; a dropped read waits for it too, then reads again
-          if (pp_write_q && r_pmap) begin
+          if (r_pmap) begin
             pp_state_q <= PP_LINE_AW;
-          end else if (!pp_write_q && (pp_map_seen_q || r_pmap)) begin
-            pp_state_q <= PP_LINE_AR;
           end
         end
         PP_LINE_AR: begin
           if (ar_take_pp) begin
             pp_state_q   <= PP_LINE_R;
-            pp_drop_q    <= 1'b0;
             pp_ar_left_q <= pp_split_q;
-            pp_r_half_q  <= 1'b0;
           end
         end
         PP_LINE_R: begin
           if (ar_take_pp) begin
             pp_ar_left_q <= 1'b0;
           end
-          if (r_pp_line && r_pp_drop) begin
-            pp_drop_q <= 1'b1;
-          end
-          // A dropped half drops the whole line, which is read again in full
-          if (r_pp_line && r_last && r_pp_first) begin
-            pp_r_half_q <= 1'b1;
-          end else if (r_pp_line && r_last) begin
-            pp_state_q <= r_pp_drop ? PP_MAP_R : PP_IDLE;
+          if (r_pp_line && r_last && !r_split_first) begin
+            pp_state_q <= PP_IDLE;
           end
         end
         PP_LINE_AW: begin

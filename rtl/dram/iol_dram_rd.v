@@ -19,6 +19,8 @@ module iol_dram_rd (
     r_host,
     r_pmap,
     r_tag,
+    r_beat,
+    r_split_first,
     r_to,
     r_client_tag,
     // host queue head and bypass
@@ -30,6 +32,7 @@ module iol_dram_rd (
     dir_drd_poison,
     dir_drd_tag,
     drd_addr,
+    hst_rline_beat,
     // background heads
     bh_valid,
     bh_write,
@@ -42,8 +45,9 @@ module iol_dram_rd (
     pp_ar_addr,
     pp_ar_len,
     pp_ar_held,
-    pp_r_beat1,
-    pp_tag,
+    pp_ar_host,
+    pp_ar_tag,
+    pp_r_map,
     // grants
     ar_take_pp,
     ar_take_host,
@@ -92,6 +96,8 @@ module iol_dram_rd (
   output r_host;
   output r_pmap;
   output [RTAG_W-1:0] r_tag;
+  output r_beat;
+  output r_split_first;
   output [NUM_BG-1:0] r_to;
   output [TAG_W-1:0] r_client_tag;
 
@@ -103,6 +109,7 @@ module iol_dram_rd (
   input dir_drd_poison;
   input [RTAG_W-1:0] dir_drd_tag;
   input [DRAM_ADDR_W-1:0] drd_addr;
+  input [HOST_TAGS-1:0] hst_rline_beat;
 
   input [NUM_BG-1:0] bh_valid;
   input [NUM_BG-1:0] bh_write;
@@ -115,8 +122,9 @@ module iol_dram_rd (
   input [DRAM_ADDR_W-1:0] pp_ar_addr;
   input [DLEN_W-1:0] pp_ar_len;
   input pp_ar_held;
-  input pp_r_beat1;
-  input [RTAG_W-1:0] pp_tag;
+  input pp_ar_host;
+  input [RTAG_W-1:0] pp_ar_tag;
+  input pp_r_map;
 
   output ar_take_pp;
   output ar_take_host;
@@ -237,10 +245,15 @@ module iol_dram_rd (
     end
   end
 
+  // Beat-0 read of a split host line, sent behind its beat-1 read
+  reg half_valid_q;
+  reg [RTAG_W-1:0] half_tag_q;
+  reg [DRAM_ADDR_W-1:0] half_addr_q;
+
   // Read-data credit of the other clients while host reads wait
   reg [CREDIT_W-1:0] credit_q;
   reg [PERIOD_W-1:0] period_q;
-  wire host_rd_waiting = hr_valid || dir_drd_valid;
+  wire host_rd_waiting = hr_valid || dir_drd_valid || half_valid_q;
 
   // Gather the line range of each read candidate
   always @(*) begin
@@ -256,13 +269,18 @@ module iol_dram_rd (
     end
   end
 
-  // The beat-0 read of a line split by the poison path skips the hazard check. Its line is held
-  // against writes from the beat-1 read on, and a write candidate of that line would otherwise
-  // wait for it forever.
+  // The beat-0 read of a split line skips the hazard check. Its line is held against writes from
+  // the beat-1 read on, and a write candidate of that line would otherwise wait for it forever.
   wire pp_ar_ok = pp_ar_req && (pp_ar_held || !rcand_hazard[RC_PP]);
   wire hr_plain = hr_valid && !hr_poison;
   wire hr_ok = hr_plain && !rcand_hazard[RC_HOST];
   wire bypass_ok = !hr_valid && dir_drd_valid && !dir_drd_poison && !rcand_hazard[RC_BYPASS];
+
+  // A line that the host wants from its second beat is read as two single-beat reads with one
+  // ID, beat 1 first, so that a DRAM that interleaves bursts cannot put a gap before the wanted
+  // beat.
+  wire hr_split = hst_rline_beat[hr_tag];
+  wire bypass_split = hst_rline_beat[dir_drd_tag];
 
   // A mapping read with the host-class tag bit serves a host miss: it goes
   // ahead of the other background reads and takes no read-data credit.
@@ -283,11 +301,16 @@ module iol_dram_rd (
 
   wire [BG_ID_W-1:0] rd_bg_id = map_host_class ? map_free_id : bg_free_id;
 
-  // Grant the poison path first, then the host queue, the bypass and the background
+  // Grant the poison path first, then a split line's beat 0, the host queue, the bypass and
+  // the background
+  wire ar_open = ar_free && !pp_ar_ok && !half_valid_q;
+  wire ar_take_half = ar_free && !pp_ar_ok && half_valid_q;
   assign ar_take_pp = ar_free && pp_ar_ok;
-  assign ar_take_host = ar_free && !pp_ar_ok && hr_ok;
-  assign ar_take_bypass = ar_free && !pp_ar_ok && !hr_valid && bypass_ok;
-  assign ar_take_bg = ar_free && !pp_ar_ok && !hr_ok && !bypass_ok && (|bg_rd_req);
+  assign ar_take_host = ar_open && hr_ok;
+  assign ar_take_bypass = ar_open && bypass_ok;
+  assign ar_take_bg = ar_open && !hr_ok && !bypass_ok && (|bg_rd_req);
+  wire split_host = ar_take_host && hr_split;
+  wire split_bypass = ar_take_bypass && bypass_split;
 
   iol_rr_arb #(
       .N(NUM_BG)
@@ -331,21 +354,24 @@ module iol_dram_rd (
       ar_addr_q <= {DRAM_ADDR_W{1'b0}};
       ar_len_q <= {DLEN_W{1'b0}};
     end else if (ar_free) begin
-      ar_valid_q <= ar_take_pp || ar_take_host || ar_take_bypass || ar_take_bg;
+      ar_valid_q <= ar_take_pp || ar_take_half || ar_take_host || ar_take_bypass || ar_take_bg;
       if (ar_take_pp) begin
-        ar_id_q <= pp_ar_map ?
-            {{(DRAM_ID_W - BG_ID_W) {1'b0}}, PMAP_ID} | {1'b1, {(DRAM_ID_W - 1) {1'b0}}} :
-            {{(DRAM_ID_W - RTAG_W) {1'b0}}, pp_tag};
+        ar_id_q <= pp_ar_host ? {{(DRAM_ID_W - RTAG_W) {1'b0}}, pp_ar_tag} :
+            {{(DRAM_ID_W - BG_ID_W) {1'b0}}, PMAP_ID} | {1'b1, {(DRAM_ID_W - 1) {1'b0}}};
         ar_addr_q <= pp_ar_addr;
         ar_len_q <= pp_ar_len;
+      end else if (ar_take_half) begin
+        ar_id_q   <= {{(DRAM_ID_W - RTAG_W) {1'b0}}, half_tag_q};
+        ar_addr_q <= half_addr_q;
+        ar_len_q  <= BEAT_LEN;
       end else if (ar_take_host) begin
         ar_id_q   <= {{(DRAM_ID_W - RTAG_W) {1'b0}}, hr_tag};
-        ar_addr_q <= hr_addr;
-        ar_len_q  <= LINE_LEN;
+        ar_addr_q <= {hr_addr[DRAM_ADDR_W-1:6], hr_split, 5'd0};
+        ar_len_q  <= hr_split ? BEAT_LEN : LINE_LEN;
       end else if (ar_take_bypass) begin
         ar_id_q   <= {{(DRAM_ID_W - RTAG_W) {1'b0}}, dir_drd_tag};
-        ar_addr_q <= drd_addr;
-        ar_len_q  <= LINE_LEN;
+        ar_addr_q <= {drd_addr[DRAM_ADDR_W-1:6], bypass_split, 5'd0};
+        ar_len_q  <= bypass_split ? BEAT_LEN : LINE_LEN;
       end else if (ar_take_bg) begin
         ar_id_q   <= {1'b1, {(DRAM_ID_W - 1 - BG_ID_W) {1'b0}}, rd_bg_id};
         ar_addr_q <= bg_rd_addr;
@@ -360,6 +386,23 @@ module iol_dram_rd (
   assign m_axi_arlen = {{(8 - DLEN_W) {1'b0}}, ar_len_q};
   assign m_axi_arsize = AXI_SIZE_32;
   assign m_axi_arburst = AXI_INCR;
+
+  // Hold the beat-0 read of a split line
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_valid_q <= 1'b0;
+      half_tag_q   <= {RTAG_W{1'b0}};
+      half_addr_q  <= {DRAM_ADDR_W{1'b0}};
+    end else begin
+      if (ar_take_half) begin
+        half_valid_q <= 1'b0;
+      end else if (split_host || split_bypass) begin
+        half_valid_q <= 1'b1;
+        half_tag_q   <= split_host ? hr_tag : dir_drd_tag;
+        half_addr_q  <= split_host ? hr_addr : drd_addr;
+      end
+    end
+  end
 
   // Credit refills at one beat per period
   always @(posedge clk or negedge rst_n) begin
@@ -392,6 +435,37 @@ module iol_dram_rd (
   assign r_client_tag = bg_tag_q[r_bg_id];
   assign r_to = {NUM_BG{r_bg && !r_pmap}} & ({{(NUM_BG - 1) {1'b0}}, 1'b1} << r_client);
 
+  // Track split lines and their beat-1 reads
+  // A single-beat host-class line read of beat 1 opens a split line, whichever unit sent it. A
+  // read hit's poison map beat comes with the hit's ID ahead of the line and is left out.
+  reg [HOST_TAGS-1:0] split_line_q;
+  reg [HOST_TAGS-1:0] split_first_q;
+  wire r_line = r_host && !pp_r_map;
+  wire r_split = split_line_q[r_tag];
+  assign r_split_first = r_line && split_first_q[r_tag];
+  assign r_beat = r_split ? split_first_q[r_tag] : r_last;
+  wire split_pp = ar_take_pp && pp_ar_host && !pp_ar_map && (pp_ar_len == BEAT_LEN) &&
+      pp_ar_addr[5];
+  wire [RTAG_W-1:0] split_tag = ar_take_pp ? pp_ar_tag : split_host ? hr_tag : dir_drd_tag;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_line_q  <= {HOST_TAGS{1'b0}};
+      split_first_q <= {HOST_TAGS{1'b0}};
+    end else begin
+      if (r_line && r_last) begin
+        split_first_q[r_tag] <= 1'b0;
+        if (!split_first_q[r_tag]) begin
+          split_line_q[r_tag] <= 1'b0;
+        end
+      end
+      if (split_pp || split_host || split_bypass) begin
+        split_line_q[split_tag]  <= 1'b1;
+        split_first_q[split_tag] <= 1'b1;
+      end
+    end
+  end
+
   // Track reads in flight
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -399,13 +473,17 @@ module iol_dram_rd (
       rcam_bg_valid_q <= {BG_IDS{1'b0}};
       bg_id_busy_q <= {BG_IDS{1'b0}};
     end else begin
-      // A split poisoned line stays in flight until its beat-0 read ends
-      if (r_host && r_last && !pp_r_beat1) begin
+      // A split line stays in flight until its beat-0 read ends
+      if (r_line && r_last && !r_split_first) begin
         rcam_host_valid_q[r_tag] <= 1'b0;
       end
       if (r_bg && r_last) begin
         rcam_bg_valid_q[r_bg_id] <= 1'b0;
         bg_id_busy_q[r_bg_id] <= 1'b0;
+      end
+      if (pp_r_map) begin
+        rcam_bg_valid_q[PMAP_ID] <= 1'b0;
+        bg_id_busy_q[PMAP_ID] <= 1'b0;
       end
       if (ar_take_host) begin
         rcam_host_valid_q[hr_tag] <= 1'b1;
@@ -414,7 +492,7 @@ module iol_dram_rd (
         rcam_host_valid_q[dir_drd_tag] <= 1'b1;
       end
       if (ar_take_pp && !pp_ar_map) begin
-        rcam_host_valid_q[pp_tag] <= 1'b1;
+        rcam_host_valid_q[pp_ar_tag] <= 1'b1;
       end
       if (ar_take_pp && pp_ar_map) begin
         rcam_bg_valid_q[PMAP_ID] <= 1'b1;
@@ -435,7 +513,7 @@ module iol_dram_rd (
       rcam_host_line_q[dir_drd_tag] <= drd_addr[DRAM_ADDR_W-1:6];
     end
     if (ar_take_pp && !pp_ar_map) begin
-      rcam_host_line_q[pp_tag] <= pp_ar_addr[DRAM_ADDR_W-1:6];
+      rcam_host_line_q[pp_ar_tag] <= pp_ar_addr[DRAM_ADDR_W-1:6];
     end
     if (ar_take_pp && pp_ar_map) begin
       rcam_bg_page_q[PMAP_ID] <= pp_ar_addr[DRAM_ADDR_W-1:12];
@@ -491,9 +569,9 @@ module iol_dram_rd (
       // Note the burst that ended with an error
       rerr_end_q <= r_valid && r_last && r_burst_err;
       if (r_valid && r_last) begin
-        rerr_end_host_q <= r_host;
-        rerr_end_beat1_q <= pp_r_beat1;
-        rerr_end_id_q <= r_tag;
+        rerr_end_host_q <= r_line;
+        rerr_end_beat1_q <= r_split_first;
+        rerr_end_id_q <= pp_r_map ? {{(RTAG_W - BG_ID_W) {1'b0}}, PMAP_ID} : r_tag;
       end
 
       // Look up its address
