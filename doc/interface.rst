@@ -101,9 +101,11 @@ The ``m_axi_*`` signals mirror the host port with a 34-bit address and
 ``DRAM_ID_W`` IDs. The bridge issues only INCR bursts of 32-byte beats, 1 to 16
 beats long, that never cross a 4 KiB boundary. Every write uses ID 0, so writes
 complete in issue order. Reads use several IDs, and the DRAM can return reads
-with different IDs in any order. A read on behalf of a host read hit has the top
-ID bit clear, and every other read (fills, cleaning, mapping, poison map and the
-power-loss unit) has it set, so a DRAM controller can serve host reads first. A burst that gets a non-OKAY response is
+with different IDs in any order and interleave their beats. Every read on
+behalf of a host read hit, the poison map read of a hit included, has the top
+ID bit clear, and every other read (fills, cleaning, mapping, the poison map
+read of a host write and the power-loss unit) has it set, so a DRAM controller
+can serve host reads first. A burst that gets a non-OKAY response is
 treated as a fatal DRAM error and logged with code 9 (see Error log and
 interrupt). Its data is used as is.
 

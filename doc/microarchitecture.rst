@@ -400,6 +400,12 @@ DRAM port
 ---------
 
 Host reads go to AR ahead of every other client whenever they are waiting.
+A host line is read as one two-beat burst from beat 0. A line that
+``hst_rline_beat`` marks as wanted from its second beat is read as two
+single-beat reads with the line's ID, beat 1 first, so that a DRAM that
+interleaves bursts of other IDs cannot put a gap before the wanted beat. The
+beat-0 read goes to AR behind the beat-1 read ahead of the next host read, and
+it skips the hazard check because its line is already held against writes.
 While host reads wait, the other clients together get at most one read-data
 beat in ten, in bursts of at most 16 beats, and an aging counter bounds every
 client's wait. A read waits while a write to its line is in flight, and a write
@@ -434,13 +440,12 @@ For a way with ``POISON``, the port reads the frame's poison map entry,
 returns ``drm_hrd_poison`` per beat, drops partial writes into poisoned beats
 (``drm_hwr_err``), writes nothing for beats without strobes and clears the
 poison of full-beat writes. It serves one poisoned access at a time. A read
-sends its map read in the cycle it is taken and its line read right after, so
-that it meets the hit latency. A line that ``hst_rline_beat`` marks as wanted
-from its second beat is read as two single-beat reads with the same ID, beat 1
-first. Reads of other IDs can return in any order, so line data can arrive
-before its map. Such a burst is dropped and read again once the map is in,
-because the host takes each beat once and with its poison. A write reads the
-map before its data.
+sends its map read in the cycle it is taken and its line read, split by the
+same rule as a plain hit, right after, so that it meets the hit latency. The
+map read uses the hit's ID, so the DRAM returns the map before the line, and
+the map beat is told from the line data by the order of the ID's bursts. A
+write reads the map before its data, with the background ID of the poison
+map.
 
 Each read burst that gets a non-OKAY response on any beat gives one pulse on
 ``drm_rd_err_valid`` after its last beat, and each write burst with a non-OKAY
