@@ -101,9 +101,11 @@ The ``m_axi_*`` signals mirror the host port with a 34-bit address and
 ``DRAM_ID_W`` IDs. The bridge issues only INCR bursts of 32-byte beats, 1 to 16
 beats long, that never cross a 4 KiB boundary. Every write uses ID 0, so writes
 complete in issue order. Reads use several IDs, and the DRAM can return reads
-with different IDs in any order. A read on behalf of a host read hit has the top
-ID bit clear, and every other read (fills, cleaning, mapping, poison map and the
-power-loss unit) has it set, so a DRAM controller can serve host reads first. A burst that gets a non-OKAY response is
+with different IDs in any order and interleave their beats. Every read on
+behalf of a host read hit, the poison map read of a hit included, has the top
+ID bit clear, and every other read (fills, cleaning, mapping, the poison map
+read of a host write and the power-loss unit) has it set, so a DRAM controller
+can serve host reads first. A burst that gets a non-OKAY response is
 treated as a fatal DRAM error and logged with code 9 (see Error log and
 interrupt). Its data is used as is.
 
@@ -349,7 +351,8 @@ may hold when ``power_fail`` rises, one for every 128 image frames and one for
 the commit record.
 
 If ``power_fail`` rises after a reset but before the host port has opened,
-recovery stops and ``drain_done`` rises within four cycles. A ``power_fail``
+recovery stops and ``drain_done`` rises within four cycles of the rise, or of
+the bridge leaving reset if ``power_fail`` rose before that. A ``power_fail``
 that is still high when ``rst_n`` rises counts as such a power failure. Only
 the NAND commands stop: the L2P initialization in DRAM goes on,
 RECOVERY_STATUS stays 1 and RECOVERY_CYCLES keeps counting until reset. NAND
@@ -639,9 +642,9 @@ first cycle of the access phase, with no wait states. The one exception is an
 access whose setup phase comes before the bridge has left reset. Its
 ``pready`` stays low until the first access cycle after the bridge has left
 reset, in which the register is read, and rises in the next cycle with the
-register's value. An access set up in the first cycle after ``rst_n`` rises
-therefore gets two wait states, one set up in the second cycle gets one, and
-a later one none. A write takes effect once, in the cycle in which ``pready``
+register's value. An access whose setup phase is sampled at the first rising
+edge of ``clk`` after ``rst_n`` rises therefore gets two wait states, one
+sampled at the second edge gets one, and a later one none. A write takes effect once, in the cycle in which ``pready``
 is high. An access to an address not listed gets
 ``pslverr`` and has no effect. Writes to read-only registers are ignored
 without error. Each register keeps only the bits of its fields, and every
@@ -880,8 +883,7 @@ information word.
 Source             Code   Event                                          Information word
 ================== ====== ============================================== ======================
 1 host interface   7, 8   a burst refused by its decode (SLVERR, DECERR) host address 43:12
-1 host interface   7      a line answered with SLVERR (a poisoned beat   LFN
-                          read, or a partial write to a poisoned beat)
+1 host interface   7      a partial write to a poisoned beat             LFN
 2 miss handler     1, 5   a fill or read-around packet uncorrectable     LFN
                           after every retry (1) or failing its CRC (5)
 2 miss handler     6      a stale mapping on the fourth read in a row    LFN
