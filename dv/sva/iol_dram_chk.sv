@@ -75,29 +75,28 @@ module iol_dram_poison_chk (
     input logic rst_n,
     input logic [2:0] pp_state_q,
     input logic r_pmap,
-    input logic r_pp_line,
     input logic pp_map_seen_q,
     input logic pp_r_map,
-    input logic pp_split_q,
-    input logic r_split_first,
-    input logic r_beat,
-    input logic r_last
+    input logic [7:0] pp_tag_q,
+    input logic [255:0] pp_line_bits_q
 );
 
   localparam logic [2:0] PP_IDLE = 3'd0;
+  localparam logic [2:0] PP_LINE_R = 3'd4;
 
   // A map beat comes back only for an open access
   a_map_open :
   assert property (@(posedge clk) disable iff (!rst_n) r_pmap |-> pp_state_q != PP_IDLE);
 
-  // Line data reaches the host only after its map
-  a_line_after_map :
-  assert property (@(posedge clk) disable iff (!rst_n) r_pp_line |-> pp_map_seen_q && !pp_r_map);
-
-  // A split line's beats are single bursts, beat 1 first
-  a_split_order :
+  // A read hit's access ends only after its map is in
+  a_read_ends_after_map :
   assert property (@(posedge clk) disable iff (!rst_n)
-      r_pp_line && pp_split_q |-> r_last && (r_beat == r_split_first));
+      pp_state_q == PP_LINE_R && !pp_map_seen_q && !pp_r_map |=> pp_state_q == PP_LINE_R);
+
+  // The bits of a tag's line are clear until its map arrives
+  a_bits_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pp_r_map |-> pp_line_bits_q[2*pp_tag_q[6:0]+:2] == 2'b00);
 
 endmodule
 

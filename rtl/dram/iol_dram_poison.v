@@ -67,6 +67,7 @@ module iol_dram_poison (
   `include "iol_dram_defs.vh"
 
   localparam BASE_W = DRAM_ADDR_W - 12;
+  localparam HOST_TAGS = 1 << RTAG_W;
 
   // Poison path states
   localparam [2:0] PP_IDLE = 3'd0;
@@ -206,13 +207,31 @@ module iol_dram_poison (
   wire [DATA_W-1:0] pp_new_mask = {{(DATA_W - 2) {1'b0}}, 2'b11} << pp_bit_index;
   wire [DATA_W-1:0] pp_new_bits = {{(DATA_W - 2) {1'b0}}, wr_poison_bits} << pp_bit_index;
 
-  // Split the read hit's map beat from its line beats
-  wire r_pp_tag = r_host && (r_tag == pp_tag_q[RTAG_W-1:0]) &&
+  // Find the read hit's map beat, ahead of its line beats
+  assign pp_r_map = r_host && !pp_map_seen_q && (r_tag == pp_tag_q[RTAG_W-1:0]) &&
       ((pp_state_q == PP_LINE_AR) || (pp_state_q == PP_LINE_R));
-  wire r_pp_line = r_pp_tag && pp_map_seen_q;
-  assign pp_r_map = r_pp_tag && !pp_map_seen_q;
-  assign pp_hrd_poison = r_pp_line && pp_bits_q[r_beat];
   wire pp_map_beat = r_pmap || pp_r_map;
+
+  // Poison bits of the host lines in flight, by tag
+  // A read hit's access ends once its map is in and its line reads are sent, so the next one
+  // need not wait for line data that the host may not even want. Its line's bits wait here.
+  reg [2*HOST_TAGS-1:0] pp_line_bits_q;
+  wire [1:0] r_line_bits = pp_line_bits_q[2*r_tag+:2];
+  wire r_line_end = r_host && !pp_r_map && r_last && !r_split_first;
+  assign pp_hrd_poison = r_host && !pp_r_map && r_line_bits[r_beat];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pp_line_bits_q <= {(2 * HOST_TAGS) {1'b0}};
+    end else begin
+      if (r_line_end) begin
+        pp_line_bits_q[2*r_tag+:2] <= 2'b00;
+      end
+      if (pp_r_map) begin
+        pp_line_bits_q[2*pp_tag_q[RTAG_W-1:0]+:2] <= pp_map_pair[{pp_half_q, pp_line_q}];
+      end
+    end
+  end
 
   // One poisoned host access at a time
   wire pp_b_line = b_take && b_pp && (b_source == SRC_HOST);
@@ -288,7 +307,7 @@ module iol_dram_poison (
           if (ar_take_pp) begin
             pp_ar_left_q <= 1'b0;
           end
-          if (r_pp_line && r_last && !r_split_first) begin
+          if ((pp_map_seen_q || pp_r_map) && (!pp_ar_left_q || ar_take_pp)) begin
             pp_state_q <= PP_IDLE;
           end
         end
