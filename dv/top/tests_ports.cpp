@@ -513,8 +513,15 @@ void test_poison_beat_writes(Env& env) {
 
 // Hits on poisoned frames ------------------------------------------------------------
 
-void test_poison_hit_order(Env& env) {
-  Port p(env);
+// Four flushed frames made uncorrectable after a reset and read whole, so every beat is
+// poisoned, then half of each frame's lines written whole, with a mask of those clean lines
+struct PoisonedFrames {
+  std::vector<uint64_t> victims;
+  std::map<uint64_t, uint64_t> clean;
+};
+
+PoisonedFrames poison_four_frames(Port& p) {
+  Env& env = p.env;
   bring_up(env);
 
   // Write 8 whole frames and flush them, then reset so that none is cached
@@ -580,6 +587,14 @@ void test_poison_hit_order(Env& env) {
               writes.size(), refused);
   env.check(refused == 0, strf("%d full-line writes over poisoned beats answered other than OKAY", refused));
   env.run(2000);
+  return PoisonedFrames{victims, clean};
+}
+
+void test_poison_hit_order(Env& env) {
+  Port p(env);
+  PoisonedFrames poisoned_frames = poison_four_frames(p);
+  const std::vector<uint64_t>& victims = poisoned_frames.victims;
+  std::map<uint64_t, uint64_t>& clean = poisoned_frames.clean;
 
   // Answer every DRAM read whole after 10 to 40 cycles, in any order across IDs, with no stall
   DramConfig& dram = env.dram.config();
@@ -691,6 +706,273 @@ void test_poison_hit_order(Env& env) {
                             reads, (long long)kHitBound, (long long)worst));
   env.check(wrong == 0, strf("%d beats answered the wrong response for their poison", wrong));
   env.check(unmatched == 0, strf("%d reads had no host-class DRAM read for their first beat", unmatched));
+  env.check(checked == beats, strf("%llu of %llu read beats checked against the reference model",
+                                   (unsigned long long)checked, (unsigned long long)beats));
+  env.check(env.nand.host_reads == host_nand_reads,
+            strf("%llu host-class NAND reads during the hits, every read should hit",
+                 (unsigned long long)(env.nand.host_reads - host_nand_reads)));
+}
+
+// Hits on poisoned frames with eight reads outstanding ------------------------------
+
+// Describe a DRAM read for an example line, in absolute cycles
+std::string dram_text(const char* what, const DramRead* r) {
+  if (!r) return strf("no %s read", what);
+  return strf("%s read ID %u at %09llx AR %llu first R %llu", what, r->id, (unsigned long long)r->addr,
+              (unsigned long long)r->accepted, (unsigned long long)r->first_valid);
+}
+
+struct InFlight {
+  std::shared_ptr<HostTxn> txn;
+  uint64_t lfn;
+  int line;
+  int half;
+  int length;
+  bool clean;
+  int index;
+  int outstanding_at_ar = 0;
+};
+
+void test_poison_hit_concurrent(Env& env) {
+  Port p(env);
+  PoisonedFrames poisoned_frames = poison_four_frames(p);
+  const std::vector<uint64_t>& victims = poisoned_frames.victims;
+  const std::map<uint64_t, uint64_t>& clean = poisoned_frames.clean;
+
+  // Answer every DRAM read whole after 10 to 40 cycles, in any order across IDs, with no stall
+  DramConfig& dram = env.dram.config();
+  dram.latency = 10;
+  dram.latency_max = 40;
+  dram.ar_stall = 0.0;
+  dram.r_stall = 0.0;
+  dram.out_of_order = true;
+  dram.interleave = 0.0;
+  uint64_t reordered = env.dram.reordered_reads;
+  uint64_t host_nand_reads = env.nand.host_reads;
+  uint64_t checked = env.ref.checked_beats;
+  uint64_t beats = 0;
+
+  // Find the cache frame of each victim from one read of a clean line alone, so that line
+  // reads of different frames at the same offset are told apart once reads overlap
+  std::map<uint64_t, uint64_t> cache_frame;
+  for (uint64_t lfn : victims) {
+    uint64_t mask = clean.at(lfn);
+    int line = 0;
+    while (!((mask >> line) & 1)) ++line;
+    auto txn = p.read(Port::addr(lfn, line), 1);
+    p.idle();
+    ++beats;
+    const DramRead* served = line_read(env, *txn);
+    env.check(served != nullptr, strf("LFN %llu: no host-class DRAM read of the cache served a lone read of line %d",
+                                      (unsigned long long)lfn, line));
+    env.check(txn->slverr_beats == 0, strf("LFN %llu: clean line %d answered SLVERR", (unsigned long long)lfn, line));
+    env.throw_if_failed();
+    cache_frame[lfn] = served->addr & ~0xfffull;
+    std::printf("LFN %llu is cached at DRAM %09llx\n", (unsigned long long)lfn, (unsigned long long)cache_frame[lfn]);
+  }
+
+  // Read at clean and poisoned lines with eight reads outstanding, each under an ID of its own,
+  // and never two outstanding reads that touch one line
+  const int reads = 400;
+  const size_t depth = 8;
+  const uint32_t ids = 16;
+  Stats map_first{"hits whose poison-map read returned first"};
+  Stats line_first{"hits whose line read returned first"};
+  Stats without_map{"hits without a poison-map read"};
+  Stats all{"all hits"};
+  Stats* kinds[3] = {&map_first, &line_first, &without_map};
+  int late_by_kind[3] = {0, 0, 0};
+  int late = 0;
+  int wrong = 0;
+  int unmatched = 0;
+  int ambiguous_line = 0;
+  int ambiguous_map = 0;
+  int log_short = 0;
+  int poisoned_first = 0;
+  int issued = 0;
+  int max_outstanding = 0;
+  double outstanding_total = 0;
+  int64_t worst_seen = -1000000;
+  std::string worst_text;
+  std::vector<InFlight> flights;
+  std::set<uint32_t> busy_ids;
+  std::set<uint64_t> busy_lines;
+  std::printf("cycle %llu: %d INCR reads of 1 or 2 beats at clean and poisoned lines, %zu outstanding\n",
+              (unsigned long long)env.now(), reads, depth);
+  uint64_t start = env.now();
+  while (issued < reads || !flights.empty()) {
+    // Issue reads until eight are outstanding
+    while (issued < reads && flights.size() < depth) {
+      InFlight f;
+      f.lfn = victims[p.rng().below(victims.size())];
+      f.length = 1 + int(p.rng().below(2));
+      f.half = int(p.rng().below(2));
+      f.clean = p.rng().chance(0.5);
+      uint64_t mask = clean.at(f.lfn);
+      int span = f.half && f.length == 2 ? 2 : 1;
+      std::vector<int> candidates;
+      for (int line = 0; line + span <= 64; ++line) {
+        if (((mask >> line) & 1) != (f.clean ? 1u : 0u)) continue;
+        bool free = true;
+        for (int k = 0; k < span; ++k) free &= !busy_lines.count(f.lfn * 64 + uint64_t(line + k));
+        if (free) candidates.push_back(line);
+      }
+      if (candidates.empty()) continue;
+      f.line = candidates[p.rng().below(candidates.size())];
+      std::vector<uint32_t> free_ids;
+      for (uint32_t id = 0; id < ids; ++id)
+        if (!busy_ids.count(id)) free_ids.push_back(id);
+      uint32_t id = free_ids[p.rng().below(free_ids.size())];
+      f.txn = env.host.read(id, Port::addr(f.lfn, f.line, f.half), f.length);
+      f.index = issued++;
+      busy_ids.insert(id);
+      for (int k = 0; k < span; ++k) busy_lines.insert(f.lfn * 64 + uint64_t(f.line + k));
+      flights.push_back(f);
+    }
+
+    env.step();
+    if (env.now() - start > p.long_wait())
+      throw TestFailure(strf("%zu reads still outstanding after %llu cycles", flights.size(),
+                             (unsigned long long)p.long_wait()));
+
+    // Note how many reads were outstanding at each AR handshake
+    int outstanding = env.host.outstanding_reads();
+    max_outstanding = std::max(max_outstanding, outstanding);
+    for (auto& f : flights)
+      if (f.txn->ordered && !f.outstanding_at_ar) {
+        f.outstanding_at_ar = outstanding;
+        outstanding_total += outstanding;
+      }
+
+    // Judge every read whose last beat has come
+    for (size_t n = 0; n < flights.size();) {
+      InFlight f = flights[n];
+      const HostTxn& t = *f.txn;
+      if (!t.done) {
+        ++n;
+        continue;
+      }
+      flights.erase(flights.begin() + long(n));
+      busy_ids.erase(t.burst.id);
+      for (int k = 0; k < (f.half && f.length == 2 ? 2 : 1); ++k) busy_lines.erase(f.lfn * 64 + uint64_t(f.line + k));
+      beats += uint64_t(f.length);
+      poisoned_first += !f.clean;
+
+      // Poisoned beats answer SLVERR and clean ones OKAY, whose data the reference model checks
+      uint64_t mask = clean.at(f.lfn);
+      uint64_t address = t.burst.addr;
+      for (int k = 0; k < f.length; ++k) {
+        int beat_line = f.line + (f.half + k) / 2;
+        uint8_t want = ((mask >> beat_line) & 1) ? kRespOkay : kRespSlvErr;
+        uint8_t got = k < int(t.rresp.size()) ? t.rresp[k] : 0xff;
+        if (got != want && ++wrong <= 8)
+          std::printf("read %d at %llx beat %d (line %d, %s): RRESP %d, expected %d\n", f.index,
+                      (unsigned long long)address, k, beat_line, want == kRespOkay ? "clean" : "poisoned", got, want);
+      }
+
+      // The log must still hold every DRAM read whose first beat came after this host AR
+      if (env.dram.read_log.size() >= 256 && env.dram.read_log.front().first_valid > t.ordered) {
+        if (++log_short <= 4)
+          std::printf("read %d at %llx: the DRAM read log no longer reaches back to its AR\n", f.index,
+                      (unsigned long long)address);
+        continue;
+      }
+
+      // Take the host-class line reads of its cache frame and the map reads of that frame's entry,
+      // both within the window from the host AR to the host first R
+      uint64_t frame = cache_frame.at(f.lfn);
+      uint64_t offset = address & 0xfe0u;
+      uint64_t entry = kDramPoisonBase + ((frame - kDramCacheBase) >> 12) * kPoisonEntryBytes;
+      const DramRead* served = nullptr;
+      const DramRead* map = nullptr;
+      int line_matches = 0;
+      int map_matches = 0;
+      std::string other_maps;
+      for (const auto& r : env.dram.read_log) {
+        if (!inside(r, t)) continue;
+        if (in_cache_region(r) && !((r.id >> (kDramIdBits - 1)) & 1) && (r.addr & ~0xfffull) == frame) {
+          uint64_t low = r.addr & 0xfffu;
+          if (offset < low || offset >= low + uint64_t(r.beats) * kBeatBytes) continue;
+          ++line_matches;
+          if (!served || dram_latency(r) > dram_latency(*served)) served = &r;
+        }
+        if (in_poison_region(r)) {
+          if (entry < r.addr || entry >= r.addr + uint64_t(r.beats) * kBeatBytes) {
+            other_maps += strf(", %09llx AR %llu first R %llu", (unsigned long long)r.addr,
+                               (unsigned long long)r.accepted, (unsigned long long)r.first_valid);
+            continue;
+          }
+          ++map_matches;
+          if (!map || dram_latency(r) > dram_latency(*map)) map = &r;
+        }
+      }
+      if (!served) {
+        if (++unmatched <= 4)
+          std::printf("read %d at %llx: no host-class DRAM read of its cache frame served its first beat\n", f.index,
+                      (unsigned long long)address);
+        continue;
+      }
+
+      // A second candidate can belong to another outstanding hit of the same frame, or repeat a
+      // read. Time the hit against the longest candidate, so that a wrong match can never
+      // produce an excess.
+      ambiguous_line += line_matches > 1;
+      ambiguous_map += map_matches > 1;
+
+      // Time the hit against the longer of its line read and its poison-map read
+      int64_t dram_time = dram_latency(*served);
+      if (map) dram_time = std::max(dram_time, dram_latency(*map));
+      int64_t extra = host_latency(t) - dram_time;
+      bool map_ahead = map && map->first_valid <= served->first_valid;
+      int kind = !map ? 2 : map_ahead ? 0 : 1;
+      kinds[kind]->add(extra);
+      all.add(extra);
+      std::string text = strf("read %d at %llx (%s, %s first beat, %d outstanding at AR): host AR %llu first R %llu, "
+                              "%s, %s, %lld beyond; other map reads in the window%s",
+                              f.index, (unsigned long long)address, f.length == 1 ? "one beat" : "two beats",
+                              f.clean ? "clean" : "poisoned", f.outstanding_at_ar, (unsigned long long)t.ordered,
+                              (unsigned long long)t.first_valid, dram_text("line", served).c_str(),
+                              dram_text("map", map).c_str(), (long long)extra,
+                              other_maps.empty() ? " none" : other_maps.c_str());
+      if (extra > worst_seen) {
+        worst_seen = extra;
+        worst_text = text;
+      }
+      if (extra > kHitBound) {
+        ++late_by_kind[kind];
+        if (++late <= 6) std::printf("%s\n", text.c_str());
+      }
+    }
+  }
+  reordered = env.dram.reordered_reads - reordered;
+  checked = env.ref.checked_beats - checked;
+
+  // Report and judge
+  std::printf("cycle %llu: %d reads in %llu cycles, %d from a poisoned beat, up to %d outstanding and %.2f on "
+              "average at each AR, %llu DRAM reads returned ahead of an older one\n",
+              (unsigned long long)env.now(), reads, (unsigned long long)(env.now() - start), poisoned_first,
+              max_outstanding, outstanding_total / reads, (unsigned long long)reordered);
+  for (int k = 0; k < 3; ++k) {
+    const Stats* s = kinds[k];
+    std::printf("%s: %llu, worst %lld, mean %.2f cycles beyond the DRAM latency, %d over the bound of %lld\n", s->name,
+                (unsigned long long)s->count, s->count ? (long long)s->worst : 0LL, s->mean(), late_by_kind[k],
+                (long long)kHitBound);
+  }
+  std::printf("%s: %llu, worst %lld, mean %.2f cycles beyond the DRAM latency, %d over the bound of %lld\n", all.name,
+              (unsigned long long)all.count, all.count ? (long long)all.worst : 0LL, all.mean(), late,
+              (long long)kHitBound);
+  std::printf("%d hits matched more than one line read and %d more than one map read, each timed against the "
+              "longest\n",
+              ambiguous_line, ambiguous_map);
+  if (!worst_text.empty()) std::printf("worst hit: %s\n", worst_text.c_str());
+  env.check(late == 0, strf("%d of %d hits on poisoned frames with %zu outstanding exceeded the bound of %lld cycles, "
+                            "worst %lld",
+                            late, reads, depth, (long long)kHitBound, (long long)all.worst));
+  env.check(max_outstanding == int(depth),
+            strf("at most %d reads were outstanding at the host port, the test keeps %zu", max_outstanding, depth));
+  env.check(wrong == 0, strf("%d beats answered the wrong response for their poison", wrong));
+  env.check(unmatched == 0, strf("%d reads had no host-class DRAM read of their frame for the first beat", unmatched));
+  env.check(log_short == 0, strf("%d reads could not be timed, the DRAM read log was too short", log_short));
   env.check(checked == beats, strf("%llu of %llu read beats checked against the reference model",
                                    (unsigned long long)checked, (unsigned long long)beats));
   env.check(env.nand.host_reads == host_nand_reads,
@@ -998,6 +1280,8 @@ static TestRegistrar poison_beat_writes({"poison_beat_writes", "Responses; Where
                                         test_poison_beat_writes});
 static TestRegistrar poison_hit_order({"poison_hit_order", "Latency and bandwidth; Responses", false,
                                        test_poison_hit_order});
+static TestRegistrar poison_hit_concurrent({"poison_hit_concurrent", "Latency and bandwidth; Responses", false,
+                                            test_poison_hit_concurrent});
 static TestRegistrar flush_status({"flush_status", "Persistence flush; Interrupts", false, test_flush_status});
 static TestRegistrar dram_errors({"dram_errors", "DRAM AXI4 master; Error log and interrupt", false, test_dram_errors});
 
