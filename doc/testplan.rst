@@ -642,69 +642,84 @@ one.
 Region bases, poisoned beats, flush status and DRAM errors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-================== ======================================================== =================== ===============================
-Test               Checks                                                   Specification       Cover points
-                                                                            section
-================== ======================================================== =================== ===============================
-base_l2p_recovery  BASE_L2P written with 00010000h 100 to 60,000 cycles     Registers, DRAM     base write during recovery
-                   into a blank recovery, then 1,500 bursts of 1 to 4 beats layout
-                   (INCR and WRAP, some partial) on 200 random frames and
-                   every written line read back. Every region base reads
-                   its reset value and every NAND command stays inside the
-                   geometry
-base_l2p_idle      the same write after 300 bursts on 50 frames and 2,000   Registers, DRAM     base write with data cached
-                   idle cycles                                              layout
-hit_second_beat    512 lines of 32 frames written, then 600 reads one at a  Latency and         hit that starts at beat 1
-                   time that start at beat 1 (one beat, two-beat INCR into  bandwidth
-                   the next line, two-beat WRAP) with a DRAM round trip of
-                   10 to 40 cycles. The AR handshake to the first R valid,
-                   less the AR-to-R time of the DRAM read of the first
-                   beat, is at most 8 cycles for every read; prints worst
-                   and mean
-hit_interleave     the same 512 lines, then 800 reads one at a time of 1    Latency and         hit while R beats of other
-                   or 2 beats (INCR, half from beat 1) with a DRAM round    bandwidth, DRAM     IDs interleave
-                   trip of 10 to 40 cycles that returns IDs out of order    AXI4 master
-                   and interleaves beats of different IDs. Every hit meets
-                   the same 8-cycle bound; prints worst and mean of each
-                   kind and the DRAM's reorders and switches between
-                   bursts
-poison_beat_writes A flushed frame is made uncorrectable at every retry     Responses, Where    full and empty beats over
-                   level after a reset, and all its 128 beats answer        requests meet       poison, partial write refused
-                   SLVERR. A full beat alone, or a full and an empty beat
-                   in one burst, answers OKAY, reads back with OKAY and
-                   leaves the other beat poisoned. A partial write answers
-                   SLVERR and leaves its beat poisoned
-poison_hit_order   four flushed frames made uncorrectable after a reset     Latency and         poison map returned after
-                   answer SLVERR on all 512 beats, and half of their lines  bandwidth,          the line, and before it
-                   are then written whole. Of 300 reads one at a time (1    Responses
-                   or 2 beats from beat 0 or 1, DRAM of 10 to 40 cycles
-                   that reorders IDs) poisoned beats answer SLVERR and
-                   clean ones OKAY, and every hit is at most 8 cycles
-                   beyond the longer of its line read and its poison-map
-                   read; prints how many hits had a map read
-flush_status       flush_req raised during recovery and held, then a flush  Persistence flush,  flush requested in recovery
-                   under 300 writes. STATUS and IRQ_STATUS are polled       Interrupts
-                   every 200 or 300 cycles: STATUS bit 3 matches
-                   ``flush_ack`` within two cycles, FLUSH_DONE is set only
-                   after ``flush_ack`` rose and within three cycles of
-                   it, and ``flush_ack`` is high only with the port open
-dram_errors        six L2P write bursts of recovery answered SLVERR or      DRAM AXI4 master,   write and read error
-                   DECERR, then six reads with the top ID bit set under     Error log and       responses
-                   writes, reads and flushes. Each burst leaves one entry   interrupt
-                   (source 7, code 9, its address bits 33:2) with the
-                   ERRLOG interrupt bit and no overflow, and the written
-                   lines read back
-================== ======================================================== =================== ===============================
+===================== ======================================================== =================== ===============================
+Test                  Checks                                                   Specification       Cover points
+                                                                               section
+===================== ======================================================== =================== ===============================
+base_l2p_recovery     BASE_L2P written with 00010000h 100 to 60,000 cycles     Registers, DRAM     base write during recovery
+                      into a blank recovery, then 1,500 bursts of 1 to 4 beats layout
+                      (INCR and WRAP, some partial) on 200 random frames and
+                      every written line read back. Every region base reads
+                      its reset value and every NAND command stays inside the
+                      geometry
+base_l2p_idle         the same write after 300 bursts on 50 frames and 2,000   Registers, DRAM     base write with data cached
+                      idle cycles                                              layout
+hit_second_beat       512 lines of 32 frames written, then 600 reads one at a  Latency and         hit that starts at beat 1
+                      time that start at beat 1 (one beat, two-beat INCR into  bandwidth
+                      the next line, two-beat WRAP) with a DRAM round trip of
+                      10 to 40 cycles. The AR handshake to the first R valid,
+                      less the AR-to-R time of the DRAM read of the first
+                      beat, is at most 8 cycles for every read; prints worst
+                      and mean
+hit_interleave        the same 512 lines, then 800 reads one at a time of 1    Latency and         hit while R beats of other
+                      or 2 beats (INCR, half from beat 1) with a DRAM round    bandwidth, DRAM     IDs interleave
+                      trip of 10 to 40 cycles that returns IDs out of order    AXI4 master
+                      and interleaves beats of different IDs. Every hit meets
+                      the same 8-cycle bound; prints worst and mean of each
+                      kind and the DRAM's reorders and switches between
+                      bursts
+poison_beat_writes    A flushed frame is made uncorrectable at every retry     Responses, Where    full and empty beats over
+                      level after a reset, and all its 128 beats answer        requests meet       poison, partial write refused
+                      SLVERR. A full beat alone, or a full and an empty beat
+                      in one burst, answers OKAY, reads back with OKAY and
+                      leaves the other beat poisoned. A partial write answers
+                      SLVERR and leaves its beat poisoned
+poison_hit_order      four flushed frames made uncorrectable after a reset     Latency and         poison map returned after
+                      answer SLVERR on all 512 beats, and half of their lines  bandwidth,          the line, and before it
+                      are then written whole. Of 300 reads one at a time (1    Responses
+                      or 2 beats from beat 0 or 1, DRAM of 10 to 40 cycles
+                      that reorders IDs) poisoned beats answer SLVERR and
+                      clean ones OKAY, and every hit is at most 8 cycles
+                      beyond the longer of its line read and its poison-map
+                      read; prints how many hits had a map read
+poison_hit_concurrent the same four frames and rewritten lines, then 400 reads Latency and         poisoned hits outstanding
+                      (1 or 2 beats from beat 0 or 1, the same DRAM) kept      bandwidth,          together
+                      eight outstanding under different IDs, never two         Responses
+                      outstanding on one line. Poisoned beats answer SLVERR
+                      and clean ones OKAY, and every hit is at most 8 cycles
+                      beyond the longer of its line read and its poison-map
+                      read; prints worst, mean and the count over the bound
+flush_status          flush_req raised during recovery and held, then a flush  Persistence flush,  flush requested in recovery
+                      under 300 writes. STATUS and IRQ_STATUS are polled       Interrupts
+                      every 200 or 300 cycles: STATUS bit 3 matches
+                      ``flush_ack`` within two cycles, FLUSH_DONE is set only
+                      after ``flush_ack`` rose and within three cycles of
+                      it, and ``flush_ack`` is high only with the port open
+dram_errors           six L2P write bursts of recovery answered SLVERR or      DRAM AXI4 master,   write and read error
+                      DECERR, then six reads with the top ID bit set under     Error log and       responses
+                      writes, reads and flushes. Each burst leaves one entry   interrupt
+                      (source 7, code 9, its address bits 33:2) with the
+                      ERRLOG interrupt bit and no overflow, and the written
+                      lines read back
+===================== ======================================================== =================== ===============================
 
 The NAND model fails the test at any command whose block or page lies outside
 the geometry, so a mapping read from DRAM that the bridge never initialized
 shows up as a failure. The region base tests first check that the DRAM model
 returns random data, not zeros, at the address that the written base would
-point to. ``hit_second_beat``, ``hit_interleave`` and ``poison_hit_order`` fail
-if any of their timed reads causes a host-class NAND read, because every read
-must be a hit. The harness finds the DRAM reads of a hit by address, the line
-read in the cache frames and the poison-map read in the poison map, whatever
-the ID class of the map read.
+point to. ``hit_second_beat``, ``hit_interleave``, ``poison_hit_order`` and
+``poison_hit_concurrent`` fail if any of their timed reads causes a host-class
+NAND read, because every read must be a hit. The harness finds the DRAM reads
+of a hit by address, the line read in the cache frames and the poison-map read
+in the poison map, whatever the ID class of the map read. Each must be accepted
+after the host AR and return its first beat before the host's first R.
+
+With eight reads outstanding, ``poison_hit_concurrent`` first finds the cache
+frame of each of the four frames from one read alone, and then takes only line
+reads of that cache frame and map reads that cover its entry. Another
+outstanding hit on the same frame can still put a second read in the window.
+The hit is then timed against the longest of them, so that a wrong match can
+only favour the design.
 
 The register port, the error log and the read-retry limit have tests of their
 own. All but ``table_copy_fail`` run on 8 dies of 16 blocks of 8 pages, where a
