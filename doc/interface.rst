@@ -285,8 +285,11 @@ Latency and bandwidth
 A read that hits the cache returns its first beat at most 8 cycles later than
 the DRAM's own latency, measured from the AR handshake on the host port to the
 first R beat valid, less the time from the DRAM AR handshake to its first R beat
-valid. The bound also holds while write bursts to other lines wait for buffer
-space or for the cache. Random 64-byte read hits sustain at least 90 % of the
+valid. The DRAM read counted is the one that carries the first beat the host
+wants, which is always that read's first beat. On a frame with poisoned beats
+it is the longer of that read and the frame's poison map read. The bound also
+holds while write bursts to other lines wait for buffer space or for the
+cache. Random 64-byte read hits sustain at least 90 % of the
 port's 32 bytes per cycle with a DRAM whose latency is up to 100 cycles and
 which returns each burst whole. A DRAM that interleaves beats of different
 bursts, as AXI allows, gives 0.90 to 0.97 beats per cycle on the same traffic.

@@ -443,9 +443,12 @@ poison of full-beat writes. It serves one poisoned access at a time. A read
 sends its map read in the cycle it is taken and its line read, split by the
 same rule as a plain hit, right after, so that it meets the hit latency. The
 map read uses the hit's ID, so the DRAM returns the map before the line, and
-the map beat is told from the line data by the order of the ID's bursts. A
-write reads the map before its data, with the background ID of the poison
-map.
+the map beat is told from the line data by the order of the ID's bursts. The
+access ends once the map is in and the line reads are sent. The line's two
+poison bits wait in a table by tag until its last read returns, so the next
+access does not wait for a beat 0 that the host may not want. A write reads
+the map before its data, with the background ID of the poison map, and its
+access ends with its write responses.
 
 Each read burst that gets a non-OKAY response on any beat gives one pulse on
 ``drm_rd_err_valid`` after its last beat, and each write burst with a non-OKAY

@@ -103,7 +103,9 @@ other units followed.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Read hit latency beyond the DRAM latency | at most 8 cycles | 7 cycles worst and mean over 400 hits that start at a line's first beat | `make test` (`top_hit_latency`) |
-| Read hits that start at a line's second beat (1-beat and 2-beat INCR, 2-beat WRAP), DRAM latency 10 to 40 cycles | at most 8 cycles | 8 cycles worst and mean over 600 hits | `make test` (`top_hit_second_beat`) |
+| Read hits that start at a line's second beat (1-beat and 2-beat INCR, 2-beat WRAP), DRAM latency 10 to 40 cycles | at most 8 cycles | 7 cycles worst and mean over 600 hits | `make test` (`top_hit_second_beat`) |
+| Read hits of 1 or 2 beats from either beat, with a DRAM of 10 to 40 cycles that reorders IDs and interleaves their beats | at most 8 cycles | 7 cycles worst and mean over 800 hits | `make test` (`top_hit_interleave`) |
+| Read hits on frames with poisoned beats, one at a time, DRAM of 10 to 40 cycles that reorders IDs, against the longer of the line and poison map reads | at most 8 cycles | 8 cycles worst and mean over 300 hits | `make test` (`top_poison_hit_order`) |
 | Random 64-byte hit bandwidth | at least 90 % of the port | 97.6 % | `make test` (`top_hit_bandwidth`) |
 | Hits while full-frame write bursts wait for cleaning | at most 8 cycles | 8 cycles worst over 300 hits (on an earlier RTL, not rerun) | `make test-long` (`top_dr11_hit_fairness`) |
 | Read miss with the host reads ahead, CI timings | the specification's bound for each miss | missed: 178 of 2,000 reads over the bound (1,575 served by NAND), worst 17,582 cycles against 20,900 (seven reads ahead), largest excess 6,706 cycles (Known issues) | `make test-long` (`top_miss_bound`) |
@@ -132,7 +134,7 @@ other units followed.
 | Recovery of a blank NAND | none given | 96,046 cycles (fast timings) | `make test` (`top_flush`) |
 | Recovery after a flush of 1,140 frames | none given | 303,836 cycles | `make test` (`top_flush`) |
 | Erase count spread with wear leveling, 8 dies of 16 blocks of 8 pages | the rule of the specification | CI version (WEAR_DELTA 1, 32 passes): peak spread 2 on every die during the hot traffic; the full run (WEAR_DELTA 2, 100 passes) passes its checks at rest, with a peak spread of 6 during the hot traffic (missed, Known issues) | `make test` (`top_wear_level`), `make test-long` (`top_wear_level_full`) |
-| Synthesis at the product size, slow corner | 2.5 ns | met by the estimate before placement with 75 ps to spare; 939,602 cells, 200,277 flops, 2,774 register-file macros | `make synth` |
+| Synthesis at the product size, slow corner | 2.5 ns | met by the estimate before placement with 76 ps to spare; 948,328 cells, 200,816 flops, 2,774 register-file macros | `make synth` |
 | Proofs | every proof passes | block manager to depth 34 (106 CPU s), miss replay unbounded (158 CPU s), die scheduler read bound unbounded (63 CPU s), beside the tests, each under a limit of 900 CPU s a process and 2,400 s of wall time |  `make ci` (`formal`), `make formal` |
 | Protocol models | no error | 19 of 20 configurations as expected in the last run, which was not repeated for this version because no model changed, on a machine at a load of about 28: the host line and mapping cache models and every counterexample passed (mapping cache 409,075 states in 45 s), and `dir_pipe` ran into the 300-second limit (80 s on an idle machine in the previous version; its model did not change) | `make model` |
 | Top-level simulation speed | none given | about 7,000 to 8,100 cycles per CPU second with coverage (loops unrolled at most eight deep in coverage builds), against 4,225 to 4,718 before | the binaries of `make test COVERAGE=1` (summary line of each run) |
@@ -148,12 +150,13 @@ The coverage of the last CI run leaves out the data of the nine tests that
 failed in it as listed known issues.
 
 The synthesis figure is an estimate before placement. The paths closest to
-the limit start at the host read path's straight-through beat, which a read
-hit from the second beat of a line needs for its latency, and end at RLAST
-(75 ps) and RVALID (99 ps), beside the host AR burst type into the read
-splitter's conflict flags (99 ps). The estimate varies between runs by about
-40 ps for paths whose logic did not change. Place and route, the equivalence
-check of the routed netlist and the gate-level test (`make pnr`) are not built.
+the limit start at the host read path's straight-through beat and end at
+RVALID (76 ps) and RLAST (95 ps), beside the block table's read into the
+block lists (120 ps). The estimate moves for paths whose logic did not change:
+the RVALID path gave 10 ps on an intermediate version of the DRAM port and 76
+ps on this one, because the estimated clock arrival at its first register
+changed. Place and route, the equivalence check of the routed netlist and the
+gate-level test (`make pnr`) are not built.
 
 ## Known issues
 
@@ -171,7 +174,6 @@ In short:
 | DR-22 | since pacing per die was merged, the CI row on 8 dies at D = 256 no longer reaches its case (no cycle with the collector moving frames while all dies program); before the merge it was reached on 8 dies at D = 256 and D = 4,096, and it was never reached on 16 dies: the page writer gives the host stream at most 12 of its 16 page-pair descriptors, and host cleaning slows to a few dies while the collector holds victims |
 | Wear leveling while hot traffic runs | `top_wear_level_full` passes its checks at rest, but the erase count spread peaked at 6 against WEAR_DELTA 2 during the hot traffic |
 | Found by reasoning, not reached by a test | the abort of a running image reload is reached by no test, because a power failure during recovery lets the reload finish (`power_reload_abort`) |
-| Poisoned hits with a reordering DRAM | found by reasoning and in the DRAM port's testbench: a hit on a way with poisoned beats reads its poison map and its line under different AXI IDs, so a DRAM that returns the line first makes the port read the line again, and that hit misses the 8-cycle bound (`poison_map_order`) |
 | Page writer error lanes | a failed program and a lost hole read in one cycle now reach the log on two lanes, but no test makes them coincide (`pgw_error_lanes`) |
 | Flush of sparse frames | a persistence flush of frames with one dirty line each takes about three times the programs of whole frames (`flush_one_line_frames`). Not traced |
 | Page writer testbench seeds | seed 68 of two page writer tests fails: four relocations finish about 54,000 cycles after they were taken, over the testbench's limit of 50,000 (`pgw_other_seeds`). Not traced |
