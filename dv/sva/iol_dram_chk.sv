@@ -75,28 +75,33 @@ module iol_dram_poison_chk (
     input logic rst_n,
     input logic [2:0] pp_state_q,
     input logic r_pmap,
-    input logic pp_map_seen_q,
     input logic pp_r_map,
-    input logic [7:0] pp_tag_q,
-    input logic [255:0] pp_line_bits_q
+    input logic [6:0] r_tag,
+    input logic [127:0] pp_map_wait_q,
+    input logic [7:0] pp_map_count_q,
+    input logic [255:0] pp_line_bits_q,
+    input logic pp_read_take,
+    input logic [6:0] pp_read_tag
 );
 
   localparam logic [2:0] PP_IDLE = 3'd0;
-  localparam logic [2:0] PP_LINE_R = 3'd4;
 
-  // A map beat comes back only for an open access
+  // A write's map beat comes back only for an open access
   a_map_open :
   assert property (@(posedge clk) disable iff (!rst_n) r_pmap |-> pp_state_q != PP_IDLE);
 
-  // A read hit's access ends only after its map is in
-  a_read_ends_after_map :
+  // The count of read hits waiting for their map matches their flags
+  a_map_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pp_state_q == PP_LINE_R && !pp_map_seen_q && !pp_r_map |=> pp_state_q == PP_LINE_R);
+      pp_map_count_q == 8'($countones(pp_map_wait_q)));
 
-  // The bits of a tag's line are clear until its map arrives
+  // A tag waits for one map at a time, and its line's bits are clear until the map arrives
+  a_map_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pp_read_take |-> !pp_map_wait_q[pp_read_tag] && pp_line_bits_q[2*pp_read_tag+:2] == 2'b00);
   a_bits_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pp_r_map |-> pp_line_bits_q[2*pp_tag_q[6:0]+:2] == 2'b00);
+      pp_r_map |-> pp_line_bits_q[2*r_tag+:2] == 2'b00);
 
 endmodule
 

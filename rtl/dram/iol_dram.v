@@ -492,7 +492,9 @@ module iol_dram (
   wire pp_ar_host;
   wire [RTAG_W-1:0] pp_ar_tag;
   wire pp_r_map;
+  wire [DRAM_ADDR_W-6:0] pp_r_map_beat;
   wire pp_hrd_poison;
+  wire pp_cand_hazard;
   wire [DATA_W-1:0] pmap_data;
   wire [STRB_W-1:0] pmap_strb;
   wire wr_poison_done;
@@ -515,6 +517,7 @@ module iol_dram (
   wire [NUM_RCAND*RCAND_LINE_W-1:0] rcand_line_flat;
   wire [NUM_RCAND*LINE_W-1:0] rcand_last_flat;
   wire [NUM_RCAND-1:0] rcand_hazard;
+  wire cand_valid;
   wire [DPAGE_W-1:0] cand_page;
   wire [LINE_W-1:0] cand_first;
   wire [LINE_W-1:0] cand_last;
@@ -552,6 +555,9 @@ module iol_dram (
       .dir_drd_frame(dir_drd_frame),
       .drd_addr(drd_addr),
       .hst_rline_beat(hst_rline_beat),
+      .cand_valid(cand_valid),
+      .cand_page(cand_page),
+      .pp_cand_hazard(pp_cand_hazard),
       .pp_take_read(pp_take_read),
       .pp_take_bypass(pp_take_bypass),
       .pp_take_write(pp_take_write),
@@ -579,6 +585,7 @@ module iol_dram (
       .r_split_first(r_split_first),
       .r_data(m_axi_rdata),
       .pp_r_map(pp_r_map),
+      .pp_r_map_beat(pp_r_map_beat),
       .pp_hrd_poison(pp_hrd_poison),
       .pmap_data(pmap_data),
       .pmap_strb(pmap_strb),
@@ -635,6 +642,7 @@ module iol_dram (
       .pp_ar_host(pp_ar_host),
       .pp_ar_tag(pp_ar_tag),
       .pp_r_map(pp_r_map),
+      .pp_r_map_beat(pp_r_map_beat),
       .ar_take_pp(ar_take_pp),
       .ar_take_host(ar_take_host),
       .ar_take_bypass(ar_take_bypass),
@@ -646,6 +654,7 @@ module iol_dram (
       .cand_page(cand_page),
       .cand_first(cand_first),
       .cand_last(cand_last),
+      .pp_cand_hazard(pp_cand_hazard),
       .read_hazard_q(read_hazard_q),
       .drm_rd_err_valid(drm_rd_err_valid),
       .drm_rd_err_info(drm_rd_err_info)
@@ -715,6 +724,7 @@ module iol_dram (
       .rcand_line_flat(rcand_line_flat),
       .rcand_last_flat(rcand_last_flat),
       .rcand_hazard(rcand_hazard),
+      .cand_valid(cand_valid),
       .cand_page(cand_page),
       .cand_first(cand_first),
       .cand_last(cand_last),

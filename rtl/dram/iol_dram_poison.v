@@ -21,6 +21,9 @@ module iol_dram_poison (
     dir_drd_frame,
     drd_addr,
     hst_rline_beat,
+    cand_valid,
+    cand_page,
+    pp_cand_hazard,
     pp_take_read,
     pp_take_bypass,
     pp_take_write,
@@ -51,6 +54,7 @@ module iol_dram_poison (
     r_split_first,
     r_data,
     pp_r_map,
+    pp_r_map_beat,
     pp_hrd_poison,
     // write data and responses
     pmap_data,
@@ -68,6 +72,9 @@ module iol_dram_poison (
 
   localparam BASE_W = DRAM_ADDR_W - 12;
   localparam HOST_TAGS = 1 << RTAG_W;
+  localparam SEL_W = FRAME_ID_W + LINE_W;
+  localparam COUNT_W = RTAG_W + 1;
+  localparam [BASE_W-1:0] MAP_PAGES = 1 << (FRAME_ID_W - 8);
 
   // Poison path states
   localparam [2:0] PP_IDLE = 3'd0;
@@ -99,6 +106,9 @@ module iol_dram_poison (
   input [FRAME_ID_W-1:0] dir_drd_frame;
   input [DRAM_ADDR_W-1:0] drd_addr;
   input [(1 << RTAG_W)-1:0] hst_rline_beat;
+  input cand_valid;
+  input [BASE_W-1:0] cand_page;
+  output pp_cand_hazard;
   output pp_take_read;
   output pp_take_bypass;
   output pp_take_write;
@@ -129,6 +139,7 @@ module iol_dram_poison (
   input r_split_first;
   input [DATA_W-1:0] r_data;
   output pp_r_map;
+  output [DRAM_ADDR_W-6:0] pp_r_map_beat;
   output pp_hrd_poison;
 
   output [DATA_W-1:0] pmap_data;
@@ -149,20 +160,21 @@ module iol_dram_poison (
   reg pp_half_q;
   reg [LINE_W-1:0] pp_line_q;
   reg [DATA_W-1:0] pp_map_q;
-  reg pp_map_seen_q;
   reg pp_split_q;
-  reg pp_ar_left_q;
+  reg pp_map_write_q;
   wire [7:0] pp_bit_index = {pp_half_q, pp_line_q, 1'b0};
 
   // Pick a poisoned access, a read from the queue head or straight from the directory
   // A read sends its map read in the cycle it is taken and its line read right after, both with
-  // the hit's ID, so the map returns first and the hit meets its latency. A write needs the map
+  // the hit's ID, so the map returns first and the hit meets its latency. Its access ends when
+  // the line reads are sent, and the map is matched by tag when it returns. A write needs the map
   // before its data, so its accesses stay in turn, and its map read takes the map's own ID.
   wire read_from_queue = hr_valid && hr_poison;
   wire read_bypass = !hr_valid && dir_drd_valid && dir_drd_poison;
   wire pp_read_want = read_from_queue || read_bypass;
   wire pp_write_want = hw_valid && hw_poison;
-  wire pp_read_pick = pp_idle && pp_read_want && !(pp_prefer_write_q && pp_write_want);
+  wire pp_read_pick = pp_idle && pp_read_want && !(pp_prefer_write_q && pp_write_want) &&
+      !pp_map_write_q;
   wire pp_read_take = pp_read_pick && ar_take_pp;
   assign pp_take_read   = pp_read_take && read_from_queue;
   assign pp_take_bypass = pp_read_take && read_bypass;
@@ -182,7 +194,7 @@ module iol_dram_poison (
   // right after the map read and beat 0 behind it with the same ID, so that the wanted beat
   // arrives as early as in a plain hit.
   wire pp_line_first = pp_state_q == PP_LINE_AR;
-  wire pp_line_second = (pp_state_q == PP_LINE_R) && pp_ar_left_q;
+  wire pp_line_second = pp_state_q == PP_LINE_R;
   wire pp_ar_beat = pp_split_q && pp_line_first;
   wire [DRAM_ADDR_W-1:0] pp_line_addr = {pp_addr_q[DRAM_ADDR_W-1:6], pp_ar_beat, 5'd0};
   assign pp_ar_req = pp_read_pick || (pp_state_q == PP_MAP_AR) || pp_line_first || pp_line_second;
@@ -207,14 +219,19 @@ module iol_dram_poison (
   wire [DATA_W-1:0] pp_new_mask = {{(DATA_W - 2) {1'b0}}, 2'b11} << pp_bit_index;
   wire [DATA_W-1:0] pp_new_bits = {{(DATA_W - 2) {1'b0}}, wr_poison_bits} << pp_bit_index;
 
-  // Find the read hit's map beat, ahead of its line beats
-  assign pp_r_map = r_host && !pp_map_seen_q && (r_tag == pp_tag_q[RTAG_W-1:0]) &&
-      ((pp_state_q == PP_LINE_AR) || (pp_state_q == PP_LINE_R));
-  wire pp_map_beat = r_pmap || pp_r_map;
+  // Read hits waiting for their map beat, by tag, with their frame and line
+  // Bursts of one ID return in order, so a tag's first beat back is its map. The frame also gives
+  // the map beat's address for an error entry.
+  reg [HOST_TAGS-1:0] pp_map_wait_q;
+  reg [SEL_W-1:0] pp_map_sel_q[0:HOST_TAGS-1];
+  reg [COUNT_W-1:0] pp_map_count_q;
+  assign pp_r_map = r_host && pp_map_wait_q[r_tag];
+  wire [SEL_W-1:0] r_map_sel = pp_map_sel_q[r_tag];
+  wire [FRAME_ID_W-1:0] r_map_frame = r_map_sel[SEL_W-1:LINE_W];
+  assign pp_r_map_beat = {reg_base_poison, 7'd0} +
+      {{(DRAM_ADDR_W - FRAME_ID_W - 4) {1'b0}}, r_map_frame[FRAME_ID_W-1:1]};
 
-  // Poison bits of the host lines in flight, by tag
-  // A read hit's access ends once its map is in and its line reads are sent, so the next one
-  // need not wait for line data that the host may not even want. Its line's bits wait here.
+  // Poison bits of the host lines in flight, by tag, from the map beat to the line's last read
   reg [2*HOST_TAGS-1:0] pp_line_bits_q;
   wire [1:0] r_line_bits = pp_line_bits_q[2*r_tag+:2];
   wire r_line_end = r_host && !pp_r_map && r_last && !r_split_first;
@@ -222,14 +239,43 @@ module iol_dram_poison (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      pp_map_wait_q  <= {HOST_TAGS{1'b0}};
+      pp_map_count_q <= {COUNT_W{1'b0}};
       pp_line_bits_q <= {(2 * HOST_TAGS) {1'b0}};
     end else begin
-      if (r_line_end) begin
+      pp_map_count_q <= pp_map_count_q + {{(COUNT_W - 1) {1'b0}}, pp_read_take} -
+          {{(COUNT_W - 1) {1'b0}}, pp_r_map};
+      if (pp_r_map) begin
+        pp_map_wait_q[r_tag] <= 1'b0;
+        pp_line_bits_q[2*r_tag+:2] <= pp_map_pair[{r_map_frame[0], r_map_sel[LINE_W-1:0]}];
+      end else if (r_line_end) begin
         pp_line_bits_q[2*r_tag+:2] <= 2'b00;
       end
-      if (pp_r_map) begin
-        pp_line_bits_q[2*pp_tag_q[RTAG_W-1:0]+:2] <= pp_map_pair[{pp_half_q, pp_line_q}];
+      if (pp_read_take) begin
+        pp_map_wait_q[pp_read_tag] <= 1'b1;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pp_read_take) begin
+      pp_map_sel_q[pp_read_tag] <= {pp_frame, pp_read_addr[11:6]};
+    end
+  end
+
+  // Hold writes to the poison map while read hits wait for map beats
+  // The map reads of read hits are not in the port's table of reads in flight, so a write to
+  // any part of the map waits for all of them. New read hits wait in turn while such a write
+  // is the candidate, so that it cannot starve.
+  wire [BASE_W-1:0] cand_map_page = cand_page - reg_base_poison;
+  wire cand_in_map = cand_map_page < MAP_PAGES;
+  assign pp_cand_hazard = (pp_map_count_q != {COUNT_W{1'b0}}) && cand_in_map;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pp_map_write_q <= 1'b0;
+    end else begin
+      pp_map_write_q <= cand_valid && cand_in_map;
     end
   end
 
@@ -254,9 +300,7 @@ module iol_dram_poison (
       pp_bits_q <= 2'b00;
       pp_err_q <= 1'b0;
       pp_pending_q <= 2'd0;
-      pp_map_seen_q <= 1'b0;
       pp_split_q <= 1'b0;
-      pp_ar_left_q <= 1'b0;
     end else begin
       // Alternate reads and writes so that neither starves
       if (pp_read_take || pp_take_write) begin
@@ -265,9 +309,8 @@ module iol_dram_poison (
       pp_pending_q <= pp_pending_q + ((sel_pp) ? 2'd1 : 2'd0) -
           ((pp_b_line || pp_b_map) ? 2'd1 : 2'd0);
 
-      // Take the line's poison bits from the map beat
-      if (pp_map_beat) begin
-        pp_map_seen_q <= 1'b1;
+      // Take a write's poison bits from its map beat
+      if (r_pmap) begin
         pp_bits_q <= pp_map_pair[{pp_half_q, pp_line_q}];
       end
 
@@ -283,7 +326,6 @@ module iol_dram_poison (
             pp_half_q <= pp_frame[0];
             pp_line_q <= pp_read_take ? pp_read_addr[11:6] : hw_addr[11:6];
             pp_err_q <= 1'b0;
-            pp_map_seen_q <= 1'b0;
             pp_split_q <= pp_read_take && pp_read_split;
           end
         end
@@ -299,15 +341,11 @@ module iol_dram_poison (
         end
         PP_LINE_AR: begin
           if (ar_take_pp) begin
-            pp_state_q   <= PP_LINE_R;
-            pp_ar_left_q <= pp_split_q;
+            pp_state_q <= pp_split_q ? PP_LINE_R : PP_IDLE;
           end
         end
         PP_LINE_R: begin
           if (ar_take_pp) begin
-            pp_ar_left_q <= 1'b0;
-          end
-          if ((pp_map_seen_q || pp_r_map) && (!pp_ar_left_q || ar_take_pp)) begin
             pp_state_q <= PP_IDLE;
           end
         end

@@ -48,6 +48,7 @@ module iol_dram_rd (
     pp_ar_host,
     pp_ar_tag,
     pp_r_map,
+    pp_r_map_beat,
     // grants
     ar_take_pp,
     ar_take_host,
@@ -61,6 +62,7 @@ module iol_dram_rd (
     cand_page,
     cand_first,
     cand_last,
+    pp_cand_hazard,
     read_hazard_q,
     // error responses
     drm_rd_err_valid,
@@ -125,6 +127,7 @@ module iol_dram_rd (
   input pp_ar_host;
   input [RTAG_W-1:0] pp_ar_tag;
   input pp_r_map;
+  input [DRAM_ADDR_W-6:0] pp_r_map_beat;
 
   output ar_take_pp;
   output ar_take_host;
@@ -138,6 +141,7 @@ module iol_dram_rd (
   input [DPAGE_W-1:0] cand_page;
   input [LINE_W-1:0] cand_first;
   input [LINE_W-1:0] cand_last;
+  input pp_cand_hazard;
   output reg read_hazard_q;
 
   output reg drm_rd_err_valid;
@@ -175,7 +179,7 @@ module iol_dram_rd (
   reg read_hazard;
 
   always @(*) begin
-    read_hazard = 1'b0;
+    read_hazard = pp_cand_hazard;
     for (idx = 0; idx < HOST_TAGS; idx = idx + 1) begin
       if (rcam_host_valid_q[idx] && overlap(
               cand_page,
@@ -481,10 +485,6 @@ module iol_dram_rd (
         rcam_bg_valid_q[r_bg_id] <= 1'b0;
         bg_id_busy_q[r_bg_id] <= 1'b0;
       end
-      if (pp_r_map) begin
-        rcam_bg_valid_q[PMAP_ID] <= 1'b0;
-        bg_id_busy_q[PMAP_ID] <= 1'b0;
-      end
       if (ar_take_host) begin
         rcam_host_valid_q[hr_tag] <= 1'b1;
       end
@@ -494,7 +494,7 @@ module iol_dram_rd (
       if (ar_take_pp && !pp_ar_map) begin
         rcam_host_valid_q[pp_ar_tag] <= 1'b1;
       end
-      if (ar_take_pp && pp_ar_map) begin
+      if (ar_take_pp && pp_ar_map && !pp_ar_host) begin
         rcam_bg_valid_q[PMAP_ID] <= 1'b1;
         bg_id_busy_q[PMAP_ID] <= 1'b1;
       end
@@ -515,7 +515,7 @@ module iol_dram_rd (
     if (ar_take_pp && !pp_ar_map) begin
       rcam_host_line_q[pp_ar_tag] <= pp_ar_addr[DRAM_ADDR_W-1:6];
     end
-    if (ar_take_pp && pp_ar_map) begin
+    if (ar_take_pp && pp_ar_map && !pp_ar_host) begin
       rcam_bg_page_q[PMAP_ID] <= pp_ar_addr[DRAM_ADDR_W-1:12];
       rcam_bg_first_q[PMAP_ID] <= pp_ar_addr[11:6];
       rcam_bg_last_q[PMAP_ID] <= pp_ar_addr[11:6];
@@ -544,6 +544,8 @@ module iol_dram_rd (
   reg rerr_end_host_q;
   reg rerr_end_beat1_q;
   reg [RTAG_W-1:0] rerr_end_id_q;
+  reg rerr_end_map_q;
+  reg [DRAM_ADDR_W-6:0] rerr_end_map_beat_q;
   wire r_beat_err = r_valid && (r_resp != AXI_OKAY);
   wire r_burst_err = r_beat_err || (r_host ? rerr_host_q[r_tag] : rerr_bg_q[r_bg_id]);
 
@@ -555,6 +557,8 @@ module iol_dram_rd (
       rerr_end_host_q <= 1'b0;
       rerr_end_beat1_q <= 1'b0;
       rerr_end_id_q <= {RTAG_W{1'b0}};
+      rerr_end_map_q <= 1'b0;
+      rerr_end_map_beat_q <= {(DRAM_ADDR_W - 5) {1'b0}};
       drm_rd_err_valid <= 1'b0;
       drm_rd_err_info <= {ERR_INFO_W{1'b0}};
     end else begin
@@ -571,13 +575,15 @@ module iol_dram_rd (
       if (r_valid && r_last) begin
         rerr_end_host_q <= r_line;
         rerr_end_beat1_q <= r_split_first;
-        rerr_end_id_q <= pp_r_map ? {{(RTAG_W - BG_ID_W) {1'b0}}, PMAP_ID} : r_tag;
+        rerr_end_id_q <= r_tag;
+        rerr_end_map_q <= pp_r_map;
+        rerr_end_map_beat_q <= pp_r_map_beat;
       end
 
       // Look up its address
       drm_rd_err_valid <= rerr_end_q;
       if (rerr_end_q) begin
-        drm_rd_err_info <= rerr_end_host_q ?
+        drm_rd_err_info <= rerr_end_map_q ? {rerr_end_map_beat_q, 3'd0} : rerr_end_host_q ?
             {rcam_host_line_q[rerr_end_id_q], rerr_end_beat1_q, 3'd0} : {
           rcam_bg_page_q[rerr_end_id_q[BG_ID_W-1:0]],
           rcam_bg_first_q[rerr_end_id_q[BG_ID_W-1:0]],

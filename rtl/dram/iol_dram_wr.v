@@ -69,6 +69,7 @@ module iol_dram_wr (
     rcand_line_flat,
     rcand_last_flat,
     rcand_hazard,
+    cand_valid,
     cand_page,
     cand_first,
     cand_last,
@@ -162,6 +163,7 @@ module iol_dram_wr (
   input [NUM_RCAND*RCAND_LINE_W-1:0] rcand_line_flat;
   input [NUM_RCAND*LINE_W-1:0] rcand_last_flat;
   output reg [NUM_RCAND-1:0] rcand_hazard;
+  output cand_valid;
   output [DPAGE_W-1:0] cand_page;
   output [LINE_W-1:0] cand_first;
   output [LINE_W-1:0] cand_last;
@@ -205,6 +207,7 @@ module iol_dram_wr (
   reg [1:0] aw_cand_bits_q;
   reg aw_checked_q;
 
+  assign cand_valid = aw_cand_q;
   assign cand_page  = aw_cand_addr_q[DRAM_ADDR_W-1:12];
   assign cand_first = aw_cand_addr_q[11:6];
   assign cand_last  = last_line(aw_cand_addr_q[11:5], aw_cand_len_q);
