@@ -174,6 +174,8 @@ In short:
 | DR-22 | since pacing per die was merged, the CI row on 8 dies at D = 256 no longer reaches its case (no cycle with the collector moving frames while all dies program); before the merge it was reached on 8 dies at D = 256 and D = 4,096, and it was never reached on 16 dies: the page writer gives the host stream at most 12 of its 16 page-pair descriptors, and host cleaning slows to a few dies while the collector holds victims |
 | Wear leveling while hot traffic runs | `top_wear_level_full` passes its checks at rest, but the erase count spread peaked at 6 against WEAR_DELTA 2 during the hot traffic |
 | Found by reasoning, not reached by a test | the abort of a running image reload is reached by no test, because a power failure during recovery lets the reload finish (`power_reload_abort`) |
+| Poisoned hits with several reads outstanding | with eight reads outstanding on frames with poisoned beats, 140 of 400 hits miss the 8-cycle bound, worst 24 cycles: each such hit needs two or three reads on AR, so AR is the bottleneck when hits come one per cycle (`top_poison_hit_concurrent`) |
+| Hits from a line's second beat | found by reasoning: such a line is read as beat 1 and then beat 0 even when the host wants only beat 1, so back-to-back hits of this kind need two reads each on AR and can miss the 8-cycle bound; no test issues them back to back (`split_beat0_reads`) |
 | Page writer error lanes | a failed program and a lost hole read in one cycle now reach the log on two lanes, but no test makes them coincide (`pgw_error_lanes`) |
 | Flush of sparse frames | a persistence flush of frames with one dirty line each takes about three times the programs of whole frames (`flush_one_line_frames`). Not traced |
 | Page writer testbench seeds | seed 68 of two page writer tests fails: four relocations finish about 54,000 cycles after they were taken, over the testbench's limit of 50,000 (`pgw_other_seeds`). Not traced |
