@@ -426,8 +426,9 @@ Module                 Job
 ``iol_dram_wr``        write candidate, AW register, writes in flight, write jobs and
                        write responses in AW order
 ``iol_dram_wdata``     W channel from the host write buffer and the client write data
-``iol_dram_poison``    poison map read, line access and map write-back of one poisoned
-                       host access at a time
+``iol_dram_poison``    poison map reads and line reads of read hits on poisoned ways,
+                       their map beats and bits by tag, and the map read, line write and
+                       map write-back of one poisoned host write at a time
 ====================== ==================================================================
 
 A background client issues a request on ``*_dmq`` (write, 32-byte aligned
@@ -439,16 +440,22 @@ room for read data before it issues the read.
 For a way with ``POISON``, the port reads the frame's poison map entry,
 returns ``drm_hrd_poison`` per beat, drops partial writes into poisoned beats
 (``drm_hwr_err``), writes nothing for beats without strobes and clears the
-poison of full-beat writes. It serves one poisoned access at a time. A read
-sends its map read in the cycle it is taken and its line read, split by the
-same rule as a plain hit, right after, so that it meets the hit latency. The
-map read uses the hit's ID, so the DRAM returns the map before the line, and
-the map beat is told from the line data by the order of the ID's bursts. The
-access ends once the map is in and the line reads are sent. The line's two
-poison bits wait in a table by tag until its last read returns, so the next
-access does not wait for a beat 0 that the host may not want. A write reads
-the map before its data, with the background ID of the poison map, and its
-access ends with its write responses.
+poison of full-beat writes. A read sends its map read in the cycle it is
+taken and its line read, split by the same rule as a plain hit, right after,
+so that it meets the hit latency. Its access ends when the line reads are
+sent, so read hits overlap. The map read uses the hit's ID, so the DRAM
+returns the map before the line. Each tag keeps a flag that its map is still
+out, with its frame and line, so the map beat is found by tag, and the line's
+two poison bits wait in a table by tag until its last read returns. These map
+reads are not in the table of reads in flight. While any of them is out, a
+write candidate in the poison map waits, and while such a candidate stands,
+no new read hit is taken, so neither side starves.
+
+Writes on a way with ``POISON`` are served one at a time, each after the
+earlier ones have their responses. A write reads the map with the background ID of the poison
+map before it sends its data, and writes the map back when the line's bits
+change. A read hit is taken only after the writes have their responses, so it
+reads the map that they left.
 
 Each read burst that gets a non-OKAY response on any beat gives one pulse on
 ``drm_rd_err_valid`` after its last beat, and each write burst with a non-OKAY
