@@ -311,3 +311,23 @@ plan that was found in the built design and fixed there.
        rebuilding it (the L2P table alone is 2 GiB at the product size) while
        every unit keeps using it, which no use case asks for.
      - ``top_base_l2p_recovery`` and ``top_base_l2p_idle`` (``make test``)
+   * - Hit order
+     - The plan reads every host line as one burst from beat 0 and reads a
+       poisoned hit's map under another ID than its line. A DRAM that
+       interleaves bursts can put beats of other reads between a line's
+       beats, so a hit wanted from beat 1 comes up to 10 cycles after the DRAM
+       latency. A DRAM that returns the line before the map makes the port
+       read the line again, 20 to 70 cycles late. Serving one poisoned hit at
+       a time made hits with reads outstanding wait for every map ahead of
+       them, up to 516 cycles.
+     - high
+     - A line wanted from beat 1 is read as beat 1 and then beat 0 with the
+       line's ID. A read hit's map read uses the hit's ID, so it returns
+       first. Each tag keeps its map's wait flag, frame and line, and its
+       line's poison bits, so read hits overlap. Two weaknesses are listed:
+       a hit that needs only beat 1 still reads beat 0, and a poisoned hit
+       needs two or three reads on AR, so eight poisoned hits in a row still
+       miss the bound.
+     - ``top_hit_interleave``, ``top_poison_hit_order`` (``make test``, pass),
+       ``top_poison_hit_concurrent`` (``make test``, fails as a known issue,
+       worst 24 cycles)
