@@ -23,7 +23,7 @@ module iol_dram_chk (
     input logic ar_take_bypass,
     input logic pp_take_bypass,
     input logic r_host,
-    input logic pp_hrd_drop
+    input logic pp_r_map
 );
 
   // AXI requests hold until accepted
@@ -60,9 +60,9 @@ module iol_dram_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       pp_take_bypass |-> dir_drd_valid && dir_drd_poison && !hr_valid);
 
-  // Only host read data is held back
-  a_drop_host :
-  assert property (@(posedge clk) disable iff (!rst_n) pp_hrd_drop |-> r_host);
+  // Only a beat with a host-class ID is taken for a read hit's map
+  a_map_host :
+  assert property (@(posedge clk) disable iff (!rst_n) pp_r_map |-> r_host);
 
 endmodule
 
@@ -75,29 +75,33 @@ module iol_dram_poison_chk (
     input logic rst_n,
     input logic [2:0] pp_state_q,
     input logic r_pmap,
-    input logic r_pp_line,
-    input logic pp_map_seen_q,
-    input logic pp_hrd_drop,
-    input logic pp_split_q,
-    input logic pp_r_half_q,
-    input logic pp_hrd_beat
+    input logic pp_r_map,
+    input logic [6:0] r_tag,
+    input logic [127:0] pp_map_wait_q,
+    input logic [7:0] pp_map_count_q,
+    input logic [255:0] pp_line_bits_q,
+    input logic pp_read_take,
+    input logic [6:0] pp_read_tag
 );
 
   localparam logic [2:0] PP_IDLE = 3'd0;
 
-  // A map beat comes back only for an open access
+  // A write's map beat comes back only for an open access
   a_map_open :
   assert property (@(posedge clk) disable iff (!rst_n) r_pmap |-> pp_state_q != PP_IDLE);
 
-  // Line data reaches the host only after its map
-  a_line_after_map :
+  // The count of read hits waiting for their map matches their flags
+  a_map_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      r_pp_line && !pp_map_seen_q |-> pp_hrd_drop);
+      pp_map_count_q == 8'($countones(pp_map_wait_q)));
 
-  // A split line reaches the host beat 1 first
-  a_split_order :
+  // A tag waits for one map at a time, and its line's bits are clear until the map arrives
+  a_map_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      r_pp_line && pp_split_q |-> pp_hrd_beat == !pp_r_half_q);
+      pp_read_take |-> !pp_map_wait_q[pp_read_tag] && pp_line_bits_q[2*pp_read_tag+:2] == 2'b00);
+  a_bits_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pp_r_map |-> pp_line_bits_q[2*r_tag+:2] == 2'b00);
 
 endmodule
 
