@@ -1291,8 +1291,8 @@ shortened rows save about 735 CPU seconds, and the runtime library at
 ``-O3`` about 4 % of the top-level runs, about 400 CPU seconds. That gives an
 estimate of about 15,800 CPU seconds for the CI list of that version. The
 last ``.ci/run`` of the present list, with the planted faults proved by
-SymbiYosys instead, took 11,459 CPU seconds, or at least 95 minutes on 2 cores
-(the sum divided by two), and 34 minutes on 8 cores.
+SymbiYosys instead, took 13,628 CPU seconds, or at least 113 minutes on 2
+cores (the sum divided by two), and 34 minutes on 8 cores.
 
 The largest remaining costs are the top-level runs with coverage (each bring-up
 alone recovers for 96,035 cycles on the test geometry) and the two

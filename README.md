@@ -134,27 +134,27 @@ other units followed.
 | Recovery of a blank NAND | none given | 96,046 cycles (fast timings) | `make test` (`top_flush`) |
 | Recovery after a flush of 1,140 frames | none given | 303,836 cycles | `make test` (`top_flush`) |
 | Erase count spread with wear leveling, 8 dies of 16 blocks of 8 pages | the rule of the specification | CI version (WEAR_DELTA 1, 32 passes): peak spread 2 on every die during the hot traffic; the full run (WEAR_DELTA 2, 100 passes) passes its checks at rest, with a peak spread of 6 during the hot traffic (missed, Known issues) | `make test` (`top_wear_level`), `make test-long` (`top_wear_level_full`) |
-| Synthesis at the product size, slow corner | 2.5 ns | met by the estimate before placement with 76 ps to spare; 948,328 cells, 200,816 flops, 2,774 register-file macros | `make synth` |
+| Synthesis at the product size, slow corner | 2.5 ns | met by the estimate before placement with 56 ps to spare; 957,892 cells, 203,651 flops, 2,774 register-file macros | `make synth` |
 | Proofs | every proof passes | block manager to depth 34 (106 CPU s), miss replay unbounded (158 CPU s), die scheduler read bound unbounded (63 CPU s), beside the tests, each under a limit of 900 CPU s a process and 2,400 s of wall time |  `make ci` (`formal`), `make formal` |
 | Protocol models | no error | 19 of 20 configurations as expected in the last run, which was not repeated for this version because no model changed, on a machine at a load of about 28: the host line and mapping cache models and every counterexample passed (mapping cache 409,075 states in 45 s), and `dir_pipe` ran into the 300-second limit (80 s on an idle machine in the previous version; its model did not change) | `make model` |
 | Top-level simulation speed | none given | about 7,000 to 8,100 cycles per CPU second with coverage (loops unrolled at most eight deep in coverage builds), against 4,225 to 4,718 before | the binaries of `make test COVERAGE=1` (summary line of each run) |
 
 | Coverage | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Lines of the RTL | 90 % | 98.6 % (7,635 of 7,744), lowest unit power-loss 95.6 % | `make ci` (coverage step over the CI test list) |
-| Branches of the RTL | 90 % | 97.6 % (3,383 of 3,467), lowest unit power-loss 93.6 % | `make ci` |
+| Lines of the RTL | 90 % | 98.6 % (7,674 of 7,783), lowest unit power-loss 95.6 % | `make ci` (coverage step over the CI test list) |
+| Branches of the RTL | 90 % | 97.6 % (3,418 of 3,501), lowest unit power-loss 93.6 % | `make ci` |
 | Cover points of the test plan | every one | 36 of 36 | `make ci` |
 
 Verilator counts no continuous assignment, so the line figure leaves those out.
-The coverage of the last CI run leaves out the data of the nine tests that
+The coverage of the last CI run leaves out the data of the ten tests that
 failed in it as listed known issues.
 
 The synthesis figure is an estimate before placement. The paths closest to
 the limit start at the host read path's straight-through beat and end at
-RVALID (76 ps) and RLAST (95 ps), beside the block table's read into the
-block lists (120 ps). The estimate moves for paths whose logic did not change:
-the RVALID path gave 10 ps on an intermediate version of the DRAM port and 76
-ps on this one, because the estimated clock arrival at its first register
+RVALID (56 ps) and RLAST (82 ps), beside the host write table into the byte
+mask buffer (84 ps). The estimate moves for paths whose logic did not change:
+the RVALID path gave between 10 and 76 ps on three intermediate versions of
+the DRAM port, because the estimated clock arrival at its first register
 changed. Place and route, the equivalence check of the routed netlist and the
 gate-level test (`make pnr`) are not built.
 
@@ -184,4 +184,4 @@ In short:
 | Sequence limit | the page writer has the input that holds fresh sequence numbers below the journal's durable limit, tied to all ones until the journal writer exists |
 | Area | the directory's and mapping's two-port RAMs and the wear-leveling shadow table map to 2,774 small register-file macros at the product size |
 | Place and route | `make pnr` is not built, so no routed timing, equivalence check of the routed netlist or gate-level test exists |
-| CI time | The last `.ci/run`, on a fresh clone with an empty HOME on 8 cores, took 34 minutes against the half hour aimed at, and ended with 236 passed and 0 failed: lint 26 in 27 s; test 139 passed in 1,679 s (9,485 CPU s), with the nine listed known issues failing as listed; planted faults 29 in 501 s beside the other steps (1,536 CPU s; of the 30 real faults 27 killed by their tests, M09 and M32 proved equivalent from reset, M07 survives under its waiver; the four rows that plant nothing are not run); proofs 3 in 650 s beside the tests (406 CPU s); coverage report 38 in 8 s; elab 1 in 1 s. It took 11,459 CPU s, so 2 cores need at least about 95 minutes, inside CI's 120-minute limit. The longest step was the run of `top_recovery_fill`, 505 s. The commits after that run change only documents, one RTL comment, the known-issues list and one read-back helper of the top harness, after which the four tests that use it (`top_accept_power_short`, `top_table_copy_fail`, `top_regs_fields`, `top_regs_first_access`) were run again and pass |
+| CI time | The last `.ci/run`, on a fresh clone with an empty HOME on 8 cores, took 34 minutes against the half hour aimed at, and ended with 238 passed and 0 failed: lint 26 in 36 s; test 141 passed in 1,976 s (11,182 CPU s), with the ten listed known issues failing as listed; planted faults 29 in 620 s beside the other steps (1,900 CPU s; of the 30 real faults 27 killed by their tests, M09 and M32 proved equivalent from reset, M07 survives under its waiver; the four rows that plant nothing are not run); proofs 3 in 809 s beside the tests (503 CPU s); coverage report 38 in 10 s; elab 1 in 2 s. It took 13,628 CPU s, so 2 cores need at least about 113 minutes, inside CI's 120-minute limit but with little to spare. The longest step was the run of `top_recovery_fill`, 537 s. The commits after that run change only this README and the CI time in the test plan |
