@@ -78,7 +78,6 @@ module iol_dram_poison_chk (
     input logic pp_r_map,
     input logic [6:0] r_tag,
     input logic [127:0] pp_map_wait_q,
-    input logic [7:0] pp_map_count_q,
     input logic [255:0] pp_line_bits_q,
     input logic pp_read_take,
     input logic [6:0] pp_read_tag
@@ -89,11 +88,6 @@ module iol_dram_poison_chk (
   // A write's map beat comes back only for an open access
   a_map_open :
   assert property (@(posedge clk) disable iff (!rst_n) r_pmap |-> pp_state_q != PP_IDLE);
-
-  // The count of read hits waiting for their map matches their flags
-  a_map_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pp_map_count_q == 8'($countones(pp_map_wait_q)));
 
   // A tag waits for one map at a time, and its line's bits are clear until the map arrives
   a_map_once :

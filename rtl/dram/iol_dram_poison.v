@@ -73,7 +73,6 @@ module iol_dram_poison (
   localparam BASE_W = DRAM_ADDR_W - 12;
   localparam HOST_TAGS = 1 << RTAG_W;
   localparam SEL_W = FRAME_ID_W + LINE_W;
-  localparam COUNT_W = RTAG_W + 1;
   localparam [BASE_W-1:0] MAP_PAGES = 1 << (FRAME_ID_W - 8);
 
   // Poison path states
@@ -151,6 +150,15 @@ module iol_dram_poison (
   input b_pp;
   input [SRC_W-1:0] b_source;
 
+  // Map beat of a frame, two frames to a beat
+  function [DRAM_ADDR_W-6:0] map_beat;
+    input [BASE_W-1:0] base;
+    input [FRAME_ID_W-2:0] frame_pair;
+    begin
+      map_beat = {base, 7'd0} + {{(DRAM_ADDR_W - FRAME_ID_W - 4) {1'b0}}, frame_pair};
+    end
+  endfunction
+
   // Poison path state
   reg [2:0] pp_state_q;
   reg [1:0] pp_pending_q;
@@ -186,8 +194,7 @@ module iol_dram_poison (
   wire [RTAG_W-1:0] pp_read_tag = read_from_queue ? hr_tag : dir_drd_tag;
   wire [DRAM_ADDR_W-1:0] pp_read_addr = read_from_queue ? hr_addr : drd_addr;
   wire pp_read_split = hst_rline_beat[pp_read_tag];
-  wire [DRAM_ADDR_W-1:0] pp_map_addr = {reg_base_poison, 12'd0} +
-      {{(DRAM_ADDR_W - FRAME_ID_W - 4) {1'b0}}, pp_frame[FRAME_ID_W-1:1], 5'd0};
+  wire [DRAM_ADDR_W-1:0] pp_map_addr = {map_beat(reg_base_poison, pp_frame[FRAME_ID_W-1:1]), 5'd0};
 
   // Raise the requests of the read and write issue
   // A line that the host wants from its second beat is read as two single-beat reads, beat 1
@@ -224,12 +231,10 @@ module iol_dram_poison (
   // the map beat's address for an error entry.
   reg [HOST_TAGS-1:0] pp_map_wait_q;
   reg [SEL_W-1:0] pp_map_sel_q[0:HOST_TAGS-1];
-  reg [COUNT_W-1:0] pp_map_count_q;
   assign pp_r_map = r_host && pp_map_wait_q[r_tag];
   wire [SEL_W-1:0] r_map_sel = pp_map_sel_q[r_tag];
   wire [FRAME_ID_W-1:0] r_map_frame = r_map_sel[SEL_W-1:LINE_W];
-  assign pp_r_map_beat = {reg_base_poison, 7'd0} +
-      {{(DRAM_ADDR_W - FRAME_ID_W - 4) {1'b0}}, r_map_frame[FRAME_ID_W-1:1]};
+  assign pp_r_map_beat = map_beat(reg_base_poison, r_map_frame[FRAME_ID_W-1:1]);
 
   // Poison bits of the host lines in flight, by tag, from the map beat to the line's last read
   reg [2*HOST_TAGS-1:0] pp_line_bits_q;
@@ -240,11 +245,8 @@ module iol_dram_poison (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pp_map_wait_q  <= {HOST_TAGS{1'b0}};
-      pp_map_count_q <= {COUNT_W{1'b0}};
       pp_line_bits_q <= {(2 * HOST_TAGS) {1'b0}};
     end else begin
-      pp_map_count_q <= pp_map_count_q + {{(COUNT_W - 1) {1'b0}}, pp_read_take} -
-          {{(COUNT_W - 1) {1'b0}}, pp_r_map};
       if (pp_r_map) begin
         pp_map_wait_q[r_tag] <= 1'b0;
         pp_line_bits_q[2*r_tag+:2] <= pp_map_pair[{r_map_frame[0], r_map_sel[LINE_W-1:0]}];
@@ -269,7 +271,7 @@ module iol_dram_poison (
   // is the candidate, so that it cannot starve.
   wire [BASE_W-1:0] cand_map_page = cand_page - reg_base_poison;
   wire cand_in_map = cand_map_page < MAP_PAGES;
-  assign pp_cand_hazard = (pp_map_count_q != {COUNT_W{1'b0}}) && cand_in_map;
+  assign pp_cand_hazard = (|pp_map_wait_q) && cand_in_map;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
