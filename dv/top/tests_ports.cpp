@@ -248,6 +248,45 @@ struct Stats {
   double mean() const { return count ? total / double(count) : 0.0; }
 };
 
+// Answer every DRAM read after 10 to 40 cycles, in any order across IDs, with no AR stall and
+// no R bubble, interleaving beats of different IDs after a beat with the given chance
+void timing_dram(Env& env, double interleave) {
+  DramConfig& dram = env.dram.config();
+  dram.latency = 10;
+  dram.latency_max = 40;
+  dram.ar_stall = 0.0;
+  dram.r_stall = 0.0;
+  dram.out_of_order = true;
+  dram.interleave = interleave;
+}
+
+// Check the response of every beat of a read against the poison of its line, printing the first
+// eight that differ; a line whose bit is set in the clean mask answers OKAY, any other SLVERR
+void check_poison_responses(const HostTxn& t, int index, int line, int half, int length, uint64_t clean_mask,
+                            int* wrong) {
+  for (int k = 0; k < length; ++k) {
+    int beat_line = line + (half + k) / 2;
+    uint8_t want = ((clean_mask >> beat_line) & 1) ? kRespOkay : kRespSlvErr;
+    uint8_t got = k < int(t.rresp.size()) ? t.rresp[k] : 0xff;
+    if (got != want && ++*wrong <= 8)
+      std::printf("read %d at %llx beat %d (line %d, %s): RRESP %d, expected %d\n", index,
+                  (unsigned long long)t.burst.addr, k, beat_line, want == kRespOkay ? "clean" : "poisoned", got, want);
+  }
+}
+
+// Print one kind of timed hits with the count over the bound
+void print_kind(const Stats& s, int late) {
+  std::printf("%s: %llu, worst %lld, mean %.2f cycles beyond the DRAM latency, %d over the bound of %lld\n", s.name,
+              (unsigned long long)s.count, s.count ? (long long)s.worst : 0LL, s.mean(), late, (long long)kHitBound);
+}
+
+// Every timed read must be a hit: no host-class NAND read since the count was taken
+void check_all_hits(Env& env, uint64_t host_nand_reads) {
+  env.check(env.nand.host_reads == host_nand_reads,
+            strf("%llu host-class NAND reads during the hits, every read should hit",
+                 (unsigned long long)(env.nand.host_reads - host_nand_reads)));
+}
+
 // Write 256 pairs of adjacent lines in 32 frames, two-beat INCR with every strobe, and
 // return the frame and first line of each pair once every B has come and 2,000 cycles passed
 std::vector<std::pair<uint64_t, int>> write_line_pairs(Port& p) {
@@ -278,10 +317,7 @@ void test_hit_second_beat(Env& env) {
   std::vector<std::pair<uint64_t, int>> pairs = write_line_pairs(p);
 
   // Answer every DRAM read after 10 to 40 cycles, with no AR stall and no R bubble
-  env.dram.config().latency = 10;
-  env.dram.config().latency_max = 40;
-  env.dram.config().ar_stall = 0.0;
-  env.dram.config().r_stall = 0.0;
+  timing_dram(env, 0.0);
 
   // Read one burst at a time, each starting at beat 1 of a written line
   Stats stats[3] = {{"one beat INCR"}, {"two-beat INCR"}, {"two-beat WRAP"}};
@@ -319,9 +355,7 @@ void test_hit_second_beat(Env& env) {
                                          s.name, (long long)s.worst, (long long)kHitBound));
   }
   env.check(unmatched == 0, strf("%d reads had no host-class DRAM read for their first beat", unmatched));
-  env.check(env.nand.host_reads == host_nand_reads,
-            strf("%llu host-class NAND reads during the hits, every read should hit",
-                 (unsigned long long)(env.nand.host_reads - host_nand_reads)));
+  check_all_hits(env, host_nand_reads);
 }
 
 // Read hits under an interleaving DRAM -----------------------------------------------
@@ -333,13 +367,7 @@ void test_hit_interleave(Env& env) {
 
   // Answer every DRAM read after 10 to 40 cycles, out of order and with beats of different IDs
   // interleaved, with no AR stall and no R bubble
-  DramConfig& dram = env.dram.config();
-  dram.latency = 10;
-  dram.latency_max = 40;
-  dram.ar_stall = 0.0;
-  dram.r_stall = 0.0;
-  dram.out_of_order = true;
-  dram.interleave = 0.5;
+  timing_dram(env, 0.5);
   uint64_t switches = env.dram.interleave_switches;
   uint64_t reordered = env.dram.reordered_reads;
   uint64_t dram_reads = env.dram.read_bursts;
@@ -410,9 +438,7 @@ void test_hit_interleave(Env& env) {
   env.check(checked == beats, strf("%llu of %llu read beats checked against the reference model",
                                    (unsigned long long)checked, (unsigned long long)beats));
   env.check(switches > 0, "the DRAM never interleaved beats of different bursts during the hits");
-  env.check(env.nand.host_reads == host_nand_reads,
-            strf("%llu host-class NAND reads during the hits, every read should hit",
-                 (unsigned long long)(env.nand.host_reads - host_nand_reads)));
+  check_all_hits(env, host_nand_reads);
 }
 
 // Writes over poisoned beats -------------------------------------------------------
@@ -597,13 +623,7 @@ void test_poison_hit_order(Env& env) {
   std::map<uint64_t, uint64_t>& clean = poisoned_frames.clean;
 
   // Answer every DRAM read whole after 10 to 40 cycles, in any order across IDs, with no stall
-  DramConfig& dram = env.dram.config();
-  dram.latency = 10;
-  dram.latency_max = 40;
-  dram.ar_stall = 0.0;
-  dram.r_stall = 0.0;
-  dram.out_of_order = true;
-  dram.interleave = 0.0;
+  timing_dram(env, 0.0);
   uint64_t reordered = env.dram.reordered_reads;
 
   // Read one burst at a time at a clean or a poisoned line
@@ -639,14 +659,7 @@ void test_poison_hit_order(Env& env) {
     poisoned_first += !want_clean;
 
     // Poisoned beats answer SLVERR and clean ones OKAY, whose data the reference model checks
-    for (int k = 0; k < length; ++k) {
-      int beat_line = line + (half + k) / 2;
-      uint8_t want = ((mask >> beat_line) & 1) ? kRespOkay : kRespSlvErr;
-      uint8_t got = k < int(txn->rresp.size()) ? txn->rresp[k] : 0xff;
-      if (got != want && ++wrong <= 8)
-        std::printf("read %d at %llx beat %d (line %d, %s): RRESP %d, expected %d\n", i, (unsigned long long)address, k,
-                    beat_line, want == kRespOkay ? "clean" : "poisoned", got, want);
-    }
+    check_poison_responses(*txn, i, line, half, length, mask, &wrong);
 
     // Time the hit against the longer of its line read and its poison-map read
     const DramRead* served = line_read(env, *txn);
@@ -694,11 +707,8 @@ void test_poison_hit_order(Env& env) {
               (unsigned long long)env.now(), reads, poisoned_first, (unsigned long long)reordered);
   int64_t worst = -1000000;
   for (int k = 0; k < 3; ++k) {
-    const Stats* s = kinds[k];
-    std::printf("%s: %llu, worst %lld, mean %.2f cycles beyond the DRAM latency, %d over the bound of %lld\n", s->name,
-                (unsigned long long)s->count, s->count ? (long long)s->worst : 0LL, s->mean(), late_by_kind[k],
-                (long long)kHitBound);
-    worst = std::max(worst, s->worst);
+    print_kind(*kinds[k], late_by_kind[k]);
+    worst = std::max(worst, kinds[k]->worst);
   }
   std::printf("%llu of %d hits had a poison-map read, %d of them at another frame's entry; %d over the bound\n",
               (unsigned long long)(map_first.count + line_first.count), reads, other_entry, late);
@@ -708,9 +718,7 @@ void test_poison_hit_order(Env& env) {
   env.check(unmatched == 0, strf("%d reads had no host-class DRAM read for their first beat", unmatched));
   env.check(checked == beats, strf("%llu of %llu read beats checked against the reference model",
                                    (unsigned long long)checked, (unsigned long long)beats));
-  env.check(env.nand.host_reads == host_nand_reads,
-            strf("%llu host-class NAND reads during the hits, every read should hit",
-                 (unsigned long long)(env.nand.host_reads - host_nand_reads)));
+  check_all_hits(env, host_nand_reads);
 }
 
 // Hits on poisoned frames with eight reads outstanding ------------------------------
@@ -740,13 +748,7 @@ void test_poison_hit_concurrent(Env& env) {
   const std::map<uint64_t, uint64_t>& clean = poisoned_frames.clean;
 
   // Answer every DRAM read whole after 10 to 40 cycles, in any order across IDs, with no stall
-  DramConfig& dram = env.dram.config();
-  dram.latency = 10;
-  dram.latency_max = 40;
-  dram.ar_stall = 0.0;
-  dram.r_stall = 0.0;
-  dram.out_of_order = true;
-  dram.interleave = 0.0;
+  timing_dram(env, 0.0);
   uint64_t reordered = env.dram.reordered_reads;
   uint64_t host_nand_reads = env.nand.host_reads;
   uint64_t checked = env.ref.checked_beats;
@@ -859,16 +861,8 @@ void test_poison_hit_concurrent(Env& env) {
       poisoned_first += !f.clean;
 
       // Poisoned beats answer SLVERR and clean ones OKAY, whose data the reference model checks
-      uint64_t mask = clean.at(f.lfn);
       uint64_t address = t.burst.addr;
-      for (int k = 0; k < f.length; ++k) {
-        int beat_line = f.line + (f.half + k) / 2;
-        uint8_t want = ((mask >> beat_line) & 1) ? kRespOkay : kRespSlvErr;
-        uint8_t got = k < int(t.rresp.size()) ? t.rresp[k] : 0xff;
-        if (got != want && ++wrong <= 8)
-          std::printf("read %d at %llx beat %d (line %d, %s): RRESP %d, expected %d\n", f.index,
-                      (unsigned long long)address, k, beat_line, want == kRespOkay ? "clean" : "poisoned", got, want);
-      }
+      check_poison_responses(t, f.index, f.line, f.half, f.length, clean.at(f.lfn), &wrong);
 
       // The log must still hold every DRAM read whose first beat came after this host AR
       if (env.dram.read_log.size() >= 256 && env.dram.read_log.front().first_valid > t.ordered) {
@@ -952,15 +946,8 @@ void test_poison_hit_concurrent(Env& env) {
               "average at each AR, %llu DRAM reads returned ahead of an older one\n",
               (unsigned long long)env.now(), reads, (unsigned long long)(env.now() - start), poisoned_first,
               max_outstanding, outstanding_total / reads, (unsigned long long)reordered);
-  for (int k = 0; k < 3; ++k) {
-    const Stats* s = kinds[k];
-    std::printf("%s: %llu, worst %lld, mean %.2f cycles beyond the DRAM latency, %d over the bound of %lld\n", s->name,
-                (unsigned long long)s->count, s->count ? (long long)s->worst : 0LL, s->mean(), late_by_kind[k],
-                (long long)kHitBound);
-  }
-  std::printf("%s: %llu, worst %lld, mean %.2f cycles beyond the DRAM latency, %d over the bound of %lld\n", all.name,
-              (unsigned long long)all.count, all.count ? (long long)all.worst : 0LL, all.mean(), late,
-              (long long)kHitBound);
+  for (int k = 0; k < 3; ++k) print_kind(*kinds[k], late_by_kind[k]);
+  print_kind(all, late);
   std::printf("%d hits matched more than one line read and %d more than one map read, each timed against the "
               "longest\n",
               ambiguous_line, ambiguous_map);
@@ -975,9 +962,7 @@ void test_poison_hit_concurrent(Env& env) {
   env.check(log_short == 0, strf("%d reads could not be timed, the DRAM read log was too short", log_short));
   env.check(checked == beats, strf("%llu of %llu read beats checked against the reference model",
                                    (unsigned long long)checked, (unsigned long long)beats));
-  env.check(env.nand.host_reads == host_nand_reads,
-            strf("%llu host-class NAND reads during the hits, every read should hit",
-                 (unsigned long long)(env.nand.host_reads - host_nand_reads)));
+  check_all_hits(env, host_nand_reads);
 }
 
 // FLUSH_DONE and STATUS bit 3 -------------------------------------------------------
