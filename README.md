@@ -184,4 +184,4 @@ In short:
 | Sequence limit | the page writer has the input that holds fresh sequence numbers below the journal's durable limit, tied to all ones until the journal writer exists |
 | Area | the directory's and mapping's two-port RAMs and the wear-leveling shadow table map to 2,774 small register-file macros at the product size |
 | Place and route | `make pnr` is not built, so no routed timing, equivalence check of the routed netlist or gate-level test exists |
-| CI time | The last `.ci/run`, on a fresh clone with an empty HOME on 8 cores, took 34 minutes against the half hour aimed at, and ended with 238 passed and 0 failed: lint 26 in 36 s; test 141 passed in 1,976 s (11,182 CPU s), with the ten listed known issues failing as listed; planted faults 29 in 620 s beside the other steps (1,900 CPU s; of the 30 real faults 27 killed by their tests, M09 and M32 proved equivalent from reset, M07 survives under its waiver; the four rows that plant nothing are not run); proofs 3 in 809 s beside the tests (503 CPU s); coverage report 38 in 10 s; elab 1 in 2 s. It took 13,628 CPU s, so 2 cores need at least about 113 minutes, inside CI's 120-minute limit but with little to spare. The longest step was the run of `top_recovery_fill`, 537 s. The commits after that run change only this README and the CI time in the test plan |
+| CI time | The last `.ci/run`, on a fresh clone with an empty HOME on 8 cores, took 34 minutes against the half hour aimed at, and ended with 238 passed and 0 failed: lint 26 in 36 s; test 141 passed in 1,976 s (11,182 CPU s), with the ten listed known issues failing as listed; planted faults 29 in 620 s beside the other steps (1,900 CPU s; of the 30 real faults 27 killed by their tests, M09 and M32 proved equivalent from reset, M07 survives under its waiver; the four rows that plant nothing are not run); proofs 3 in 809 s beside the tests (503 CPU s); coverage report 38 in 10 s; elab 1 in 2 s. It took 13,628 CPU s, so 2 cores need at least about 113 minutes, inside CI's 120-minute limit but with little to spare. The longest step was the run of `top_recovery_fill`, 537 s. The commits after that run change this README and the CI time in the test plan, replace the DRAM port's count of outstanding poison map reads by the OR of its per-tag flags, and merge copied code of the hit tests into helpers. After them lint, elab, the DRAM port testbench and eight top-level hit and poison tests were run and print the same figures as in that run; synthesis was not run again |
