@@ -292,6 +292,7 @@ module iol_top (
   wire [DATA_W-1:0] hst_wbuf_rd_data;
   wire [STRB_W-1:0] hst_wbuf_rd_strb;
   wire [(1 << RTAG_W)-1:0] hst_rline_beat;
+  wire [(1 << RTAG_W)-1:0] hst_rline_one;
   wire mis_hst_replay_valid;
   wire [RTAG_W-1:0] mis_hst_replay_tag;
   wire mis_hrd_valid;
@@ -752,7 +753,7 @@ module iol_top (
   // reached the directory later could take the way of a frame the drain has already
   // imaged and be acknowledged, and the image would then hold more frames of a set
   // than the set has ways for the reload.
-  reg hst_dop_held_q;
+  reg  hst_dop_held_q;
   wire hst_dop_pass = ~pwr_stop | hst_dop_held_q;
   wire hst_dop_valid_dir = hst_dop_valid & hst_dop_pass;
   wire hst_dop_ready_dir;
@@ -1066,6 +1067,7 @@ module iol_top (
       .hst_wbuf_rd_data(hst_wbuf_rd_data),
       .hst_wbuf_rd_strb(hst_wbuf_rd_strb),
       .hst_rline_beat(hst_rline_beat),
+      .hst_rline_one(hst_rline_one),
       .mis_hst_replay_valid(mis_hst_replay_valid),
       .mis_hst_replay_tag(mis_hst_replay_tag),
       .mis_hrd_valid(mis_hrd_valid),
@@ -1351,6 +1353,7 @@ module iol_top (
       .hst_wbuf_rd_data(hst_wbuf_rd_data),
       .hst_wbuf_rd_strb(hst_wbuf_rd_strb),
       .hst_rline_beat(hst_rline_beat),
+      .hst_rline_one(hst_rline_one),
       .mis_dmq_valid(mis_dmq_valid),
       .drm_mis_dmq_ready(drm_mis_dmq_ready),
       .mis_dmq_write(mis_dmq_write),
@@ -1808,7 +1811,7 @@ module iol_top (
 
   iol_sched #(
       .NUM_DIES(NUM_DIES),
-      .NUM_CH(NUM_CH)
+      .NUM_CH  (NUM_CH)
   ) u_sched (
       .clk(clk),
       .rst_n(core_rst_n),

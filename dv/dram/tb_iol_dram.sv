@@ -45,6 +45,7 @@ module tb_iol_dram;
   logic [DATA_W-1:0] wbuf_rd_data;
   logic [STRB_W-1:0] wbuf_rd_strb;
   logic [(1 << RTAG_W)-1:0] rline_beat;
+  logic [(1 << RTAG_W)-1:0] rline_one;
 
   logic [NUM_BG-1:0] q_valid, q_ready, q_write, w_valid, w_ready, w_last;
   logic [NUM_BG-1:0] r_valid, r_last, b_valid;
@@ -116,6 +117,7 @@ module tb_iol_dram;
       .hst_wbuf_rd_data(wbuf_rd_data),
       .hst_wbuf_rd_strb(wbuf_rd_strb),
       .hst_rline_beat(rline_beat),
+      .hst_rline_one(rline_one),
       .mis_dmq_valid(q_valid[0]),
       .drm_mis_dmq_ready(q_ready[0]),
       .mis_dmq_write(q_write[0]),
@@ -916,6 +918,7 @@ module tb_iol_dram;
     directed = 0;
     directed_go = 0;
     rline_beat = '0;
+    rline_one = '0;
     // Poison map: random bits for the first eight frames
     for (int f = 0; f < RO_FRAMES + HW_FRAMES; f++) begin
       poison_map[f] = '0;

@@ -104,6 +104,7 @@ module tb_iol_host;
   logic [1:0] lat_path;
   logic [23:0] lat_cycles;
   logic [127:0] rline_beat;
+  logic [127:0] rline_one;
 
   iol_host #(
       .HOST_ID_W(HOST_ID_W),
@@ -165,6 +166,7 @@ module tb_iol_host;
       .hst_wbuf_rd_data(wbuf_rd_data),
       .hst_wbuf_rd_strb(wbuf_rd_strb),
       .hst_rline_beat(rline_beat),
+      .hst_rline_one(rline_one),
       .mis_hst_replay_valid(replay_valid),
       .mis_hst_replay_tag(replay_tag),
       .mis_hrd_valid(mhrd_valid),

@@ -64,6 +64,7 @@ module iol_dram (
     hst_wbuf_rd_data,
     hst_wbuf_rd_strb,
     hst_rline_beat,
+    hst_rline_one,
     // background clients
     mis_dmq_valid,
     drm_mis_dmq_ready,
@@ -227,6 +228,7 @@ module iol_dram (
   input [DATA_W-1:0] hst_wbuf_rd_data;
   input [STRB_W-1:0] hst_wbuf_rd_strb;
   input [(1 << RTAG_W)-1:0] hst_rline_beat;
+  input [(1 << RTAG_W)-1:0] hst_rline_one;
 
   input mis_dmq_valid;
   output drm_mis_dmq_ready;
@@ -555,6 +557,7 @@ module iol_dram (
       .dir_drd_frame(dir_drd_frame),
       .drd_addr(drd_addr),
       .hst_rline_beat(hst_rline_beat),
+      .hst_rline_one(hst_rline_one),
       .cand_valid(cand_valid),
       .cand_page(cand_page),
       .pp_cand_hazard(pp_cand_hazard),
@@ -629,6 +632,7 @@ module iol_dram (
       .dir_drd_tag(dir_drd_tag),
       .drd_addr(drd_addr),
       .hst_rline_beat(hst_rline_beat),
+      .hst_rline_one(hst_rline_one),
       .bh_valid(bh_valid),
       .bh_write(bh_write),
       .bh_addr(bh_addr),

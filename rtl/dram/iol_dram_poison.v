@@ -21,6 +21,7 @@ module iol_dram_poison (
     dir_drd_frame,
     drd_addr,
     hst_rline_beat,
+    hst_rline_one,
     cand_valid,
     cand_page,
     pp_cand_hazard,
@@ -105,6 +106,7 @@ module iol_dram_poison (
   input [FRAME_ID_W-1:0] dir_drd_frame;
   input [DRAM_ADDR_W-1:0] drd_addr;
   input [(1 << RTAG_W)-1:0] hst_rline_beat;
+  input [(1 << RTAG_W)-1:0] hst_rline_one;
   input cand_valid;
   input [BASE_W-1:0] cand_page;
   output pp_cand_hazard;
@@ -381,5 +383,8 @@ module iol_dram_poison (
       pp_map_q <= (pp_map_q & ~pp_new_mask) | pp_new_bits;
     end
   end
+
+  // Taken up by the read shapes of wanted beats
+  wire unused_rline_one = &{1'b0, hst_rline_one};
 
 endmodule

@@ -33,6 +33,7 @@ module iol_dram_rd (
     dir_drd_tag,
     drd_addr,
     hst_rline_beat,
+    hst_rline_one,
     // background heads
     bh_valid,
     bh_write,
@@ -112,6 +113,7 @@ module iol_dram_rd (
   input [RTAG_W-1:0] dir_drd_tag;
   input [DRAM_ADDR_W-1:0] drd_addr;
   input [HOST_TAGS-1:0] hst_rline_beat;
+  input [HOST_TAGS-1:0] hst_rline_one;
 
   input [NUM_BG-1:0] bh_valid;
   input [NUM_BG-1:0] bh_write;
@@ -593,5 +595,8 @@ module iol_dram_rd (
       end
     end
   end
+
+  // Taken up by the read shapes of wanted beats
+  wire unused_rline_one = &{1'b0, hst_rline_one};
 
 endmodule

@@ -61,6 +61,7 @@ module iol_host (
     hst_wbuf_rd_data,
     hst_wbuf_rd_strb,
     hst_rline_beat,
+    hst_rline_one,
     // miss handler replay and read-around data
     mis_hst_replay_valid,
     mis_hst_replay_tag,
@@ -146,6 +147,7 @@ module iol_host (
   output [DATA_W-1:0] hst_wbuf_rd_data;
   output [STRB_W-1:0] hst_wbuf_rd_strb;
   output [(1 << RTAG_W)-1:0] hst_rline_beat;
+  output [(1 << RTAG_W)-1:0] hst_rline_one;
 
   input mis_hst_replay_valid;
   input [RTAG_W-1:0] mis_hst_replay_tag;
@@ -187,12 +189,14 @@ module iol_host (
   wire [RTAG_W-1:0] hst_rlop_buf;
   wire [BURST_IDX_W-1:0] hst_rlop_burst;
   wire hst_rlop_beat;
+  wire hst_rlop_one;
   wire [WSEQ_W-1:0] hst_ralloc_seq;
   wire hst_wlop_valid;
   wire [LADDR_W-1:0] hst_wlop_addr;
   wire [WTAG_W-1:0] hst_wlop_buf;
   wire [BURST_IDX_W-1:0] hst_wlop_burst;
   wire hst_wlop_beat;
+  wire hst_wlop_one;
   wire [WSEQ_W-1:0] hst_walloc_seq;
   wire hst_rinfo_valid;
   wire [BURST_IDX_W-1:0] hst_rinfo_idx;
@@ -251,6 +255,7 @@ module iol_host (
       .hst_lop_buf        (hst_rlop_buf),
       .hst_lop_burst      (hst_rlop_burst),
       .hst_lop_beat       (hst_rlop_beat),
+      .hst_lop_one        (hst_rlop_one),
       .hst_alloc_seq      (hst_ralloc_seq),
       .hst_info_valid     (hst_rinfo_valid),
       .hst_info_idx       (hst_rinfo_idx),
@@ -300,6 +305,7 @@ module iol_host (
       .hst_lop_buf        (hst_wlop_buf),
       .hst_lop_burst      (hst_wlop_burst),
       .hst_lop_beat       (hst_wlop_beat),
+      .hst_lop_one        (hst_wlop_one),
       .hst_alloc_seq      (hst_walloc_seq),
       .hst_info_valid     (hst_winfo_valid),
       .hst_info_idx       (hst_winfo_idx),
@@ -326,8 +332,10 @@ module iol_host (
   );
 
   // The read side counts beats, its buffer index is the low part of the sequence, and writes
-  // need no first beat
-  wire unused_host = &{1'b0, hst_ralloc_seq[WSEQ_W-1:RTAG_W], hst_rinfo_nlines, hst_wlop_beat};
+  // need no first beat and take whole lines
+  wire unused_host = &{
+    1'b0, hst_ralloc_seq[WSEQ_W-1:RTAG_W], hst_rinfo_nlines, hst_wlop_beat, hst_wlop_one
+  };
 
   // Latency time base
   localparam LAT_W = HIST_LAT_W;
@@ -428,8 +436,10 @@ module iol_host (
       .hst_ralloc_burst    (hst_rlop_burst),
       .hst_ralloc_line     (hst_rlop_buf),
       .hst_ralloc_beat     (hst_rlop_beat),
+      .hst_ralloc_one      (hst_rlop_one),
       .hst_rline_busy      (hst_rline_busy),
       .hst_rline_beat      (hst_rline_beat),
+      .hst_rline_one       (hst_rline_one),
       .hst_rdone_valid     (hst_rdone_valid),
       .hst_rdone_idx       (hst_rdone_idx),
       .hst_time            (time_q),

@@ -17,8 +17,10 @@ module iol_host_rd (
     hst_ralloc_burst,
     hst_ralloc_line,
     hst_ralloc_beat,
+    hst_ralloc_one,
     hst_rline_busy,
     hst_rline_beat,
+    hst_rline_one,
     hst_rdone_valid,
     hst_rdone_idx,
     hst_time,
@@ -82,8 +84,10 @@ module iol_host_rd (
   input [BURST_IDX_W-1:0] hst_ralloc_burst;
   input [RTAG_W-1:0] hst_ralloc_line;
   input hst_ralloc_beat;
+  input hst_ralloc_one;
   output [RLINES-1:0] hst_rline_busy;
   output [RLINES-1:0] hst_rline_beat;
+  output [RLINES-1:0] hst_rline_one;
   output hst_rdone_valid;
   output [RTAG_W-1:0] hst_rdone_idx;
   input [LAT_W-1:0] hst_time;
@@ -139,14 +143,16 @@ module iol_host_rd (
   reg [RLINES-1:0] l_sent_q;
   reg [RLINES-1:0] l_done_q;
   reg [RLINES-1:0] l_first_beat_q;
+  reg [RLINES-1:0] l_one_q;
   reg [1:0] l_beats_q[0:RLINES-1];
   reg [1:0] l_err_q[0:RLINES-1];
   reg [BURST_IDX_W-1:0] l_owner_q[0:RLINES-1];
 
   assign hst_rline_busy = l_busy_q;
 
-  // The DRAM port reads a poisoned line from its first wanted beat
+  // The first beat that the host wants of each line, and whether it wants only that one
   assign hst_rline_beat = l_first_beat_q;
+  assign hst_rline_one  = l_one_q;
 
   // Incoming beats, DRAM first, miss handler behind a skid buffer
   wire skid_valid;
@@ -711,6 +717,7 @@ module iol_host_rd (
       l_sent_q <= {RLINES{1'b0}};
       l_done_q <= {RLINES{1'b0}};
       l_first_beat_q <= {RLINES{1'b0}};
+      l_one_q <= {RLINES{1'b0}};
       for (i = 0; i < RLINES; i = i + 1) begin
         l_beats_q[i] <= 2'b00;
         l_err_q[i]   <= 2'b00;
@@ -723,6 +730,7 @@ module iol_host_rd (
           l_sent_q[i] <= 1'b0;
           l_done_q[i] <= 1'b0;
           l_first_beat_q[i] <= hst_ralloc_beat;
+          l_one_q[i] <= hst_ralloc_one;
           l_beats_q[i] <= 2'b00;
           l_err_q[i] <= 2'b00;
           l_owner_q[i] <= hst_ralloc_burst;

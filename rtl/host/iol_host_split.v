@@ -19,6 +19,7 @@ module iol_host_split (
     hst_lop_buf,
     hst_lop_burst,
     hst_lop_beat,
+    hst_lop_one,
     hst_alloc_seq,
     hst_info_valid,
     hst_info_idx,
@@ -93,6 +94,7 @@ module iol_host_split (
   output [BUF_IDX_W-1:0] hst_lop_buf;
   output [BURST_IDX_W-1:0] hst_lop_burst;
   output hst_lop_beat;
+  output hst_lop_one;
   output [WSEQ_W-1:0] hst_alloc_seq;
   output hst_info_valid;
   output [BURST_IDX_W-1:0] hst_info_idx;
@@ -386,13 +388,18 @@ module iol_host_split (
 
   // Line operations
   assign hst_lop_valid = emit;
-  assign hst_lop_addr = cur_line_q;
-  assign hst_lop_buf = alloc_q[BUF_IDX_W-1:0];
+  assign hst_lop_addr  = cur_line_q;
+  assign hst_lop_buf   = alloc_q[BUF_IDX_W-1:0];
   assign hst_lop_burst = cur_idx_q;
   assign hst_alloc_seq = alloc_q;
 
   // Only the first line of a burst can start at its second beat
-  assign hst_lop_beat = (cur_k_q == 8'd0) && cur_addr_q[5];
+  assign hst_lop_beat  = (cur_k_q == 8'd0) && cur_addr_q[5];
+
+  // A line of an INCR burst wants one beat when the burst starts at its second beat or ends at
+  // its first. Every line of a WRAP burst is wanted whole.
+  wire end_beat = cur_addr_q[5] ^ cur_len_q[0];
+  assign hst_lop_one = is_incr && (((cur_k_q == 8'd0) && cur_addr_q[5]) || (last_op && !end_beat));
 
   // Burst decision to the response side
   assign hst_info_valid = decide;
