@@ -80,7 +80,16 @@ module iol_dram_poison_chk (
     input logic [127:0] pp_map_wait_q,
     input logic [255:0] pp_line_bits_q,
     input logic pp_read_take,
-    input logic [6:0] pp_read_tag
+    input logic [6:0] pp_read_tag,
+    input logic [7:0] hr_match,
+    input logic [7:0] bypass_match,
+    input logic cache_flush,
+    input logic cache_fill_q,
+    input logic [7:0] cache_valid_q,
+    input logic pp_take_read,
+    input logic pp_take_bypass,
+    input logic pp_hr_cached,
+    input logic pp_bypass_cached
 );
 
   localparam logic [2:0] PP_IDLE = 3'd0;
@@ -96,6 +105,21 @@ module iol_dram_poison_chk (
   a_bits_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
       pp_r_map |-> pp_line_bits_q[2*r_tag+:2] == 2'b00);
+
+  // A frame sits in at most one entry of the map cache
+  a_cache_unique :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0(hr_match) && $onehot0(bypass_match));
+
+  // A flush empties the cache, and the map beat that came with it fills nothing
+  a_cache_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cache_flush |=> cache_valid_q == 8'd0 && !cache_fill_q);
+
+  // A read hit with a cached map never sends a map read
+  a_cache_skips_map :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(pp_take_read && pp_hr_cached) && !(pp_take_bypass && pp_bypass_cached));
 
 endmodule
 

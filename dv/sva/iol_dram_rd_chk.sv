@@ -16,12 +16,19 @@ module iol_dram_rd_chk (
     input logic ar_take_half,
     input logic half_valid_q,
     input logic [6:0] half_tag_q,
-    input logic split_host,
-    input logic split_bypass,
-    input logic r_split_first,
+    input logic half_push,
+    input logic half_room,
+    input logic [2:0] half_wait_q,
+    input logic r_line,
+    input logic r_line_end,
     input logic r_host,
     input logic [6:0] r_tag,
-    input logic [127:0] split_line_q
+    input logic [127:0] line_single_q,
+    input logic [127:0] line_more_q,
+    input logic m_axi_arvalid,
+    input logic m_axi_arready,
+    input logic [7:0] m_axi_arlen,
+    input logic [7:0] m_axi_arid
 );
 
   // Background read data only for an ID in use
@@ -40,16 +47,26 @@ module iol_dram_rd_chk (
       ar_take_pp && pp_ar_held |-> rcam_host_valid_q[pp_ar_tag]);
   a_half_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ar_take_half |-> rcam_host_valid_q[half_tag_q] && split_line_q[half_tag_q]);
+      ar_take_half |-> rcam_host_valid_q[half_tag_q] && line_single_q[half_tag_q]);
 
-  // One split line waits for its beat-0 read at a time
-  a_half_free :
+  // A split line is taken only with room for its beat-0 read, which waits a bounded time
+  a_half_room :
+  assert property (@(posedge clk) disable iff (!rst_n) half_push |-> half_room);
+  a_half_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) half_wait_q <= 3'd4);
+
+  // A line read as single beats gets exactly one beat per read, and only its last ends it
+  a_single_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-      split_host || split_bypass |-> !half_valid_q);
+      r_line && line_single_q[r_tag] |-> r_last);
+  a_more_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      line_more_q[r_tag] && r_line |-> line_single_q[r_tag] && !r_line_end);
 
-  // A split line's beat-1 read is a single beat
-  a_split_single :
-  assert property (@(posedge clk) disable iff (!rst_n) r_split_first |-> r_last && r_host);
+  // Host line reads are one or two beats
+  a_host_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && !m_axi_arid[7] |-> m_axi_arlen <= 8'd1);
 
 endmodule
 

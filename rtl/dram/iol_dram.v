@@ -513,7 +513,9 @@ module iol_dram (
   wire r_pmap;
   wire [RTAG_W-1:0] r_tag;
   wire r_beat;
-  wire r_split_first;
+  wire r_line_end;
+  wire pp_hr_cached;
+  wire pp_bypass_cached;
   wire [NUM_BG-1:0] r_to;
   wire [TAG_W-1:0] r_client_tag;
   wire [NUM_RCAND*RCAND_LINE_W-1:0] rcand_line_flat;
@@ -564,6 +566,10 @@ module iol_dram (
       .pp_take_read(pp_take_read),
       .pp_take_bypass(pp_take_bypass),
       .pp_take_write(pp_take_write),
+      .pp_hr_cached(pp_hr_cached),
+      .pp_bypass_cached(pp_bypass_cached),
+      .ar_take_host(ar_take_host),
+      .ar_take_bypass(ar_take_bypass),
       .pp_ar_req(pp_ar_req),
       .pp_ar_map(pp_ar_map),
       .pp_ar_addr(pp_ar_addr),
@@ -583,9 +589,9 @@ module iol_dram (
       .r_host(r_host),
       .r_pmap(r_pmap),
       .r_tag(r_tag),
-      .r_last(m_axi_rlast),
       .r_beat(r_beat),
-      .r_split_first(r_split_first),
+      .r_line_end(r_line_end),
+      .r_resp(m_axi_rresp),
       .r_data(m_axi_rdata),
       .pp_r_map(pp_r_map),
       .pp_r_map_beat(pp_r_map_beat),
@@ -620,7 +626,7 @@ module iol_dram (
       .r_pmap(r_pmap),
       .r_tag(r_tag),
       .r_beat(r_beat),
-      .r_split_first(r_split_first),
+      .r_line_end(r_line_end),
       .r_to(r_to),
       .r_client_tag(r_client_tag),
       .hr_valid(hr_valid),
@@ -633,6 +639,8 @@ module iol_dram (
       .drd_addr(drd_addr),
       .hst_rline_beat(hst_rline_beat),
       .hst_rline_one(hst_rline_one),
+      .pp_hr_cached(pp_hr_cached),
+      .pp_bypass_cached(pp_bypass_cached),
       .bh_valid(bh_valid),
       .bh_write(bh_write),
       .bh_addr(bh_addr),
@@ -745,8 +753,8 @@ module iol_dram (
 
   // Read data goes on to its client in the cycle it arrives; every client
   // registers it, and the host's read hit budget has no cycle to spare here.
-  // A host line comes as one burst from beat 0, or as beat 1 then beat 0 when the host wants it
-  // from beat 1. A read hit's poison map beat shares the hit's ID and stays here.
+  // A host line comes as the beats the host wants, each with its beat index. A read hit's
+  // poison map beat shares the hit's ID and stays here.
   assign drm_hrd_valid = r_host && !pp_r_map;
   assign drm_hrd_tag = r_tag;
   assign drm_hrd_beat = r_beat;

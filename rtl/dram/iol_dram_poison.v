@@ -28,6 +28,10 @@ module iol_dram_poison (
     pp_take_read,
     pp_take_bypass,
     pp_take_write,
+    pp_hr_cached,
+    pp_bypass_cached,
+    ar_take_host,
+    ar_take_bypass,
     // read issue
     pp_ar_req,
     pp_ar_map,
@@ -50,9 +54,9 @@ module iol_dram_poison (
     r_host,
     r_pmap,
     r_tag,
-    r_last,
     r_beat,
-    r_split_first,
+    r_line_end,
+    r_resp,
     r_data,
     pp_r_map,
     pp_r_map_beat,
@@ -75,6 +79,9 @@ module iol_dram_poison (
   localparam HOST_TAGS = 1 << RTAG_W;
   localparam SEL_W = FRAME_ID_W + LINE_W;
   localparam [BASE_W-1:0] MAP_PAGES = 1 << (FRAME_ID_W - 8);
+  localparam FRAME_BITS = DATA_W / 2;
+  localparam CACHE_ENTRIES = 8;
+  localparam CACHE_IDX_W = 3;
 
   // Poison path states
   localparam [2:0] PP_IDLE = 3'd0;
@@ -113,6 +120,10 @@ module iol_dram_poison (
   output pp_take_read;
   output pp_take_bypass;
   output pp_take_write;
+  output pp_hr_cached;
+  output pp_bypass_cached;
+  input ar_take_host;
+  input ar_take_bypass;
 
   output pp_ar_req;
   output pp_ar_map;
@@ -135,9 +146,9 @@ module iol_dram_poison (
   input r_host;
   input r_pmap;
   input [RTAG_W-1:0] r_tag;
-  input r_last;
   input r_beat;
-  input r_split_first;
+  input r_line_end;
+  input [1:0] r_resp;
   input [DATA_W-1:0] r_data;
   output pp_r_map;
   output [DRAM_ADDR_W-6:0] pp_r_map_beat;
@@ -171,6 +182,8 @@ module iol_dram_poison (
   reg [LINE_W-1:0] pp_line_q;
   reg [DATA_W-1:0] pp_map_q;
   reg pp_split_q;
+  reg pp_single_q;
+  reg pp_beat_q;
   reg pp_map_write_q;
   wire [7:0] pp_bit_index = {pp_half_q, pp_line_q, 1'b0};
 
@@ -178,10 +191,13 @@ module iol_dram_poison (
   // A read sends its map read in the cycle it is taken and its line read right after, both with
   // the hit's ID, so the map returns first and the hit meets its latency. Its access ends when
   // the line reads are sent, and the map is matched by tag when it returns. A write needs the map
-  // before its data, so its accesses stay in turn, and its map read takes the map's own ID.
+  // before its data, so its accesses stay in turn, and its map read takes the map's own ID. A read
+  // whose frame's map is cached is left to the read issue as a plain read. The fields below
+  // do not depend on the cache lookup, to keep it off the path to the read hazard check.
   wire read_from_queue = hr_valid && hr_poison;
   wire read_bypass = !hr_valid && dir_drd_valid && dir_drd_poison;
-  wire pp_read_want = read_from_queue || read_bypass;
+  wire read_cached = read_from_queue ? pp_hr_cached : pp_bypass_cached;
+  wire pp_read_want = (read_from_queue || read_bypass) && !read_cached;
   wire pp_write_want = hw_valid && hw_poison;
   wire pp_read_pick = pp_idle && pp_read_want && !(pp_prefer_write_q && pp_write_want) &&
       !pp_map_write_q;
@@ -195,22 +211,24 @@ module iol_dram_poison (
       hw_frame;
   wire [RTAG_W-1:0] pp_read_tag = read_from_queue ? hr_tag : dir_drd_tag;
   wire [DRAM_ADDR_W-1:0] pp_read_addr = read_from_queue ? hr_addr : drd_addr;
-  wire pp_read_split = hst_rline_beat[pp_read_tag];
+  wire pp_read_beat = hst_rline_beat[pp_read_tag];
+  wire pp_read_single = hst_rline_one[pp_read_tag] || pp_read_beat;
+  wire pp_read_split = !hst_rline_one[pp_read_tag] && pp_read_beat;
   wire [DRAM_ADDR_W-1:0] pp_map_addr = {map_beat(reg_base_poison, pp_frame[FRAME_ID_W-1:1]), 5'd0};
 
   // Raise the requests of the read and write issue
-  // A line that the host wants from its second beat is read as two single-beat reads, beat 1
-  // right after the map read and beat 0 behind it with the same ID, so that the wanted beat
-  // arrives as early as in a plain hit.
+  // The line reads take the shape of the beats the host wants. A line wanted whole from beat 1
+  // is read as two single-beat reads, beat 1 right after the map read and beat 0 behind it with
+  // the same ID, so that the wanted beat arrives as early as in a plain hit.
   wire pp_line_first = pp_state_q == PP_LINE_AR;
   wire pp_line_second = pp_state_q == PP_LINE_R;
-  wire pp_ar_beat = pp_split_q && pp_line_first;
+  wire pp_ar_beat = pp_beat_q && pp_line_first;
   wire [DRAM_ADDR_W-1:0] pp_line_addr = {pp_addr_q[DRAM_ADDR_W-1:6], pp_ar_beat, 5'd0};
   assign pp_ar_req = pp_read_pick || (pp_state_q == PP_MAP_AR) || pp_line_first || pp_line_second;
   assign pp_ar_map = pp_read_pick || (pp_state_q == PP_MAP_AR);
   assign pp_ar_addr = pp_read_pick ? pp_map_addr :
       (pp_state_q == PP_MAP_AR) ? pp_map_addr_q : pp_line_addr;
-  assign pp_ar_len = (pp_ar_map || pp_split_q) ? BEAT_LEN : LINE_LEN;
+  assign pp_ar_len = (pp_ar_map || pp_single_q || pp_line_second) ? BEAT_LEN : LINE_LEN;
   assign pp_ar_held = pp_line_second;
   assign pp_ar_host = pp_state_q != PP_MAP_AR;
   assign pp_ar_tag = pp_read_pick ? pp_read_tag : pp_tag_q[RTAG_W-1:0];
@@ -238,10 +256,141 @@ module iol_dram_poison (
   wire [FRAME_ID_W-1:0] r_map_frame = r_map_sel[SEL_W-1:LINE_W];
   assign pp_r_map_beat = map_beat(reg_base_poison, r_map_frame[FRAME_ID_W-1:1]);
 
-  // Poison bits of the host lines in flight, by tag, from the map beat to the line's last read
+  // Poison map cache
+  // Eight frames of 128 bits, tagged by frame index, hold the maps of the last frames whose map
+  // beats came back for read hits. Poisoned frames are few, and eight covers the reads that the
+  // port keeps outstanding on distinct frames. Every write to the map region empties it, because
+  // map writes are rare, and so does a poisoned write taken by this path, whose host response
+  // comes before its map write. A map read in flight across either does not fill it.
+  reg [CACHE_ENTRIES-1:0] cache_valid_q;
+  reg [FRAME_ID_W-1:0] cache_frame_q[0:CACHE_ENTRIES-1];
+  reg [FRAME_BITS-1:0] cache_bits_q[0:CACHE_ENTRIES-1];
+  reg [CACHE_IDX_W-1:0] cache_victim_q;
+  reg [HOST_TAGS-1:0] cache_fill_ok_q;
+  reg cache_fill_q;
+  reg [FRAME_ID_W-1:0] cache_fill_frame_q;
+  reg [FRAME_BITS-1:0] cache_fill_bits_q;
+  wire cache_flush;
+
+  // Look up the queue head and the bypass by frame index
+  // The entry being filled this cycle is left out, because its bits are read a cycle later.
+  reg [CACHE_ENTRIES-1:0] hr_match;
+  reg [CACHE_ENTRIES-1:0] bypass_match;
+  reg [CACHE_ENTRIES-1:0] cache_usable;
+  integer entry;
+
+  always @(*) begin
+    for (entry = 0; entry < CACHE_ENTRIES; entry = entry + 1) begin
+      cache_usable[entry] = cache_valid_q[entry] &&
+          !(cache_fill_q && (cache_victim_q == entry[CACHE_IDX_W-1:0]));
+      hr_match[entry] = cache_usable[entry] && (cache_frame_q[entry] == hr_frame);
+      bypass_match[entry] = cache_usable[entry] && (cache_frame_q[entry] == dir_drd_frame);
+    end
+  end
+
+  assign pp_hr_cached = |hr_match;
+  assign pp_bypass_cached = |bypass_match;
+
+  // Note a cached hit taken by the read issue, and select its bits a cycle later
+  reg [CACHE_IDX_W-1:0] hr_entry;
+  reg [CACHE_IDX_W-1:0] bypass_entry;
+
+  always @(*) begin
+    hr_entry = {CACHE_IDX_W{1'b0}};
+    bypass_entry = {CACHE_IDX_W{1'b0}};
+    for (entry = 0; entry < CACHE_ENTRIES; entry = entry + 1) begin
+      if (hr_match[entry]) begin
+        hr_entry = entry[CACHE_IDX_W-1:0];
+      end
+      if (bypass_match[entry]) begin
+        bypass_entry = entry[CACHE_IDX_W-1:0];
+      end
+    end
+  end
+
+  reg cache_use_q;
+  reg [RTAG_W-1:0] cache_use_tag_q;
+  reg [CACHE_IDX_W-1:0] cache_use_entry_q;
+  reg [LINE_W-1:0] cache_use_line_q;
+  wire cache_take_host = ar_take_host && hr_poison;
+  wire cache_take_bypass = ar_take_bypass && dir_drd_poison;
+  wire [FRAME_BITS-1:0] cache_use_bits = cache_bits_q[cache_use_entry_q];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cache_use_q <= 1'b0;
+    end else begin
+      cache_use_q <= cache_take_host || cache_take_bypass;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cache_take_host) begin
+      cache_use_tag_q   <= hr_tag;
+      cache_use_entry_q <= hr_entry;
+      cache_use_line_q  <= hr_addr[11:6];
+    end else if (cache_take_bypass) begin
+      cache_use_tag_q   <= dir_drd_tag;
+      cache_use_entry_q <= bypass_entry;
+      cache_use_line_q  <= drd_addr[11:6];
+    end
+  end
+
+  // Fill from a read hit's map beat, a cycle after it arrives
+  wire cache_fill = pp_r_map && cache_fill_ok_q[r_tag] && (r_resp == AXI_OKAY) && !cache_flush;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cache_fill_q <= 1'b0;
+      cache_fill_ok_q <= {HOST_TAGS{1'b0}};
+    end else begin
+      cache_fill_q <= cache_fill;
+      if (pp_read_take) begin
+        cache_fill_ok_q[pp_read_tag] <= 1'b1;
+      end
+      if (cache_flush) begin
+        cache_fill_ok_q <= {HOST_TAGS{1'b0}};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cache_fill) begin
+      cache_fill_frame_q <= r_map_frame;
+      cache_fill_bits_q  <= r_map_frame[0] ? r_data[DATA_W-1:FRAME_BITS] : r_data[FRAME_BITS-1:0];
+    end
+  end
+
+  // Write the victim entry and drop any older entry of the same frame
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cache_valid_q  <= {CACHE_ENTRIES{1'b0}};
+      cache_victim_q <= {CACHE_IDX_W{1'b0}};
+    end else if (cache_flush) begin
+      cache_valid_q <= {CACHE_ENTRIES{1'b0}};
+    end else if (cache_fill_q) begin
+      for (entry = 0; entry < CACHE_ENTRIES; entry = entry + 1) begin
+        if (cache_victim_q == entry[CACHE_IDX_W-1:0]) begin
+          cache_valid_q[entry] <= 1'b1;
+        end else if (cache_frame_q[entry] == cache_fill_frame_q) begin
+          cache_valid_q[entry] <= 1'b0;
+        end
+      end
+      cache_victim_q <= cache_victim_q + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cache_fill_q) begin
+      cache_frame_q[cache_victim_q] <= cache_fill_frame_q;
+      cache_bits_q[cache_victim_q]  <= cache_fill_bits_q;
+    end
+  end
+
+  // Poison bits of the host lines in flight, by tag, from the map beat or the cache to the
+  // line's last read
   reg [2*HOST_TAGS-1:0] pp_line_bits_q;
   wire [1:0] r_line_bits = pp_line_bits_q[2*r_tag+:2];
-  wire r_line_end = r_host && !pp_r_map && r_last && !r_split_first;
   assign pp_hrd_poison = r_host && !pp_r_map && r_line_bits[r_beat];
 
   always @(posedge clk or negedge rst_n) begin
@@ -254,6 +403,9 @@ module iol_dram_poison (
         pp_line_bits_q[2*r_tag+:2] <= pp_map_pair[{r_map_frame[0], r_map_sel[LINE_W-1:0]}];
       end else if (r_line_end) begin
         pp_line_bits_q[2*r_tag+:2] <= 2'b00;
+      end
+      if (cache_use_q) begin
+        pp_line_bits_q[2*cache_use_tag_q+:2] <= cache_use_bits[2*cache_use_line_q+:2];
       end
       if (pp_read_take) begin
         pp_map_wait_q[pp_read_tag] <= 1'b1;
@@ -274,6 +426,7 @@ module iol_dram_poison (
   wire [BASE_W-1:0] cand_map_page = cand_page - reg_base_poison;
   wire cand_in_map = cand_map_page < MAP_PAGES;
   assign pp_cand_hazard = (|pp_map_wait_q) && cand_in_map;
+  assign cache_flush = (cand_valid && cand_in_map) || pp_take_write;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -305,6 +458,8 @@ module iol_dram_poison (
       pp_err_q <= 1'b0;
       pp_pending_q <= 2'd0;
       pp_split_q <= 1'b0;
+      pp_single_q <= 1'b0;
+      pp_beat_q <= 1'b0;
     end else begin
       // Alternate reads and writes so that neither starves
       if (pp_read_take || pp_take_write) begin
@@ -331,6 +486,8 @@ module iol_dram_poison (
             pp_line_q <= pp_read_take ? pp_read_addr[11:6] : hw_addr[11:6];
             pp_err_q <= 1'b0;
             pp_split_q <= pp_read_take && pp_read_split;
+            pp_single_q <= pp_read_take && pp_read_single;
+            pp_beat_q <= pp_read_take && pp_read_beat;
           end
         end
         PP_MAP_AR: begin
@@ -383,8 +540,5 @@ module iol_dram_poison (
       pp_map_q <= (pp_map_q & ~pp_new_mask) | pp_new_bits;
     end
   end
-
-  // Taken up by the read shapes of wanted beats
-  wire unused_rline_one = &{1'b0, hst_rline_one};
 
 endmodule

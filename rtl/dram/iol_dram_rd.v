@@ -20,7 +20,7 @@ module iol_dram_rd (
     r_pmap,
     r_tag,
     r_beat,
-    r_split_first,
+    r_line_end,
     r_to,
     r_client_tag,
     // host queue head and bypass
@@ -34,6 +34,8 @@ module iol_dram_rd (
     drd_addr,
     hst_rline_beat,
     hst_rline_one,
+    pp_hr_cached,
+    pp_bypass_cached,
     // background heads
     bh_valid,
     bh_write,
@@ -80,6 +82,11 @@ module iol_dram_rd (
   localparam [CREDIT_W-1:0] CREDIT_MAX = 5'd16;
   localparam CREDIT_PERIOD = 10;
   localparam PERIOD_W = 4;
+  localparam HALF_DEPTH = 4;
+  localparam HALF_COUNT_W = 3;
+  localparam HALF_W = RTAG_W + DRAM_ADDR_W - 6;
+  localparam WAIT_W = 3;
+  localparam [WAIT_W-1:0] HALF_WAIT_MAX = 3'd4;
 
   input clk;
   input rst_n;
@@ -100,7 +107,7 @@ module iol_dram_rd (
   output r_pmap;
   output [RTAG_W-1:0] r_tag;
   output r_beat;
-  output r_split_first;
+  output r_line_end;
   output [NUM_BG-1:0] r_to;
   output [TAG_W-1:0] r_client_tag;
 
@@ -114,6 +121,8 @@ module iol_dram_rd (
   input [DRAM_ADDR_W-1:0] drd_addr;
   input [HOST_TAGS-1:0] hst_rline_beat;
   input [HOST_TAGS-1:0] hst_rline_one;
+  input pp_hr_cached;
+  input pp_bypass_cached;
 
   input [NUM_BG-1:0] bh_valid;
   input [NUM_BG-1:0] bh_write;
@@ -251,10 +260,15 @@ module iol_dram_rd (
     end
   end
 
-  // Beat-0 read of a split host line, sent behind its beat-1 read
-  reg half_valid_q;
-  reg [RTAG_W-1:0] half_tag_q;
-  reg [DRAM_ADDR_W-1:0] half_addr_q;
+  // Beat-0 reads of split host lines, sent behind their beat-1 reads
+  wire half_valid_q;
+  wire half_room;
+  wire [HALF_W-1:0] half_data;
+  wire [HALF_COUNT_W-1:0] half_count;
+  wire [RTAG_W-1:0] half_tag_q = half_data[HALF_W-1-:RTAG_W];
+  wire [DRAM_ADDR_W-7:0] half_line_q = half_data[DRAM_ADDR_W-7:0];
+  reg [WAIT_W-1:0] half_wait_q;
+  wire half_due = half_valid_q && (half_wait_q == HALF_WAIT_MAX);
 
   // Read-data credit of the other clients while host reads wait
   reg [CREDIT_W-1:0] credit_q;
@@ -277,16 +291,23 @@ module iol_dram_rd (
 
   // The beat-0 read of a split line skips the hazard check. Its line is held against writes from
   // the beat-1 read on, and a write candidate of that line would otherwise wait for it forever.
+  // A read hit on a poisoned frame whose map is cached goes as a plain read.
   wire pp_ar_ok = pp_ar_req && (pp_ar_held || !rcand_hazard[RC_PP]);
-  wire hr_plain = hr_valid && !hr_poison;
-  wire hr_ok = hr_plain && !rcand_hazard[RC_HOST];
-  wire bypass_ok = !hr_valid && dir_drd_valid && !dir_drd_poison && !rcand_hazard[RC_BYPASS];
 
-  // A line that the host wants from its second beat is read as two single-beat reads with one
-  // ID, beat 1 first, so that a DRAM that interleaves bursts cannot put a gap before the wanted
-  // beat.
-  wire hr_split = hst_rline_beat[hr_tag];
-  wire bypass_split = hst_rline_beat[dir_drd_tag];
+  // Shape the line reads by the beats the host wants
+  // A line wanted whole from beat 1 is read as two single-beat reads with one ID, beat 1 first,
+  // so that a DRAM that interleaves bursts cannot put a gap before the wanted beat.
+  wire hr_beat = hst_rline_beat[hr_tag];
+  wire hr_single = hst_rline_one[hr_tag] || hr_beat;
+  wire hr_split = !hst_rline_one[hr_tag] && hr_beat;
+  wire bypass_beat = hst_rline_beat[dir_drd_tag];
+  wire bypass_single = hst_rline_one[dir_drd_tag] || bypass_beat;
+  wire bypass_split = !hst_rline_one[dir_drd_tag] && bypass_beat;
+
+  wire hr_plain = hr_valid && (!hr_poison || pp_hr_cached);
+  wire hr_ok = hr_plain && !rcand_hazard[RC_HOST] && (!hr_split || half_room);
+  wire bypass_ok = !hr_valid && dir_drd_valid && (!dir_drd_poison || pp_bypass_cached) &&
+      !rcand_hazard[RC_BYPASS] && (!bypass_split || half_room);
 
   // A mapping read with the host-class tag bit serves a host miss: it goes
   // ahead of the other background reads and takes no read-data credit.
@@ -307,14 +328,15 @@ module iol_dram_rd (
 
   wire [BG_ID_W-1:0] rd_bg_id = map_host_class ? map_free_id : bg_free_id;
 
-  // Grant the poison path first, then a split line's beat 0, the host queue, the bypass and
-  // the background
-  wire ar_open = ar_free && !pp_ar_ok && !half_valid_q;
-  wire ar_take_half = ar_free && !pp_ar_ok && half_valid_q;
-  assign ar_take_pp = ar_free && pp_ar_ok;
+  // Grant a beat-0 read that has waited its limit, then the poison path, the host queue, the
+  // bypass, the other beat-0 reads and the background
+  wire ar_open = ar_free && !half_due && !pp_ar_ok;
+  wire host_line_ok = hr_ok || bypass_ok;
+  wire ar_take_half = ar_free && half_valid_q && (half_due || (!pp_ar_ok && !host_line_ok));
+  assign ar_take_pp = ar_free && !half_due && pp_ar_ok;
   assign ar_take_host = ar_open && hr_ok;
   assign ar_take_bypass = ar_open && bypass_ok;
-  assign ar_take_bg = ar_open && !hr_ok && !bypass_ok && (|bg_rd_req);
+  assign ar_take_bg = ar_open && !host_line_ok && !half_valid_q && (|bg_rd_req);
   wire split_host = ar_take_host && hr_split;
   wire split_bypass = ar_take_bypass && bypass_split;
 
@@ -368,16 +390,16 @@ module iol_dram_rd (
         ar_len_q <= pp_ar_len;
       end else if (ar_take_half) begin
         ar_id_q   <= {{(DRAM_ID_W - RTAG_W) {1'b0}}, half_tag_q};
-        ar_addr_q <= half_addr_q;
+        ar_addr_q <= {half_line_q, 6'd0};
         ar_len_q  <= BEAT_LEN;
       end else if (ar_take_host) begin
         ar_id_q   <= {{(DRAM_ID_W - RTAG_W) {1'b0}}, hr_tag};
-        ar_addr_q <= {hr_addr[DRAM_ADDR_W-1:6], hr_split, 5'd0};
-        ar_len_q  <= hr_split ? BEAT_LEN : LINE_LEN;
+        ar_addr_q <= {hr_addr[DRAM_ADDR_W-1:6], hr_beat, 5'd0};
+        ar_len_q  <= hr_single ? BEAT_LEN : LINE_LEN;
       end else if (ar_take_bypass) begin
         ar_id_q   <= {{(DRAM_ID_W - RTAG_W) {1'b0}}, dir_drd_tag};
-        ar_addr_q <= {drd_addr[DRAM_ADDR_W-1:6], bypass_split, 5'd0};
-        ar_len_q  <= bypass_split ? BEAT_LEN : LINE_LEN;
+        ar_addr_q <= {drd_addr[DRAM_ADDR_W-1:6], bypass_beat, 5'd0};
+        ar_len_q  <= bypass_single ? BEAT_LEN : LINE_LEN;
       end else if (ar_take_bg) begin
         ar_id_q   <= {1'b1, {(DRAM_ID_W - 1 - BG_ID_W) {1'b0}}, rd_bg_id};
         ar_addr_q <= bg_rd_addr;
@@ -393,20 +415,39 @@ module iol_dram_rd (
   assign m_axi_arsize = AXI_SIZE_32;
   assign m_axi_arburst = AXI_INCR;
 
-  // Hold the beat-0 read of a split line
+  // Queue the beat-0 reads of split lines
+  // Host line reads go ahead of them, and the oldest one goes first once it has waited
+  // HALF_WAIT_MAX cycles. A split line is taken only while the queue has room.
+  wire half_push = split_host || split_bypass;
+  wire [HALF_W-1:0] half_in = split_host ? {hr_tag, hr_addr[DRAM_ADDR_W-1:6]} :
+      {dir_drd_tag, drd_addr[DRAM_ADDR_W-1:6]};
+  wire half_in_ready;
+
+  iol_fifo #(
+      .WIDTH(HALF_W),
+      .DEPTH(HALF_DEPTH)
+  ) u_half (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(half_push),
+      .in_ready(half_in_ready),
+      .in_data(half_in),
+      .out_valid(half_valid_q),
+      .out_ready(ar_take_half),
+      .out_data(half_data),
+      .count(half_count)
+  );
+
+  assign half_room = half_count < HALF_DEPTH[HALF_COUNT_W-1:0];
+
+  // Age the oldest beat-0 read
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      half_valid_q <= 1'b0;
-      half_tag_q   <= {RTAG_W{1'b0}};
-      half_addr_q  <= {DRAM_ADDR_W{1'b0}};
-    end else begin
-      if (ar_take_half) begin
-        half_valid_q <= 1'b0;
-      end else if (split_host || split_bypass) begin
-        half_valid_q <= 1'b1;
-        half_tag_q   <= split_host ? hr_tag : dir_drd_tag;
-        half_addr_q  <= split_host ? hr_addr : drd_addr;
-      end
+      half_wait_q <= {WAIT_W{1'b0}};
+    end else if (!half_valid_q || ar_take_half) begin
+      half_wait_q <= {WAIT_W{1'b0}};
+    end else if (ar_free && !half_due) begin
+      half_wait_q <= half_wait_q + 1'b1;
     end
   end
 
@@ -441,33 +482,46 @@ module iol_dram_rd (
   assign r_client_tag = bg_tag_q[r_bg_id];
   assign r_to = {NUM_BG{r_bg && !r_pmap}} & ({{(NUM_BG - 1) {1'b0}}, 1'b1} << r_client);
 
-  // Track split lines and their beat-1 reads
-  // A single-beat host-class line read of beat 1 opens a split line, whichever unit sent it. A
-  // read hit's poison map beat comes with the hit's ID ahead of the line and is left out.
-  reg [HOST_TAGS-1:0] split_line_q;
-  reg [HOST_TAGS-1:0] split_first_q;
+  // Beat index of each host line read by tag
+  // A line read as single beats returns the beat of its next read; a 2-beat read returns beat
+  // 0 then beat 1. A read hit's poison map beat comes with the hit's ID ahead of the line and
+  // is left out.
+  reg [HOST_TAGS-1:0] line_single_q;
+  reg [HOST_TAGS-1:0] line_beat_q;
+  reg [HOST_TAGS-1:0] line_more_q;
   wire r_line = r_host && !pp_r_map;
-  wire r_split = split_line_q[r_tag];
-  assign r_split_first = r_line && split_first_q[r_tag];
-  assign r_beat = r_split ? split_first_q[r_tag] : r_last;
-  wire split_pp = ar_take_pp && pp_ar_host && !pp_ar_map && (pp_ar_len == BEAT_LEN) &&
-      pp_ar_addr[5];
-  wire [RTAG_W-1:0] split_tag = ar_take_pp ? pp_ar_tag : split_host ? hr_tag : dir_drd_tag;
+  wire r_single = line_single_q[r_tag];
+  wire r_more = r_single && line_more_q[r_tag];
+  assign r_beat = r_single ? line_beat_q[r_tag] : r_last;
+  assign r_line_end = r_line && r_last && !r_more;
+  wire pp_line_open = ar_take_pp && pp_ar_host && !pp_ar_map && !pp_ar_held;
+  wire pp_single = pp_ar_len == BEAT_LEN;
+  wire pp_split = pp_ar_addr[5] && !hst_rline_one[pp_ar_tag];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      split_line_q  <= {HOST_TAGS{1'b0}};
-      split_first_q <= {HOST_TAGS{1'b0}};
+      line_single_q <= {HOST_TAGS{1'b0}};
+      line_beat_q   <= {HOST_TAGS{1'b0}};
+      line_more_q   <= {HOST_TAGS{1'b0}};
     end else begin
-      if (r_line && r_last) begin
-        split_first_q[r_tag] <= 1'b0;
-        if (!split_first_q[r_tag]) begin
-          split_line_q[r_tag] <= 1'b0;
-        end
+      if (r_line && r_more) begin
+        line_more_q[r_tag] <= 1'b0;
+        line_beat_q[r_tag] <= 1'b0;
       end
-      if (split_pp || split_host || split_bypass) begin
-        split_line_q[split_tag]  <= 1'b1;
-        split_first_q[split_tag] <= 1'b1;
+      if (ar_take_host) begin
+        line_single_q[hr_tag] <= hr_single;
+        line_beat_q[hr_tag]   <= hr_beat;
+        line_more_q[hr_tag]   <= hr_split;
+      end
+      if (ar_take_bypass) begin
+        line_single_q[dir_drd_tag] <= bypass_single;
+        line_beat_q[dir_drd_tag]   <= bypass_beat;
+        line_more_q[dir_drd_tag]   <= bypass_split;
+      end
+      if (pp_line_open) begin
+        line_single_q[pp_ar_tag] <= pp_single;
+        line_beat_q[pp_ar_tag]   <= pp_ar_addr[5];
+        line_more_q[pp_ar_tag]   <= pp_single && pp_split;
       end
     end
   end
@@ -480,7 +534,7 @@ module iol_dram_rd (
       bg_id_busy_q <= {BG_IDS{1'b0}};
     end else begin
       // A split line stays in flight until its beat-0 read ends
-      if (r_line && r_last && !r_split_first) begin
+      if (r_line_end) begin
         rcam_host_valid_q[r_tag] <= 1'b0;
       end
       if (r_bg && r_last) begin
@@ -544,7 +598,7 @@ module iol_dram_rd (
   reg [BG_IDS-1:0] rerr_bg_q;
   reg rerr_end_q;
   reg rerr_end_host_q;
-  reg rerr_end_beat1_q;
+  reg rerr_end_beat_q;
   reg [RTAG_W-1:0] rerr_end_id_q;
   reg rerr_end_map_q;
   reg [DRAM_ADDR_W-6:0] rerr_end_map_beat_q;
@@ -557,7 +611,7 @@ module iol_dram_rd (
       rerr_bg_q <= {BG_IDS{1'b0}};
       rerr_end_q <= 1'b0;
       rerr_end_host_q <= 1'b0;
-      rerr_end_beat1_q <= 1'b0;
+      rerr_end_beat_q <= 1'b0;
       rerr_end_id_q <= {RTAG_W{1'b0}};
       rerr_end_map_q <= 1'b0;
       rerr_end_map_beat_q <= {(DRAM_ADDR_W - 5) {1'b0}};
@@ -576,7 +630,7 @@ module iol_dram_rd (
       rerr_end_q <= r_valid && r_last && r_burst_err;
       if (r_valid && r_last) begin
         rerr_end_host_q <= r_line;
-        rerr_end_beat1_q <= r_split_first;
+        rerr_end_beat_q <= r_single && line_beat_q[r_tag];
         rerr_end_id_q <= r_tag;
         rerr_end_map_q <= pp_r_map;
         rerr_end_map_beat_q <= pp_r_map_beat;
@@ -586,7 +640,7 @@ module iol_dram_rd (
       drm_rd_err_valid <= rerr_end_q;
       if (rerr_end_q) begin
         drm_rd_err_info <= rerr_end_map_q ? {rerr_end_map_beat_q, 3'd0} : rerr_end_host_q ?
-            {rcam_host_line_q[rerr_end_id_q], rerr_end_beat1_q, 3'd0} : {
+            {rcam_host_line_q[rerr_end_id_q], rerr_end_beat_q, 3'd0} : {
           rcam_bg_page_q[rerr_end_id_q[BG_ID_W-1:0]],
           rcam_bg_first_q[rerr_end_id_q[BG_ID_W-1:0]],
           rcam_bg_beat_q[rerr_end_id_q[BG_ID_W-1:0]],
@@ -596,7 +650,9 @@ module iol_dram_rd (
     end
   end
 
-  // Taken up by the read shapes of wanted beats
-  wire unused_rline_one = &{1'b0, hst_rline_one};
+  // Room is checked before every push
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_rd = &{1'b0, half_in_ready, hr_addr[4:0], drd_addr[4:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
