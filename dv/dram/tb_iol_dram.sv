@@ -536,30 +536,84 @@ module tb_iol_dram;
   int dropped_writes = 0;
   int empty_poisoned = 0;
   int line_rereads = 0;
-  int rtag_line_beats[128];
   int split_lines = 0;
   int split_plain = 0;
+  int single_lines[2] = '{0, 0};
+  int map_reads = 0;
+  int cached_hits = 0;
+  int map_writes = 0;
+  int map_rereads = 0;
   bit stimulus_on;
 
-  // Start a host read hit of one line, which the host wants from the given beat on
-  task automatic start_read(input int tag, input int frame, input int line, input bit first);
+  // DRAM reads that each host line must get, in order, by tag
+  longint rtag_read_beat[128][2];
+  int rtag_read_len[128][2];
+  int rtag_reads[128];
+  int rtag_sent[128];
+  int rtag_maps[128];
+  int rtag_wanted[128];
+  int rtag_frame[128];
+  bit rtag_need_map[128];
+  bit rtag_either[128];
+  bit rtag_poison_alt[128][2];
+
+  // Map writes of the background to the read-only poisoned frames
+  // Reads of a frame wait while its map beat is being written. A read in flight when the write
+  // is requested may see either map. The first read of a frame after the write must read the
+  // map again, unless a read in flight across the write may have brought the new map in.
+  bit map_write_open[RO_FRAMES];
+  bit map_dirty[RO_FRAMES];
+  bit map_crossed[RO_FRAMES];
+  int map_readers[RO_FRAMES];
+  bit bg_map[NUM_BG][16];
+  int bg_map_pair[NUM_BG][16];
+
+  // Start a host read hit of one line, which the host wants whole or one beat of
+  // A line wanted whole from beat 1 is read as beat 1 then beat 0, a whole line from beat 0 as
+  // one 2-beat read, and a single beat as one single-beat read of that beat.
+  task automatic start_read(input int tag, input int frame, input int line, input bit one,
+                            input bit first);
     automatic longint beat = cache_beat(frame, line, 0);
     automatic bit poison = poisoned_frame(frame);
     rline_beat[tag] <= first;
-    // A line wanted from beat 1 comes beat 1 first, every other line beat 0 first
-    rtag_order[tag] = first;
-    if (poison && first) split_lines++;
-    if (!poison && first) split_plain++;
+    rline_one[tag]  <= one;
+    rtag_order[tag]  = first;
+    rtag_wanted[tag] = one ? 1 : 2;
+    if (one) begin
+      single_lines[first]++;
+      rtag_reads[tag] = 1;
+      rtag_read_beat[tag][0] = beat + first;
+      rtag_read_len[tag][0] = 1;
+    end else if (first) begin
+      if (poison) split_lines++;
+      else split_plain++;
+      rtag_reads[tag] = 2;
+      rtag_read_beat[tag] = '{beat + 1, beat};
+      rtag_read_len[tag] = '{1, 1};
+    end else begin
+      rtag_reads[tag] = 1;
+      rtag_read_beat[tag][0] = beat;
+      rtag_read_len[tag][0] = 2;
+    end
+    rtag_sent[tag] = 0;
+    rtag_maps[tag] = 0;
+    rtag_frame[tag] = frame;
+    rtag_either[tag] = 0;
+    rtag_need_map[tag] = 0;
+    if (poison && frame < RO_FRAMES) begin
+      rtag_need_map[tag] = map_dirty[frame];
+      map_dirty[frame]   = 0;
+      map_readers[frame]++;
+    end
     drd_valid <= 1'b1;
     drd_frame <= FRAME_ID_W'(frame);
     drd_line <= LINE_W'(line);
     drd_tag <= RTAG_W'(tag);
     drd_poison <= poison;
-    rtag_busy[tag] = 1;
-    rtag_beat[tag] = beat;
+    rtag_busy[tag]  = 1;
+    rtag_beat[tag]  = beat;
     rtag_beats[tag] = 0;
-    rtag_got[tag] = '{0, 0};
-    rtag_line_beats[tag] = 0;
+    rtag_got[tag]   = '{0, 0};
     for (int b = 0; b < 2; b++) begin
       rtag_expect[tag][b] = model_read(beat + b);
       rtag_poison[tag][b] = poison && poison_map[frame][line*2+b];
@@ -567,31 +621,95 @@ module tb_iol_dram;
     mark(beat, 2, 1);
   endtask
 
-  // Beats read for each host line, to find a line read twice
-  function automatic bit cache_read(logic [DRAM_ADDR_W-1:0] addr);
-    return addr[DRAM_ADDR_W-1:12] >= CACHE_BASE &&
-        addr[DRAM_ADDR_W-1:12] < CACHE_BASE + RO_FRAMES + HW_FRAMES;
-  endfunction
+  // Check every DRAM read of a host tag against the reads its line must get: at most one map
+  // read of a poisoned frame ahead of the line reads, then the line reads in order, none twice
   always @(posedge clk)
-    if (rst_n && arvalid && arready && !arid[DRAM_ID_W-1] && cache_read(araddr)) begin
-      automatic int had = rtag_line_beats[arid[RTAG_W-1:0]];
-      rtag_line_beats[arid[RTAG_W-1:0]] += int'(arlen) + 1;
-      if (had <= 2 && rtag_line_beats[arid[RTAG_W-1:0]] > 2) line_rereads++;
+    if (rst_n && arvalid && arready && !arid[DRAM_ID_W-1]) begin
+      automatic int tag = arid[RTAG_W-1:0];
+      automatic longint beat = longint'(araddr) >> 5;
+      automatic int len = int'(arlen) + 1;
+      automatic int sent = rtag_sent[tag];
+      if (!rtag_busy[tag]) fail($sformatf("DRAM read %h for idle host tag %0d", araddr, tag));
+      else if (poisoned_frame(
+              rtag_frame[tag]
+          ) && beat == poison_beat(
+              rtag_frame[tag]
+          ) && len == 1) begin
+        if (rtag_maps[tag] != 0 || sent != 0)
+          fail($sformatf("map read of host tag %0d out of place", tag));
+        rtag_maps[tag]++;
+        map_reads++;
+      end else if (sent >= rtag_reads[tag]) begin
+        line_rereads++;
+        fail($sformatf("host tag %0d reads %h, %0d beats, past its line reads", tag, araddr, len));
+      end else if (beat != rtag_read_beat[tag][sent] || len != rtag_read_len[tag][sent]) begin
+        fail($sformatf(
+             "host tag %0d read %0d is %h, %0d beats, expected %h, %0d beats",
+             tag,
+             sent,
+             araddr,
+             len,
+             rtag_read_beat[tag][sent] << 5,
+             rtag_read_len[tag][sent]
+             ));
+        rtag_sent[tag]++;
+      end else begin
+        rtag_sent[tag]++;
+      end
     end
 
+  // Write the map beat of a pair of read-only poisoned frames whole with new bits
+  function automatic void start_map_write(int tag, int pair);
+    automatic longint beat = poison_beat(pair);
+    automatic logic [DATA_W-1:0] data = {8{$urandom()}};
+    q_valid[0] <= 1'b1;
+    q_write[0] <= 1'b1;
+    q_addr[0]  <= DRAM_ADDR_W'(beat << 5);
+    q_len[0]   <= '0;
+    q_tag[0]   <= TAG_W'(tag);
+    bg_busy[0][tag] = 1;
+    bg_write[0][tag] = 1;
+    bg_beat[0][tag] = beat;
+    bg_len[0][tag] = 1;
+    bg_got[0][tag] = 0;
+    bg_map[0][tag] = 1;
+    bg_map_pair[0][tag] = pair;
+    bg_wdata[0].push_back(data);
+    bg_wstrb[0].push_back('1);
+    bg_wlast[0].push_back(1'b1);
+    model[beat] = data;
+    map_writes++;
+    for (int f = pair; f < pair + 2; f++) begin
+      map_write_open[f] = 1;
+      map_crossed[f] = map_readers[f] != 0;
+      poison_map[f] = data[(f%2)*128+:128];
+      foreach (rtag_busy[t])
+      if (rtag_busy[t] && rtag_frame[t] == f) begin
+        automatic int line = int'((rtag_beat[t] - cache_beat(f, 0, 0)) >> 1);
+        rtag_either[t] = 1;
+        for (int b = 0; b < 2; b++) rtag_poison_alt[t][b] = poison_map[f][line*2+b];
+      end
+    end
+  endfunction
+
   // Directed request and its timing
-  bit directed_go;
-  int directed_tag;
-  int directed_frame;
-  int directed_line;
-  bit directed_first;
-  int directed_drd_cycle;
-  int directed_host_cycle[2];
+  typedef struct {
+    int tag;
+    int frame;
+    int line;
+    bit one;
+    bit first;
+  } directed_t;
+  directed_t directed_q[$];
+  bit directed_map_go;
+  int directed_map_pair;
+  int directed_drd_cycle[128];
+  int directed_host_cycle[128][2];
   always @(posedge clk)
     if (rst_n && directed) begin
-      if (drd_valid) directed_drd_cycle = cycle;
-      if (hrd_valid && hrd_tag == RTAG_W'(directed_tag) && directed_host_cycle[hrd_beat] < 0)
-        directed_host_cycle[hrd_beat] = cycle;
+      if (drd_valid) directed_drd_cycle[drd_tag] = cycle;
+      if (hrd_valid && directed_host_cycle[hrd_tag][hrd_beat] < 0)
+        directed_host_cycle[hrd_tag][hrd_beat] = cycle;
     end
 
   // Stimulus
@@ -604,16 +722,19 @@ module tb_iol_dram;
       // Host read
       // Hit requests are pulses, sent only while the port shows room
       drd_valid <= 1'b0;
-      if (directed_go) begin
-        directed_go = 0;
-        start_read(directed_tag, directed_frame, directed_line, directed_first);
+      if (directed_q.size() > 0) begin
+        automatic directed_t hit = directed_q.pop_front();
+        start_read(hit.tag, hit.frame, hit.line, hit.one, hit.first);
       end else if (stimulus_on && drd_ready && $urandom_range(0, 2) == 0) begin
         automatic int tag = $urandom_range(0, 127);
         automatic int frame = $urandom_range(0, RO_FRAMES + HW_FRAMES - 1);
         automatic int line = $urandom_range(0, 63);
+        automatic bit one = $urandom_range(0, 1);
         automatic bit first = $urandom_range(0, 1);
-        if (!rtag_busy[tag] && line_free(cache_beat(frame, line, 0)))
-          start_read(tag, frame, line, first);
+        if (!rtag_busy[tag] && line_free(
+                cache_beat(frame, line, 0)
+            ) && !(frame < RO_FRAMES && map_write_open[frame]))
+          start_read(tag, frame, line, one, first);
       end
       // Host write, with poison flag on the first two write frames
       dwr_valid <= 1'b0;
@@ -656,10 +777,17 @@ module tb_iol_dram;
           mark(beat, 2, 1);
         end
       end
-      // Background clients: miss handler writes, page writer and mapping read and write
+      // Background clients: miss handler writes of lines and of the map, page writer and mapping
+      // read and write
       for (int c = 0; c < 3; c++) begin
         if (q_valid[c] && q_ready[c]) q_valid[c] <= 1'b0;
-        if (stimulus_on && (!q_valid[c] || q_ready[c]) && $urandom_range(0, 4) == 0) begin
+        if (stimulus_on && c == 0 && (!q_valid[c] || q_ready[c]) && $urandom_range(
+                0, 199
+            ) == 0) begin
+          automatic int tag = $urandom_range(0, 15);
+          automatic int pair = 2 * $urandom_range(0, 3);
+          if (!bg_busy[c][tag] && !map_write_open[pair]) start_map_write(tag, pair);
+        end else if (stimulus_on && (!q_valid[c] || q_ready[c]) && $urandom_range(0, 4) == 0) begin
           automatic int tag = $urandom_range(0, 15);
           automatic bit write = (c == 0) ? 1'b1 : $urandom_range(0, 1);
           automatic int frame = BG_FRAME0 + $urandom_range(0, BG_FRAMES - 1);
@@ -697,6 +825,10 @@ module tb_iol_dram;
             end
           end
         end
+      end
+      if (directed_map_go && !q_valid[0]) begin
+        directed_map_go = 0;
+        start_map_write(0, directed_map_pair);
       end
     end
   end
@@ -745,15 +877,31 @@ module tb_iol_dram;
         else begin
           if (hrd_data !== rtag_expect[tag][b])
             fail($sformatf("host read tag %0d beat %0d data", tag, b));
-          if (hrd_poison !== rtag_poison[tag][b])
+          if (hrd_poison !== rtag_poison[tag][b] &&
+              !(rtag_either[tag] && hrd_poison === rtag_poison_alt[tag][b]))
             fail($sformatf("host read tag %0d beat %0d poison", tag, b));
           if (hrd_poison) poison_hits++;
           if (rtag_got[tag][b]) fail($sformatf("host read tag %0d beat %0d twice", tag, b));
+          if (rtag_wanted[tag] == 1 && b != int'(rtag_order[tag]))
+            fail($sformatf("host read tag %0d gets beat %0d, which it does not want", tag, b));
           if (rtag_beats[tag] == 0 && b != int'(rtag_order[tag]))
             fail($sformatf("host read tag %0d starts at beat %0d", tag, b));
           rtag_got[tag][b] = 1;
           rtag_beats[tag]++;
-          if (rtag_beats[tag] == 2) begin
+          if (rtag_beats[tag] == rtag_wanted[tag]) begin
+            automatic int frame = rtag_frame[tag];
+            if (rtag_sent[tag] != rtag_reads[tag])
+              fail($sformatf(
+                   "host tag %0d done after %0d of its %0d line reads",
+                   tag,
+                   rtag_sent[tag],
+                   rtag_reads[tag]
+                   ));
+            if (rtag_need_map[tag] && rtag_maps[tag] == 0)
+              fail($sformatf("read of frame %0d after a map write sent no map read", frame));
+            if (rtag_need_map[tag]) map_rereads++;
+            if (poisoned_frame(frame) && rtag_maps[tag] == 0) cached_hits++;
+            if (poisoned_frame(frame) && frame < RO_FRAMES) map_readers[frame]--;
             rtag_busy[tag] = 0;
             mark(rtag_beat[tag], 2, -1);
             host_reads++;
@@ -799,6 +947,13 @@ module tb_iol_dram;
           if (!bg_busy[c][tag] || !bg_write[c][tag])
             fail($sformatf("client %0d write done for tag %0d", c, tag));
           else begin
+            if (bg_map[c][tag]) begin
+              for (int f = bg_map_pair[c][tag]; f < bg_map_pair[c][tag] + 2; f++) begin
+                map_write_open[f] = 0;
+                map_dirty[f] = !map_crossed[f];
+              end
+              bg_map[c][tag] = 0;
+            end
             bg_busy[c][tag] = 0;
             mark(bg_beat[c][tag], bg_len[c][tag], -1);
             bg_ops++;
@@ -821,7 +976,7 @@ module tb_iol_dram;
 
   task automatic drain_and_compare();
     automatic int start = cycle;
-    stimulus_on = 0;
+    stimulus_on   = 0;
     last_progress = cycle;
     while (requests_open() && cycle - last_progress < 400) @(posedge clk);
     repeat (20) @(posedge clk);
@@ -836,77 +991,106 @@ module tb_iol_dram;
       if (mem_read(beat) !== model[beat]) fail($sformatf("memory beat %0h differs", beat));
   endtask
 
-  // Time one hit on a quiet port: from the request to the wanted beat on drm_hrd, less the DRAM
-  // latency of the read that carried that beat (its AR to its first R beat)
-  task automatic directed_hit(input int tag, input int frame, input int line, input bit first,
-                              input int budget);
-    longint line_beat;
-    longint wanted;
-    int burst;
-    int latency;
-    int ar_index[$];
-    int r_index[$];
-    int start;
-    int extra;
-    string kind;
+  // Time hits on a quiet port, sent one per cycle: from each request to its first wanted beat
+  // on drm_hrd, less the DRAM latency of the read that carried that beat (its AR to its first R
+  // beat), against a budget, and count the DRAM reads of each
+  task automatic directed_hits(input directed_t hits[$], input int budget[$], input int reads[$]);
+    automatic int start = cycle;
+    automatic bit open = 1;
     ar_log_cycle.delete();
     ar_log_id.delete();
     ar_log_addr.delete();
     ar_log_len.delete();
     r_log_cycle.delete();
     r_log_id.delete();
-    directed_drd_cycle = -1;
-    directed_host_cycle = '{-1, -1};
-    directed_tag = tag;
-    directed_frame = frame;
-    directed_line = line;
-    directed_first = first;
-    directed_go = 1;
-    start = cycle;
+    foreach (hits[h]) begin
+      directed_drd_cycle[hits[h].tag]  = -1;
+      directed_host_cycle[hits[h].tag] = '{-1, -1};
+      directed_q.push_back(hits[h]);
+    end
     @(posedge clk);
-    while (rtag_busy[tag] && cycle - start < 500) @(posedge clk);
-    if (rtag_busy[tag]) begin
-      fail($sformatf("directed read of frame %0d line %0d never answered", frame, line));
-      return;
+    while (open && cycle - start < 500) begin
+      @(posedge clk);
+      open = directed_q.size() > 0;
+      foreach (hits[h]) if (rtag_busy[hits[h].tag]) open = 1;
     end
-
-    // Find the read of the wanted beat; the reads of one ID return in order, and every read of
-    // the tag stays inside its line, or is the poison map read of its frame
-    line_beat = cache_beat(frame, line, 0);
-    wanted = line_beat + first;
-    burst = -1;
-    latency = -1;
-    foreach (ar_log_id[i]) if (ar_log_id[i] == DRAM_ID_W'(tag)) ar_index.push_back(i);
-    foreach (r_log_id[i]) if (r_log_id[i] == DRAM_ID_W'(tag)) r_index.push_back(i);
-    if (ar_index.size() != r_index.size()) fail("directed reads and their data differ in number");
-    foreach (ar_index[k]) begin
-      automatic int i = ar_index[k];
-      automatic longint beat = longint'(ar_log_addr[i]) >> 5;
-      if (beat == poison_beat(frame) && ar_log_len[i] == 1 && poisoned_frame(frame)) continue;
-      if (beat < line_beat || beat + ar_log_len[i] > line_beat + 2)
-        fail($sformatf("directed read of line %h reads %h, %0d beats", line_beat << 5,
-                       ar_log_addr[i], ar_log_len[i]));
-      if (burst < 0 && wanted >= beat && wanted < beat + ar_log_len[i] && k < r_index.size()) begin
-        burst = k;
-        latency = r_log_cycle[r_index[k]] - ar_log_cycle[i];
+    foreach (hits[h]) begin
+      automatic directed_t hit = hits[h];
+      automatic longint line_beat = cache_beat(hit.frame, hit.line, 0);
+      automatic longint wanted = line_beat + hit.first;
+      automatic int burst = -1;
+      automatic int latency = -1;
+      automatic int ar_index[$];
+      automatic int r_index[$];
+      automatic int extra;
+      automatic string kind = poisoned_frame(hit.frame) ? "poisoned way" : "plain way";
+      automatic string shape = hit.one ? "beat" : "whole line from beat";
+      if (rtag_busy[hit.tag]) begin
+        fail($sformatf("directed read of frame %0d line %0d never answered", hit.frame, hit.line));
+        continue;
       end
+
+      // Find the read of the wanted beat; the reads of one ID return in order
+      foreach (ar_log_id[i]) if (ar_log_id[i] == DRAM_ID_W'(hit.tag)) ar_index.push_back(i);
+      foreach (r_log_id[i]) if (r_log_id[i] == DRAM_ID_W'(hit.tag)) r_index.push_back(i);
+      if (ar_index.size() != r_index.size()) fail("directed reads and their data differ in number");
+      foreach (ar_index[k]) begin
+        automatic int i = ar_index[k];
+        automatic longint beat = longint'(ar_log_addr[i]) >> 5;
+        if (burst < 0 && wanted >= beat && wanted < beat + ar_log_len[i] && k < r_index.size())
+        begin
+          burst   = k;
+          latency = r_log_cycle[r_index[k]] - ar_log_cycle[i];
+        end
+      end
+      if (burst < 0 || latency < 0 || directed_host_cycle[hit.tag][hit.first] < 0 ||
+          directed_drd_cycle[hit.tag] < 0) begin
+        fail("directed read not seen on every port");
+        continue;
+      end
+      extra = directed_host_cycle[hit.tag][hit.first] - directed_drd_cycle[hit.tag] - latency;
+      $display("directed hit, %s, %s %0d: request %0d, %0d DRAM reads, wanted beat at the host %0d",
+               kind, shape, hit.first, directed_drd_cycle[hit.tag], ar_index.size(),
+               directed_host_cycle[hit.tag][hit.first]);
+      $display("directed hit, %s, %s %0d: %0d cycles beyond the DRAM latency of %0d, budget %0d",
+               kind, shape, hit.first, extra, latency, budget[h]);
+      if (extra > budget[h])
+        fail($sformatf(
+             "hit of frame %0d, %s %0d took %0d cycles beyond the DRAM, budget %0d",
+             hit.frame,
+             shape,
+             hit.first,
+             extra,
+             budget[h]
+             ));
+      if (ar_index.size() != reads[h])
+        fail($sformatf(
+             "hit of frame %0d, %s %0d sent %0d DRAM reads, expected %0d",
+             hit.frame,
+             shape,
+             hit.first,
+             ar_index.size(),
+             reads[h]
+             ));
+      checks++;
     end
-    if (burst < 0 || latency < 0 || directed_host_cycle[first] < 0 || directed_drd_cycle < 0) begin
-      fail("directed read not seen on every port");
-      return;
-    end
-    extra = directed_host_cycle[first] - directed_drd_cycle - latency;
-    kind = poisoned_frame(frame) ? "poisoned way" : "plain way";
-    $display(
-        "directed hit, %s from beat %0d: request %0d, %0d DRAM reads, wanted beat at the host %0d",
-        kind, first, directed_drd_cycle, ar_log_id.size(), directed_host_cycle[first]);
-    $display(
-        "directed hit, %s from beat %0d: %0d cycles beyond the DRAM latency of %0d, budget %0d",
-        kind, first, extra, latency, budget);
-    if (extra > budget)
-      fail($sformatf("hit of frame %0d from beat %0d took %0d cycles beyond the DRAM, budget %0d",
-                     frame, first, extra, budget));
-    checks++;
+  endtask
+
+  task automatic directed_hit(input int tag, input int frame, input int line, input bit one,
+                              input bit first, input int budget, input int reads);
+    automatic directed_t hit = '{tag, frame, line, one, first};
+    directed_hits('{hit}, '{budget}, '{reads});
+  endtask
+
+  // Write a map beat on a quiet port and wait for its response
+  task automatic directed_map_write(input int pair);
+    automatic int start = cycle;
+    directed_map_pair = pair;
+    directed_map_go   = 1;
+    @(posedge clk);
+    while ((directed_map_go || bg_busy[0][0]) && cycle - start < 500) @(posedge clk);
+    if (bg_busy[0][0])
+      fail($sformatf("directed map write of frames %0d and %0d never answered", pair, pair + 1));
   endtask
 
   initial begin
@@ -916,7 +1100,7 @@ module tb_iol_dram;
     stimulus_on = 0;
     errors_on = 1;
     directed = 0;
-    directed_go = 0;
+    directed_map_go = 0;
     rline_beat = '0;
     rline_one = '0;
     // Poison map: random bits for the first eight frames
@@ -953,11 +1137,16 @@ module tb_iol_dram;
       bg_wlast[c].delete();
     end
     busy.delete();
+    foreach (map_readers[f]) begin
+      map_readers[f] = 0;
+      map_write_open[f] = 0;
+    end
+    foreach (bg_map[c, t]) bg_map[c][t] = 0;
     // Lines written in flight may or may not have landed
     model = mem;
     // Poison bits of writes cut by the reset may or may not have landed
     for (int f = 0; f < RO_FRAMES + HW_FRAMES; f++)
-      if (poisoned_frame(f)) poison_map[f] = mem_read(poison_beat(f))[(f%2)*128+:128];
+    if (poisoned_frame(f)) poison_map[f] = mem_read(poison_beat(f)) [(f%2)*128+:128];
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     $display("tb_iol_dram: traffic after a reset in mid-traffic");
@@ -969,19 +1158,42 @@ module tb_iol_dram;
     $display("tb_iol_dram: %0d beats with no strobe over a poisoned beat", empty_poisoned);
     $display("tb_iol_dram: %0d poisoned and %0d plain lines wanted from beat 1", split_lines,
              split_plain);
+    $display("tb_iol_dram: %0d and %0d single-beat lines of beat 0 and 1", single_lines[0],
+             single_lines[1]);
+    $display("tb_iol_dram: %0d map reads, %0d poisoned hits with a cached map, %0d map writes,",
+             map_reads, cached_hits, map_writes);
+    $display("tb_iol_dram: %0d reads that had to read the map again after a map write",
+             map_rereads);
 
     // The port's share of the hit latency on a quiet port: one cycle from the request to the
     // read of the wanted beat and the data passed on in the cycle it arrives. A poisoned way
-    // reads its map first and takes one more, whatever beat it starts at.
+    // whose map is not cached reads its map first and takes one more, whatever beat it starts
+    // at. Once its map is cached it reads only the beats wanted, as a plain way does.
     errors_on = 0;
     directed  = 1;
     repeat (20) @(posedge clk);
-    directed_hit(5, 20, 9, 0, 1);
-    directed_hit(8, 20, 10, 1, 1);
-    directed_hit(6, 3, 9, 0, 2);
-    directed_hit(7, 3, 40, 0, 2);
-    directed_hit(9, 3, 41, 1, 2);
-    directed_hit(10, 5, 12, 1, 2);
+    directed_hit(5, 20, 9, 0, 0, 1, 1);
+    directed_hit(8, 20, 10, 0, 1, 1, 2);
+    directed_hit(11, 20, 11, 1, 0, 1, 1);
+    directed_hit(12, 20, 12, 1, 1, 1, 1);
+    directed_map_write(2);
+    directed_hit(6, 3, 9, 0, 0, 2, 2);
+    directed_hit(7, 3, 40, 0, 0, 1, 1);
+    directed_hit(9, 3, 41, 0, 1, 1, 2);
+    directed_hit(13, 3, 42, 1, 1, 1, 1);
+    directed_hit(14, 2, 43, 1, 0, 2, 2);
+    directed_hit(15, 2, 44, 1, 0, 1, 1);
+    directed_map_write(4);
+    directed_hit(10, 5, 12, 0, 1, 2, 3);
+    directed_hit(16, 5, 13, 1, 1, 1, 1);
+    directed_hit(17, 4, 14, 1, 0, 2, 2);
+
+    // A line wanted whole from beat 1 and a first line right behind it: the beat-0 read of the
+    // first waits, and neither takes more than a plain hit
+    directed_hits('{'{20, 20, 20, 0, 1}, '{21, 21, 21, 0, 0}}, '{1, 1}, '{2, 1});
+    directed_hits('{'{22, 20, 22, 0, 1}, '{23, 21, 23, 0, 1}, '{24, 22, 24, 1, 1}}, '{1, 1, 1},
+                  '{2, 2, 1});
+    directed_hits('{'{25, 5, 25, 0, 1}, '{26, 20, 26, 0, 0}}, '{1, 1}, '{2, 1});
     directed = 0;
 
     if (host_reads < 100 || host_writes < 50 || bg_ops < 50) fail("too little traffic");
@@ -990,7 +1202,12 @@ module tb_iol_dram;
     if (empty_poisoned == 0) fail("no beat with no strobe over a poisoned beat");
     if (rd_err_entries == 0 || wr_err_entries == 0) fail("no read or no write error entry seen");
     if (line_rereads != 0) fail($sformatf("%0d lines read twice from DRAM", line_rereads));
-    if (split_lines == 0 || split_plain == 0) fail("no poisoned or no plain line wanted from beat 1");
+    if (split_lines == 0 || split_plain == 0)
+      fail("no poisoned or no plain line wanted from beat 1");
+    if (single_lines[0] == 0 || single_lines[1] == 0) fail("no single-beat read of each beat");
+    if (map_writes == 0 || map_rereads == 0) fail("no map write, or no read after one");
+    if (cached_hits == 0 || map_reads == 0)
+      fail("no poisoned hit with a cached map, or none without");
     if (errors == 0) $display("PASS tb_iol_dram: %0d checks", checks);
     else $fatal(1, "FAIL tb_iol_dram: %0d errors", errors);
     $finish;
