@@ -278,6 +278,7 @@ module tb_iol_dram;
   // Directed phase: every AR handshake with its cycle, and a fixed DRAM latency
   localparam int DIRECTED_LATENCY = 10;
   bit directed;
+  bit force_map_error;
   int ar_log_cycle[$];
   logic [DRAM_ID_W-1:0] ar_log_id[$];
   logic [DRAM_ADDR_W-1:0] ar_log_addr[$];
@@ -395,9 +396,16 @@ module tb_iol_dram;
       if (sending >= 0) begin
         automatic logic [1:0] resp = error_resp(40);
         automatic int index = reads[sending].done;
+        if (force_map_error && !reads[sending].id[DRAM_ID_W-1] &&
+            reads[sending].beat >= longint'(POISON_BASE) << 7)
+          resp = 2'b10;
         rvalid <= 1'b1;
         rid <= reads[sending].id;
-        rdata <= mem_read(reads[sending].beat + index);
+        rdata <= resp == 2'b00 ? mem_read(
+            reads[sending].beat + index
+        ) : error_data(
+            reads[sending].id, reads[sending].beat + index
+        );
         rlast <= index == reads[sending].len - 1;
         rresp <= resp;
         if (resp != 2'b00) reads[sending].err = 1;
@@ -543,6 +551,7 @@ module tb_iol_dram;
   int cached_hits = 0;
   int map_writes = 0;
   int map_rereads = 0;
+  int damaged_maps = 0;
   bit stimulus_on;
 
   // DRAM reads that each host line must get, in order, by tag
@@ -657,6 +666,26 @@ module tb_iol_dram;
         rtag_sent[tag]++;
       end
     end
+
+  // Data of a beat with an error response: a read hit's map beat comes back damaged, so that
+  // the hit may see any bits and a cache of map entries must not keep them
+  function automatic logic [DATA_W-1:0] error_data(logic [DRAM_ID_W-1:0] id, longint beat);
+    automatic int tag = id[RTAG_W-1:0];
+    automatic int frame = rtag_frame[tag];
+    automatic logic [DATA_W-1:0] data = mem_read(beat);
+    if (!id[DRAM_ID_W-1] && rtag_busy[tag] && poisoned_frame(
+            frame
+        ) && beat == poison_beat(
+            frame
+        )) begin
+      automatic int line = int'((rtag_beat[tag] - cache_beat(frame, 0, 0)) >> 1);
+      data = data ^ {8{$urandom()}};
+      rtag_either[tag] = 1;
+      for (int b = 0; b < 2; b++) rtag_poison_alt[tag][b] = data[(frame%2)*128+line*2+b];
+      damaged_maps++;
+    end
+    return data;
+  endfunction
 
   // Write the map beat of a pair of read-only poisoned frames whole with new bits
   function automatic void start_map_write(int tag, int pair);
@@ -1100,6 +1129,7 @@ module tb_iol_dram;
     stimulus_on = 0;
     errors_on = 1;
     directed = 0;
+    force_map_error = 0;
     directed_map_go = 0;
     rline_beat = '0;
     rline_one = '0;
@@ -1164,6 +1194,8 @@ module tb_iol_dram;
              map_reads, cached_hits, map_writes);
     $display("tb_iol_dram: %0d reads that had to read the map again after a map write",
              map_rereads);
+    $display("tb_iol_dram: %0d map beats of read hits damaged with an error response",
+             damaged_maps);
 
     // The port's share of the hit latency on a quiet port: one cycle from the request to the
     // read of the wanted beat and the data passed on in the cycle it arrives. A poisoned way
@@ -1194,6 +1226,14 @@ module tb_iol_dram;
     directed_hits('{'{22, 20, 22, 0, 1}, '{23, 21, 23, 0, 1}, '{24, 22, 24, 1, 1}}, '{1, 1, 1},
                   '{2, 2, 1});
     directed_hits('{'{25, 5, 25, 0, 1}, '{26, 20, 26, 0, 0}}, '{1, 1}, '{2, 1});
+
+    // A map beat with an error response fills no cache entry, so the next hit reads it again
+    directed_map_write(6);
+    force_map_error = 1;
+    directed_hit(27, 7, 30, 0, 0, 2, 2);
+    force_map_error = 0;
+    directed_hit(28, 7, 31, 0, 0, 2, 2);
+    directed_hit(29, 7, 32, 0, 0, 1, 1);
     directed = 0;
 
     if (host_reads < 100 || host_writes < 50 || bg_ops < 50) fail("too little traffic");
@@ -1206,6 +1246,7 @@ module tb_iol_dram;
       fail("no poisoned or no plain line wanted from beat 1");
     if (single_lines[0] == 0 || single_lines[1] == 0) fail("no single-beat read of each beat");
     if (map_writes == 0 || map_rereads == 0) fail("no map write, or no read after one");
+    if (damaged_maps == 0) fail("no damaged map beat of a read hit");
     if (cached_hits == 0 || map_reads == 0)
       fail("no poisoned hit with a cached map, or none without");
     if (errors == 0) $display("PASS tb_iol_dram: %0d checks", checks);
