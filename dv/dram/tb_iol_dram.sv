@@ -1111,6 +1111,24 @@ module tb_iol_dram;
     directed_hits('{hit}, '{budget}, '{reads});
   endtask
 
+  // Fill the map cache with frames 0 to 7, then hit frame 0, the oldest entry, a given number
+  // of cycles after a hit on frame 32, whose map then replaces it; the late hit must get the
+  // bits of frame 0 whichever cycle the replacement takes
+  task automatic directed_fill_race(input int offset);
+    automatic int start;
+    directed_map_write(0);
+    for (int f = 0; f < 8; f++) directed_hit(30 + f, f, 40 + offset, 0, 0, 2, 2);
+    start = cycle;
+    directed_q.push_back('{40, HW_FRAME0, offset, 0, 0});
+    repeat (offset) @(posedge clk);
+    directed_q.push_back('{41, 0, 20 + offset, 1, offset % 2});
+    @(posedge clk);
+    while ((directed_q.size() > 0 || rtag_busy[40] || rtag_busy[41]) && cycle - start < 500)
+      @(posedge clk);
+    if (rtag_busy[40] || rtag_busy[41]) fail("directed hits of a cache fill never answered");
+    checks++;
+  endtask
+
   // Write a map beat on a quiet port and wait for its response
   task automatic directed_map_write(input int pair);
     automatic int start = cycle;
@@ -1234,6 +1252,7 @@ module tb_iol_dram;
     force_map_error = 0;
     directed_hit(28, 7, 31, 0, 0, 2, 2);
     directed_hit(29, 7, 32, 0, 0, 1, 1);
+    for (int offset = 8; offset < 18; offset++) directed_fill_race(offset);
     directed = 0;
 
     if (host_reads < 100 || host_writes < 50 || bg_ops < 50) fail("too little traffic");
