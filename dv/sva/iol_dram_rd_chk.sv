@@ -14,8 +14,8 @@ module iol_dram_rd_chk (
     input logic [6:0] pp_ar_tag,
     input logic [127:0] rcam_host_valid_q,
     input logic ar_take_half,
-    input logic half_valid_q,
-    input logic [6:0] half_tag_q,
+    input logic half_valid,
+    input logic [6:0] half_tag,
     input logic half_push,
     input logic half_room,
     input logic [2:0] half_wait_q,
@@ -47,7 +47,7 @@ module iol_dram_rd_chk (
       ar_take_pp && pp_ar_held |-> rcam_host_valid_q[pp_ar_tag]);
   a_half_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ar_take_half |-> rcam_host_valid_q[half_tag_q] && line_single_q[half_tag_q]);
+      ar_take_half |-> rcam_host_valid_q[half_tag] && line_single_q[half_tag]);
 
   // A split line is taken only with room for its beat-0 read, which waits a bounded time
   a_half_room :

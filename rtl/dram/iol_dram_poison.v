@@ -192,28 +192,32 @@ module iol_dram_poison (
   // the hit's ID, so the map returns first and the hit meets its latency. Its access ends when
   // the line reads are sent, and the map is matched by tag when it returns. A write needs the map
   // before its data, so its accesses stay in turn, and its map read takes the map's own ID. A read
-  // whose frame's map is cached is left to the read issue as a plain read. The fields below
-  // do not depend on the cache lookup, to keep it off the path to the read hazard check.
+  // whose frame's map is cached is left to the read issue as a plain read. The read's request
+  // fields are chosen before the cache lookup, to keep the lookup off the path through the
+  // read hazard check.
   wire read_from_queue = hr_valid && hr_poison;
   wire read_bypass = !hr_valid && dir_drd_valid && dir_drd_poison;
   wire read_cached = read_from_queue ? pp_hr_cached : pp_bypass_cached;
-  wire pp_read_want = (read_from_queue || read_bypass) && !read_cached;
   wire pp_write_want = hw_valid && hw_poison;
-  wire pp_read_pick = pp_idle && pp_read_want && !(pp_prefer_write_q && pp_write_want) &&
-      !pp_map_write_q;
+  wire pp_read_next = pp_idle && (read_from_queue || read_bypass) &&
+      !(pp_prefer_write_q && pp_write_want) && !pp_map_write_q;
+  wire pp_read_pick = pp_read_next && !read_cached;
   wire pp_read_take = pp_read_pick && ar_take_pp;
   assign pp_take_read   = pp_read_take && read_from_queue;
   assign pp_take_bypass = pp_read_take && read_bypass;
   assign pp_take_write  = pp_idle && pp_write_want && !pp_read_pick;
 
   // Fields of the access being taken
-  wire [FRAME_ID_W-1:0] pp_frame = pp_read_pick ? (read_from_queue ? hr_frame : dir_drd_frame) :
-      hw_frame;
+  wire [FRAME_ID_W-1:0] pp_read_frame = read_from_queue ? hr_frame : dir_drd_frame;
+  wire [FRAME_ID_W-1:0] pp_frame = pp_read_pick ? pp_read_frame : hw_frame;
   wire [RTAG_W-1:0] pp_read_tag = read_from_queue ? hr_tag : dir_drd_tag;
   wire [DRAM_ADDR_W-1:0] pp_read_addr = read_from_queue ? hr_addr : drd_addr;
   wire pp_read_beat = hst_rline_beat[pp_read_tag];
   wire pp_read_single = hst_rline_one[pp_read_tag] || pp_read_beat;
   wire pp_read_split = !hst_rline_one[pp_read_tag] && pp_read_beat;
+  wire [DRAM_ADDR_W-1:0] pp_read_map_addr = {
+    map_beat(reg_base_poison, pp_read_frame[FRAME_ID_W-1:1]), 5'd0
+  };
   wire [DRAM_ADDR_W-1:0] pp_map_addr = {map_beat(reg_base_poison, pp_frame[FRAME_ID_W-1:1]), 5'd0};
 
   // Raise the requests of the read and write issue
@@ -225,13 +229,13 @@ module iol_dram_poison (
   wire pp_ar_beat = pp_beat_q && pp_line_first;
   wire [DRAM_ADDR_W-1:0] pp_line_addr = {pp_addr_q[DRAM_ADDR_W-1:6], pp_ar_beat, 5'd0};
   assign pp_ar_req = pp_read_pick || (pp_state_q == PP_MAP_AR) || pp_line_first || pp_line_second;
-  assign pp_ar_map = pp_read_pick || (pp_state_q == PP_MAP_AR);
-  assign pp_ar_addr = pp_read_pick ? pp_map_addr :
+  assign pp_ar_map = pp_read_next || (pp_state_q == PP_MAP_AR);
+  assign pp_ar_addr = pp_read_next ? pp_read_map_addr :
       (pp_state_q == PP_MAP_AR) ? pp_map_addr_q : pp_line_addr;
   assign pp_ar_len = (pp_ar_map || pp_single_q || pp_line_second) ? BEAT_LEN : LINE_LEN;
   assign pp_ar_held = pp_line_second;
   assign pp_ar_host = pp_state_q != PP_MAP_AR;
-  assign pp_ar_tag = pp_read_pick ? pp_read_tag : pp_tag_q[RTAG_W-1:0];
+  assign pp_ar_tag = pp_read_next ? pp_read_tag : pp_tag_q[RTAG_W-1:0];
   assign pp_aw_req = (pp_state_q == PP_LINE_AW) || (pp_state_q == PP_MAP_AW);
   assign pp_aw_map = pp_state_q == PP_MAP_AW;
 

@@ -261,19 +261,19 @@ module iol_dram_rd (
   end
 
   // Beat-0 reads of split host lines, sent behind their beat-1 reads
-  wire half_valid_q;
+  wire half_valid;
   wire half_room;
   wire [HALF_W-1:0] half_data;
   wire [HALF_COUNT_W-1:0] half_count;
-  wire [RTAG_W-1:0] half_tag_q = half_data[HALF_W-1-:RTAG_W];
-  wire [DRAM_ADDR_W-7:0] half_line_q = half_data[DRAM_ADDR_W-7:0];
+  wire [RTAG_W-1:0] half_tag = half_data[HALF_W-1-:RTAG_W];
+  wire [DRAM_ADDR_W-7:0] half_line = half_data[DRAM_ADDR_W-7:0];
   reg [WAIT_W-1:0] half_wait_q;
-  wire half_due = half_valid_q && (half_wait_q == HALF_WAIT_MAX);
+  wire half_due = half_valid && (half_wait_q == HALF_WAIT_MAX);
 
   // Read-data credit of the other clients while host reads wait
   reg [CREDIT_W-1:0] credit_q;
   reg [PERIOD_W-1:0] period_q;
-  wire host_rd_waiting = hr_valid || dir_drd_valid || half_valid_q;
+  wire host_rd_waiting = hr_valid || dir_drd_valid || half_valid;
 
   // Gather the line range of each read candidate
   always @(*) begin
@@ -291,7 +291,6 @@ module iol_dram_rd (
 
   // The beat-0 read of a split line skips the hazard check. Its line is held against writes from
   // the beat-1 read on, and a write candidate of that line would otherwise wait for it forever.
-  // A read hit on a poisoned frame whose map is cached goes as a plain read.
   wire pp_ar_ok = pp_ar_req && (pp_ar_held || !rcand_hazard[RC_PP]);
 
   // Shape the line reads by the beats the host wants
@@ -304,6 +303,7 @@ module iol_dram_rd (
   wire bypass_single = hst_rline_one[dir_drd_tag] || bypass_beat;
   wire bypass_split = !hst_rline_one[dir_drd_tag] && bypass_beat;
 
+  // Send a read hit on a poisoned frame whose map is cached as a plain read
   wire hr_plain = hr_valid && (!hr_poison || pp_hr_cached);
   wire hr_ok = hr_plain && !rcand_hazard[RC_HOST] && (!hr_split || half_room);
   wire bypass_ok = !hr_valid && dir_drd_valid && (!dir_drd_poison || pp_bypass_cached) &&
@@ -332,11 +332,11 @@ module iol_dram_rd (
   // bypass, the other beat-0 reads and the background
   wire ar_open = ar_free && !half_due && !pp_ar_ok;
   wire host_line_ok = hr_ok || bypass_ok;
-  wire ar_take_half = ar_free && half_valid_q && (half_due || (!pp_ar_ok && !host_line_ok));
+  wire ar_take_half = ar_free && half_valid && (half_due || (!pp_ar_ok && !host_line_ok));
   assign ar_take_pp = ar_free && !half_due && pp_ar_ok;
   assign ar_take_host = ar_open && hr_ok;
   assign ar_take_bypass = ar_open && bypass_ok;
-  assign ar_take_bg = ar_open && !host_line_ok && !half_valid_q && (|bg_rd_req);
+  assign ar_take_bg = ar_open && !host_line_ok && !half_valid && (|bg_rd_req);
   wire split_host = ar_take_host && hr_split;
   wire split_bypass = ar_take_bypass && bypass_split;
 
@@ -389,8 +389,8 @@ module iol_dram_rd (
         ar_addr_q <= pp_ar_addr;
         ar_len_q <= pp_ar_len;
       end else if (ar_take_half) begin
-        ar_id_q   <= {{(DRAM_ID_W - RTAG_W) {1'b0}}, half_tag_q};
-        ar_addr_q <= {half_line_q, 6'd0};
+        ar_id_q   <= {{(DRAM_ID_W - RTAG_W) {1'b0}}, half_tag};
+        ar_addr_q <= {half_line, 6'd0};
         ar_len_q  <= BEAT_LEN;
       end else if (ar_take_host) begin
         ar_id_q   <= {{(DRAM_ID_W - RTAG_W) {1'b0}}, hr_tag};
@@ -432,7 +432,7 @@ module iol_dram_rd (
       .in_valid(half_push),
       .in_ready(half_in_ready),
       .in_data(half_in),
-      .out_valid(half_valid_q),
+      .out_valid(half_valid),
       .out_ready(ar_take_half),
       .out_data(half_data),
       .count(half_count)
@@ -444,7 +444,7 @@ module iol_dram_rd (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       half_wait_q <= {WAIT_W{1'b0}};
-    end else if (!half_valid_q || ar_take_half) begin
+    end else if (!half_valid || ar_take_half) begin
       half_wait_q <= {WAIT_W{1'b0}};
     end else if (ar_free && !half_due) begin
       half_wait_q <= half_wait_q + 1'b1;
@@ -650,7 +650,7 @@ module iol_dram_rd (
     end
   end
 
-  // Room is checked before every push
+  // Room is checked before every push, and host line reads start at a beat boundary
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_rd = &{1'b0, half_in_ready, hr_addr[4:0], drd_addr[4:0]};
   /* verilator lint_on UNUSEDSIGNAL */
