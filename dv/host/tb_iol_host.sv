@@ -24,6 +24,9 @@ module tb_iol_host;
   localparam int PHASE_PRESSURE = 1;
   localparam int PHASE_LONG = 2;
   localparam int PHASE_BANDWIDTH = 3;
+  localparam int PHASE_FIRST = 4;
+  localparam int FIRST_CYCLES = 3000;
+  localparam int FIRST_READY_MARGIN = 4;
 
   localparam logic [2:0] DRSP_HIT = 3'd0;
   localparam logic [2:0] DRSP_MISS = 3'd1;
@@ -104,7 +107,7 @@ module tb_iol_host;
   logic [1:0] lat_path;
   logic [23:0] lat_cycles;
   logic [127:0] rline_beat;
-  logic [127:0] rline_one;
+  logic [127:0] dut_rline_one;
 
   iol_host #(
       .HOST_ID_W(HOST_ID_W),
@@ -166,7 +169,7 @@ module tb_iol_host;
       .hst_wbuf_rd_data(wbuf_rd_data),
       .hst_wbuf_rd_strb(wbuf_rd_strb),
       .hst_rline_beat(rline_beat),
-      .hst_rline_one(rline_one),
+      .hst_rline_one(dut_rline_one),
       .mis_hst_replay_valid(replay_valid),
       .mis_hst_replay_tag(replay_tag),
       .mis_hrd_valid(mhrd_valid),
@@ -210,6 +213,7 @@ module tb_iol_host;
     int due;
     logic [6:0] tag;
     bit beat;
+    bit second;
     longint line;
   } beat_t;
 
@@ -223,6 +227,10 @@ module tb_iol_host;
   typedef struct {
     longint line;
     bit first;
+    bit one;
+    bit head;
+    int key;
+    int id;
   } rline_t;
 
   // Reference memory, by beat address: state at the last reset and the writes since
@@ -248,14 +256,38 @@ module tb_iol_host;
   rsp_t hwr_pipe[$];
   longint read_line[128];
 
-  // Read buffer lines in the order the host takes them, with the first beat each is wanted from
-  rline_t rline_expect[$];
-  int rline_seq;
+  // Lines of each burst slot in the order the host takes them, with the beats each is wanted for
+  rline_t rline_expect[64][$];
+  int rline_k[64];
+  int rline_base[64];
   bit rline_first[128];
+  bit rline_one[128];
+  bit rline_head[128];
+  int rline_key[128];
+  int rline_id[128];
   int rline_checked;
   int rline_odd;
-  bit poison_order;
-  int poison_ordered;
+  int line_shapes[3];
+  int last_ar_slot;
+
+  // DRAM beats in flight: a line's second beat waits for its first
+  bit drm_first_due[128];
+
+  // First beats: arrival from the DRAM by burst, and the cycle RREADY was last low
+  int first_arrive[int];
+  bit first_oldest[int];
+  int last_rready_low;
+  int first_checked;
+  int first_direct;
+  int first_waited;
+  int first_behind;
+
+  // Directed read-around with its beat 1 held back
+  bit force_around;
+  bit hold_late;
+  bit late_held;
+  beat_t late_beat;
+  int stale_cases;
 
   int cycle;
   int seed;
@@ -429,6 +461,26 @@ module tb_iol_host;
     end
   endtask
 
+  // Read shapes of the first-beat phase: long bursts whose lines fill the output queue, among
+  // short reads of either beat
+  task automatic first_burst(output logic [47:0] addr, output logic [7:0] len,
+                             output logic [2:0] size, output logic [1:0] kind);
+    int r;
+    addr = 48'($urandom_range(0, 2) << 12) | 48'($urandom_range(0, 47) << 6) |
+        48'($urandom_range(0, 1) << 5);
+    size = 3'd5;
+    kind = 2'd1;
+    r = $urandom_range(0, 99);
+    if (r < 25) len = 8'($urandom_range(8, 31));
+    else if (r < 60) len = 8'd0;
+    else if (r < 80) len = 8'd1;
+    else begin
+      kind = 2'd2;
+      addr[4:0] = 5'd0;
+      len = ($urandom_range(0, 1) != 0) ? 8'd1 : 8'd3;
+    end
+  endtask
+
   // Drop every queue at reset; the reference restarts from the stand-in memory
   task automatic clear_state();
     for (int i = 0; i < NUM_IDS; i++) begin
@@ -452,8 +504,14 @@ module tb_iol_host;
     wrecs.delete();
     init_mem = mem;
     init_poison = poison;
-    rline_expect.delete();
-    rline_seq = 0;
+    for (int i = 0; i < 64; i++) begin
+      rline_expect[i].delete();
+      rline_k[i] = 0;
+    end
+    first_arrive.delete();
+    first_oldest.delete();
+    foreach (drm_first_due[i]) drm_first_due[i] = 0;
+    late_held = 0;
   endtask
 
   function automatic bit outstanding();
@@ -482,16 +540,28 @@ module tb_iol_host;
         if (b.resp == RESP_DECERR) decerr_bursts++;
         if (b.resp != RESP_OKAY) err_infos[{(b.resp==RESP_DECERR)?4'd8 : 4'd7, araddr[43:12]}] = 1;
         if (b.beats.size() > 128) long_bursts++;
+        last_ar_slot = int'(dut.hst_rd_free_idx);
         if (b.resp == RESP_OKAY) begin
-          bit seen[longint];
-          seen.delete();
+          int count[longint];
+          bit head;
+          count.delete();
           foreach (b.beats[i]) begin
-            if (!seen.exists(b.beats[i] >> 1)) begin
+            if (!count.exists(b.beats[i] >> 1)) count[b.beats[i] >> 1] = 0;
+            count[b.beats[i] >> 1]++;
+          end
+          head = 1;
+          foreach (b.beats[i]) begin
+            if (count[b.beats[i] >> 1] != 0) begin
               rline_t rl;
               rl.line = b.beats[i] >> 1;
               rl.first = b.beats[i][0];
-              rline_expect.push_back(rl);
-              seen[rl.line] = 1;
+              rl.one = (count[rl.line] == 1);
+              rl.head = head;
+              rl.key = b.seq;
+              rl.id = int'(arid);
+              rline_expect[last_ar_slot].push_back(rl);
+              count[rl.line] = 0;
+              head = 0;
             end
           end
         end
@@ -527,7 +597,7 @@ module tb_iol_host;
         awvalid <= 1'b0;
       end
       if (traffic_on && (!arvalid || arready) &&
-          (just_reset || phase == PHASE_BANDWIDTH || $urandom_range(
+          (just_reset || phase == PHASE_BANDWIDTH || phase == PHASE_FIRST || $urandom_range(
               0, 99
           ) < 30)) begin
         logic [47:0] a;
@@ -541,14 +611,24 @@ module tb_iol_host;
           s = 3'd5;
           k = 2'd1;
         end
+        if (phase == PHASE_FIRST) first_burst(a, l, s, k);
         arvalid <= 1'b1;
         arid <= HOST_ID_W'($urandom_range(0, NUM_IDS - 1));
+        // One read per ID in the first-beat phase, so that AXI order holds none of them back
+        if (phase == PHASE_FIRST) begin
+          int idle_ids[$];
+          idle_ids.delete();
+          for (int id = 0; id < NUM_IDS; id++) if (rd_q[id].size() == 0) idle_ids.push_back(id);
+          if (idle_ids.size() == 0) arvalid <= 1'b0;
+          else arid <= HOST_ID_W'(idle_ids[$urandom_range(0, idle_ids.size() - 1)]);
+        end
         araddr <= a;
         arlen <= l;
         arsize <= s;
         arburst <= k;
       end
-      if (traffic_on && phase != PHASE_BANDWIDTH && (!awvalid || awready) &&
+      if (traffic_on && phase != PHASE_BANDWIDTH && phase != PHASE_FIRST &&
+          (!awvalid || awready) &&
           (just_reset || $urandom_range(
               0, 99
           ) < 25)) begin
@@ -619,6 +699,7 @@ module tb_iol_host;
       bready <= 1'b0;
       b_shown = 1'b0;
     end else begin
+      if (!rready) last_rready_low = cycle;
       note_latency();
       if (rvalid && rready) begin
         burst_t b;
@@ -704,22 +785,31 @@ module tb_iol_host;
     end
   end
 
-  // Read buffer lines: each taken line is the next one of the bursts in acceptance order, and
-  // the DRAM port is told the beat it is wanted from
+  // Read buffer lines: each taken line is the next line of its burst, the lines of a burst follow
+  // each other in the buffer, and the DRAM port is told the beats each line is wanted for
   always @(posedge clk) begin
     if (rst_n && dut.hst_rlop_valid) begin
-      if (rline_expect.size() == 0) fail("read buffer line taken for no burst");
+      int slot;
+      int buffer;
+      slot   = int'(dut.hst_rlop_burst);
+      buffer = int'(dut.hst_rlop_buf);
+      if (rline_expect[slot].size() == 0) fail("read buffer line taken for no burst");
       else begin
         rline_t rl;
-        rl = rline_expect.pop_front();
-        if (dut.hst_rlop_buf != 7'(rline_seq))
-          fail($sformatf("read buffer line %0d taken, expected %0d", dut.hst_rlop_buf,
-                         rline_seq % 128));
+        rl = rline_expect[slot].pop_front();
+        if (rline_k[slot] == 0) rline_base[slot] = buffer;
+        else if (buffer != (rline_base[slot] + rline_k[slot]) % 128)
+          fail($sformatf("read buffer line %0d taken for line %0d of a burst from line %0d",
+                         buffer, rline_k[slot], rline_base[slot]));
         if (longint'(dut.hst_rlop_addr) != rl.line)
           fail($sformatf("read buffer line for %0h, expected %0h", dut.hst_rlop_addr, rl.line));
-        rline_first[dut.hst_rlop_buf] = rl.first;
+        rline_first[buffer] = rl.first;
+        rline_one[buffer] = rl.one;
+        rline_head[buffer] = rl.head;
+        rline_key[buffer] = rl.key;
+        rline_id[buffer] = rl.id;
         if (rl.first) rline_odd++;
-        rline_seq++;
+        rline_k[slot] = (rline_expect[slot].size() == 0) ? 0 : rline_k[slot] + 1;
       end
     end
   end
@@ -761,6 +851,9 @@ module tb_iol_host;
           if (rline_beat[dop_tag[6:0]] !== rline_first[dop_tag[6:0]])
             fail($sformatf("read line %0d first beat %0d, expected %0d", dop_tag[6:0],
                            rline_beat[dop_tag[6:0]], rline_first[dop_tag[6:0]]));
+          if (rline_one[dop_tag[6:0]] !== dut_rline_one[dop_tag[6:0]])
+            fail($sformatf("read line %0d wants one beat %0d, expected %0d", dop_tag[6:0],
+                           dut_rline_one[dop_tag[6:0]], rline_one[dop_tag[6:0]]));
           rline_checked++;
           r.code = (pick < 55 || all_hit) ? DRSP_HIT :
               (pick < 70) ? DRSP_MISS : (pick < 82) ? DRSP_AROUND : DRSP_REFUSED;
@@ -769,34 +862,56 @@ module tb_iol_host;
             r.code = DRSP_MISS;
             force_miss = 0;
           end
+          if (force_around) begin
+            r.code = DRSP_AROUND;
+            force_around = 0;
+          end
           if (r.code == DRSP_HIT) begin
             beat_t bt;
             int lat;
-            bit order;
+            int gap;
+            bit one;
+            bit beat;
+            // Read only the wanted beats, as the DRAM port does: one beat, or the whole line from
+            // the beat it is wanted from
             lat = directed_mode ? 10 : (phase == PHASE_BANDWIDTH) ? 20 : $urandom_range(3, 40);
-            // A poisoned way's line comes from the beat it is wanted from, beat 1 then beat 0
-            order = (directed_mode ? poison_order : $urandom_range(0, 3) == 0) &&
-                rline_beat[dop_tag[6:0]];
-            if (order) poison_ordered++;
+            gap = directed_mode ? 1 : ($urandom_range(0, 99) < 70) ? $urandom_range(0, 2) :
+                $urandom_range(3, 20);
+            one = dut_rline_one[dop_tag[6:0]];
+            beat = rline_beat[dop_tag[6:0]];
+            line_shapes[one ? 0 : beat ? 2 : 1]++;
             bt.tag = dop_tag[6:0];
             bt.line = read_line[dop_tag[6:0]];
             bt.due = cycle + lat;
-            bt.beat = order;
+            bt.beat = beat;
+            bt.second = 0;
             drm_beats.push_back(bt);
-            // The DRAM sends the second beat of a line right after the first in directed mode
-            bt.due  = cycle + lat + (directed_mode ? 1 : $urandom_range(0, 2));
-            bt.beat = !order;
-            drm_beats.push_back(bt);
+            drm_first_due[bt.tag] = !one;
+            if (!one) begin
+              bt.due = cycle + lat + gap;
+              bt.beat = !beat;
+              bt.second = 1;
+              drm_beats.push_back(bt);
+            end
           end else if (r.code == DRSP_AROUND) begin
             beat_t bt;
+            // The miss handler sends both beats of a line, beat 0 first
             around_count++;
             bt.tag  = dop_tag[6:0];
             bt.line = read_line[dop_tag[6:0]];
-            bt.due  = cycle + $urandom_range(10, 60);
-            bt.beat = $urandom_range(0, 1);
+            bt.due  = cycle + (directed_mode ? 10 : $urandom_range(10, 60));
+            bt.beat = 0;
+            bt.second = 0;
             mis_beats.push_back(bt);
-            bt.beat = !bt.beat;
-            mis_beats.push_back(bt);
+            bt.beat = 1;
+            bt.second = 1;
+            if (hold_late) begin
+              late_beat = bt;
+              late_held = 1;
+              hold_late = 0;
+            end else begin
+              mis_beats.push_back(bt);
+            end
           end else if (r.code == DRSP_MISS) begin
             rsp_t rp;
             rp.due  = cycle + $urandom_range(20, 150);
@@ -835,20 +950,40 @@ module tb_iol_host;
       mhrd_valid <= 1'b0;
     end else begin
       hrd_valid <= 1'b0;
-      foreach (drm_beats[i]) begin
-        if (drm_beats[i].due <= cycle) begin
+      begin
+        int ready[$];
+        // Any due beat may go next, except a line's second beat before its first
+        ready.delete();
+        foreach (drm_beats[i]) begin
+          if (drm_beats[i].due <= cycle && !(drm_beats[i].second && drm_first_due[drm_beats[i].tag]))
+            ready.push_back(i);
+        end
+        if (ready.size() != 0) begin
+          int i;
           longint a;
-          a = drm_beats[i].line * 2 + drm_beats[i].beat;
+          beat_t bt;
+          i = ready[directed_mode ? 0 : $urandom_range(0, ready.size() - 1)];
+          bt = drm_beats[i];
+          a = bt.line * 2 + bt.beat;
           hrd_valid <= 1'b1;
-          hrd_tag <= drm_beats[i].tag;
-          hrd_beat <= drm_beats[i].beat;
+          hrd_tag <= bt.tag;
+          hrd_beat <= bt.beat;
           hrd_data <= mem.exists(a) ? mem[a] : '0;
           hrd_poison <= poison.exists(a) ? poison[a] : 1'b0;
+          if (!bt.second) drm_first_due[bt.tag] = 0;
           if (directed_mode && hit_lat_hrd < 0) hit_lat_hrd = cycle + 1;
-          if (directed_mode && hit_lat_beat[drm_beats[i].beat] < 0)
-            hit_lat_beat[drm_beats[i].beat] = cycle + 1;
+          if (directed_mode && hit_lat_beat[bt.beat] < 0) hit_lat_beat[bt.beat] = cycle + 1;
+          // Note when the first beat of a burst reaches the host port
+          if (rline_head[bt.tag] && !bt.second) begin
+            int key;
+            int id;
+            key = rline_key[bt.tag];
+            id  = rline_id[bt.tag];
+            first_arrive[key] = cycle + 1;
+            first_oldest[key] = rd_q[id].size() != 0 && rd_q[id][0].seq == key;
+            if (dut.u_rd.outq_count_q != 0) first_behind++;
+          end
           drm_beats.delete(i);
-          break;
         end
       end
       if (mhrd_valid && mhrd_ready) begin
@@ -856,7 +991,8 @@ module tb_iol_host;
       end
       if (!mhrd_valid || mhrd_ready) begin
         mhrd_valid <= 1'b0;
-        if (mis_beats.size() != 0 && mis_beats[0].due <= cycle && $urandom_range(0, 99) < 70) begin
+        if (mis_beats.size() != 0 && mis_beats[0].due <= cycle &&
+            (directed_mode || $urandom_range(0, 99) < 70)) begin
           longint a;
           a = mis_beats[0].line * 2 + mis_beats[0].beat;
           mhrd_valid <= 1'b1;
@@ -948,12 +1084,32 @@ module tb_iol_host;
 
   // Latency events: expected values from the port timing of each burst
 
+  // A first beat from the DRAM is shown on R in the cycle after it arrives when R is idle, and a
+  // cycle later when R is busy, if RREADY has been high and no older read of its ID is left
+  task automatic check_first_beat(input int key);
+    int wait_cycles;
+    if (!first_arrive.exists(key)) return;
+    wait_cycles = cycle - first_arrive[key];
+    if (first_oldest[key] && last_rready_low < first_arrive[key] - FIRST_READY_MARGIN) begin
+      first_checked++;
+      if (wait_cycles <= 1) first_direct++;
+      else if (wait_cycles == 2) first_waited++;
+      else
+        fail($sformatf("first beat of the read of ID %0d shown %0d cycles after its data", rid,
+                       wait_cycles));
+    end
+    first_arrive.delete(key);
+    first_oldest.delete(key);
+  endtask
+
   task automatic note_latency();
     if (rvalid && rid < NUM_IDS && rd_q[rid].size() != 0 && rd_q[rid][0].count == 0 &&
         !rd_first_valid.exists(
             int'(rid)
-        ))
+        )) begin
       rd_first_valid[int'(rid)] = cycle;
+      check_first_beat(rd_q[rid][0].seq);
+    end
     if (rvalid && rready && rlast && rid < NUM_IDS && rd_start[rid].size() != 0) begin
       if (!rd_first_valid.exists(int'(rid))) fail("R last beat without a first valid beat");
       else lat_expect_rd.push_back(rd_first_valid[int'(rid)] - rd_start[rid].pop_front());
@@ -1142,7 +1298,7 @@ module tb_iol_host;
   end
 
   // Cycle counter and watchdog
-  assign all_hit = directed_mode || (phase == PHASE_BANDWIDTH);
+  assign all_hit = directed_mode || (phase == PHASE_BANDWIDTH) || (phase == PHASE_FIRST);
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -1186,16 +1342,15 @@ module tb_iol_host;
   endtask
 
   // One read hit on an idle port, timed from the wanted beat's arrival from the DRAM to the first
-  // R beat, with the DRAM port's plain order of beats or its poisoned-way order
+  // R beat
   task automatic directed_hit(input logic [HOST_ID_W-1:0] id, input logic [47:0] addr,
-                              input logic [7:0] len, input logic [1:0] burst, input bit poisoned);
+                              input logic [7:0] len, input logic [1:0] burst);
     int wanted_to_r;
     hit_lat_ar  = -1;
     hit_lat_dop = -1;
     hit_lat_hrd = -1;
     hit_lat_beat = '{-1, -1};
     hit_lat_r   = -1;
-    poison_order = poisoned;
     @(negedge clk);
     arvalid = 1'b1;
     arid = id;
@@ -1207,15 +1362,62 @@ module tb_iol_host;
     while (arvalid) @(posedge clk);
     wait (rd_q[id].size() == 0 && hit_lat_r >= 0);
     repeat (5) @(posedge clk);
-    poison_order = 0;
     wanted_to_r = hit_lat_r - hit_lat_beat[addr[5]];
-    $display(
-        "directed hit at %0h, %s of %0d beats, %s order: AR to operation %0d, wanted beat to R %0d",
-        addr, (burst == 2'd2) ? "WRAP" : "INCR", len + 1, poisoned ? "poisoned-way" : "plain",
-        hit_lat_dop - hit_lat_ar, wanted_to_r);
+    $display("directed hit at %0h, %s of %0d beats: AR to operation %0d, wanted beat to R %0d",
+             addr, (burst == 2'd2) ? "WRAP" : "INCR", len + 1, hit_lat_dop - hit_lat_ar,
+             wanted_to_r);
     if (hit_lat_dop - hit_lat_ar > 2) fail("AR to directory operation over 2 cycles");
     if (wanted_to_r > 1)
       fail($sformatf("wanted DRAM beat to R over 1 cycle for a read at %0h", addr));
+  endtask
+
+  // A 1-beat read of beat 0 is served by the miss handler and completes at that beat. Its line's
+  // beat 1 is held back and arrives offset cycles after the AR of a 64-byte read hit that takes
+  // the same burst slot, and must not mark that read ready or missed.
+  task automatic directed_stale_slot(input int offset, input logic [47:0] old_addr,
+                                     input logic [47:0] new_addr);
+    int slot;
+    int start;
+    int ar_cycle;
+    force_around = 1;
+    hold_late = 1;
+    miss_expected = 1;
+    send_ar(8'd0, old_addr, 8'd0);
+    slot = last_ar_slot;
+    while (outstanding() || !late_held) @(posedge clk);
+
+    // Find the slot on offer, release the held beat, then take the slot two offers later
+    start = cycle;
+    @(negedge clk);
+    while (!(dut.hst_rd_free_valid && dut.hst_rd_free_idx == 6'(slot))) begin
+      @(negedge clk);
+      if (cycle - start > 50) begin
+        fail($sformatf("burst slot %0d never offered again", slot));
+        return;
+      end
+    end
+    late_beat.due = cycle + 4 + offset;
+    mis_beats.push_back(late_beat);
+    late_held = 0;
+    repeat (4) @(negedge clk);
+    ar_cycle = cycle;
+    arvalid = 1'b1;
+    arid = 8'd0;
+    araddr = new_addr;
+    arlen = 8'd1;
+    arsize = 3'd5;
+    arburst = 2'd1;
+    @(posedge clk);
+    while (arvalid) @(posedge clk);
+    if (last_ar_slot != slot) begin
+      fail($sformatf("the read after the read-around took slot %0d, not %0d", last_ar_slot, slot));
+    end
+    last_progress = cycle;
+    while (outstanding() || mis_beats.size() != 0) @(posedge clk);
+    repeat (5) @(posedge clk);
+    stale_cases++;
+    $display("late beat %0d cycles after the AR of the read in reused slot %0d: AR at %0d",
+             offset, slot, ar_cycle);
   endtask
 
   // Test sequence
@@ -1235,10 +1437,19 @@ module tb_iol_host;
     hit_lat_hrd = -1;
     hit_lat_beat = '{-1, -1};
     hit_lat_r = -1;
-    poison_order = 0;
-    poison_ordered = 0;
     rline_checked = 0;
     rline_odd = 0;
+    line_shapes = '{0, 0, 0};
+    last_rready_low = 0;
+    first_checked = 0;
+    first_direct = 0;
+    first_waited = 0;
+    first_behind = 0;
+    force_around = 0;
+    hold_late = 0;
+    late_held = 0;
+    stale_cases = 0;
+    foreach (drm_first_due[i]) drm_first_due[i] = 0;
     hold_w = 0;
     force_miss = 0;
     miss_expected = 0;
@@ -1261,6 +1472,16 @@ module tb_iol_host;
       longint a;
       a = longint'($urandom_range(0, 2)) * 128 + longint'($urandom_range(0, 7));
       poison[a] = 1;
+    end
+    // Give every beat of the frames in use its own data, so that a beat of another line shows
+    for (int f = 0; f < 5; f++) begin
+      longint frame;
+      frame = (f < 3) ? f : LOGICAL_FRAMES - 5 + f;
+      for (int b = 0; b < 128; b++) begin
+        longint a;
+        a = frame * 128 + b;
+        for (int w = 0; w < 8; w++) mem[a][w*32+:32] = 32'(a * 8 + w) ^ 32'h5a3c_96e1;
+      end
     end
     clear_state();
     $display("tb_iol_host: seed %0d, %0d percent extra refusals", seed, refuse_pct);
@@ -1285,16 +1506,22 @@ module tb_iol_host;
     if (hit_lat_dop - hit_lat_ar > 2) fail("AR to directory operation over 2 cycles");
     if (hit_lat_r - hit_lat_hrd > 2) fail("DRAM data to R over 2 cycles");
 
-    // Directed hits that start at the second beat of a line, which the DRAM returns second from
-    // a plain way and first from a poisoned way
-    directed_hit(8'd0, 48'h0000_0000_0260, 8'd0, 2'd1, 0);
-    directed_hit(8'd0, 48'h0000_0000_0360, 8'd1, 2'd2, 0);
-    directed_hit(8'd0, 48'h0000_0000_0460, 8'd3, 2'd2, 0);
-    directed_hit(8'd0, 48'h0000_0000_0260, 8'd0, 2'd1, 1);
-    directed_hit(8'd0, 48'h0000_0000_02a0, 8'd1, 2'd1, 1);
-    directed_hit(8'd0, 48'h0000_0000_0360, 8'd1, 2'd2, 1);
-    directed_hit(8'd0, 48'h0000_0000_0460, 8'd3, 2'd2, 1);
-    directed_hit(8'd0, 48'h0000_0000_0480, 8'd1, 2'd1, 1);
+    // A late beat of a finished read against a read in the same burst slot
+    $display("late beats of finished reads");
+    for (int offset = -3; offset <= 5; offset++) begin
+      directed_stale_slot(offset, 48'h0000_0000_0500 + 48'((offset + 3) << 7),
+                          48'h0000_0000_0540 + 48'((offset + 3) << 7));
+    end
+
+    // Directed hits of one beat of either half, of lines from beat 1 and of several lines, each
+    // read as its wanted beats only
+    directed_hit(8'd0, 48'h0000_0000_0260, 8'd0, 2'd1);
+    directed_hit(8'd0, 48'h0000_0000_0280, 8'd0, 2'd1);
+    directed_hit(8'd0, 48'h0000_0000_0360, 8'd1, 2'd2);
+    directed_hit(8'd0, 48'h0000_0000_0460, 8'd3, 2'd2);
+    directed_hit(8'd0, 48'h0000_0000_02a0, 8'd1, 2'd1);
+    directed_hit(8'd0, 48'h0000_0000_0480, 8'd1, 2'd1);
+    directed_hit(8'd0, 48'h0000_0000_04a0, 8'd4, 2'd1);
     if (rline_odd == 0) fail("no read buffer line wanted from beat 1");
 
     // Directed write to an idle port, then a read of it
@@ -1411,6 +1638,21 @@ module tb_iol_host;
     $display("read hit bandwidth: %0d beats in %0d cycles", bw_beats, BANDWIDTH_CYCLES);
     if (bw_beats * 10 < BANDWIDTH_CYCLES * 9) fail("read hits below 90 percent of the port");
 
+    // Read hits of mixed shapes at full rate, first beats among queued beats of long bursts
+    $display("first beats among queued beats");
+    phase = PHASE_FIRST;
+    begin
+      int first_end;
+      first_end = cycle + FIRST_CYCLES;
+      traffic_on = 1;
+      while (cycle < first_end) @(posedge clk);
+      traffic_on = 0;
+      while (outstanding()) begin
+        @(posedge clk);
+        if (cycle > first_end + FIRST_CYCLES) $fatal(1, "FAIL: first-beat drain did not finish");
+      end
+    end
+
     $display("%0d reads, %0d writes, %0d beats checked, %0d SLVERR beats, %0d DECERR beats",
              reads_done, writes_done, beats_checked, slverr_seen, decerr_seen);
     $display("%0d operations, %0d refused, %0d replays, %0d read-arounds, %0d DECERR logged",
@@ -1418,9 +1660,14 @@ module tb_iol_host;
     $display("%0d reads outstanding at most, %0d bursts over 128 lines, %0d R interleaves",
              max_reads_out, long_bursts, interleaves);
     $display("%0d DECERR bursts accepted", decerr_bursts);
-    $display(
-        "%0d read line first beats checked, %0d lines wanted from beat 1, %0d sent beat 1 first",
-        rline_checked, rline_odd, poison_ordered);
+    $display("%0d read line shapes checked, %0d lines wanted from beat 1", rline_checked,
+             rline_odd);
+    $display("DRAM reads: %0d of one beat, %0d of a line from beat 0, %0d from beat 1",
+             line_shapes[0], line_shapes[1], line_shapes[2]);
+    $display("%0d first beats timed with RREADY high: %0d at once, %0d a cycle later, %0d %s",
+             first_checked, first_direct, first_waited, first_behind,
+             "arrived with beats queued");
+    $display("%0d late beats of finished reads against a reused burst slot", stale_cases);
     $display("%0d latency events checked, %0d write events dropped", lat_events, lat_drops);
     $display("%0d retries checked oldest first, longest wait %0d and %0d cycles (bound %0d)",
              retries_checked, retry_worst[0], retry_worst[1], 2 * RETRY_GAP + 1);
@@ -1434,7 +1681,13 @@ module tb_iol_host;
     if (refused_count == 0 || replay_count == 0 || around_count == 0)
       fail("a response kind never ran");
     if (decerr_logged == 0) fail("no DECERR logged");
-    if (rline_checked == 0 || poison_ordered == 0) fail("no line was sent from beat 1 first");
+    if (line_shapes[0] == 0 || line_shapes[1] == 0 || line_shapes[2] == 0)
+      fail("a DRAM read shape never ran");
+    // With one ID a first beat is timed only when no older read of the ID is left
+    if (first_checked < ((NUM_IDS > 1) ? 200 : 50) ||
+        (NUM_IDS > 1 && (first_waited == 0 || first_behind == 0)))
+      fail("too few first beats timed behind queued beats");
+    if (stale_cases != 9) fail("a late-beat case did not run");
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS");
     $finish;

@@ -35,6 +35,7 @@ module iol_host_chk #(
     input logic [          7:0] dir_hst_rsp_tag,
     input logic                 drm_hrd_valid,
     input logic [          6:0] drm_hrd_tag,
+    input logic                 drm_hrd_beat,
     input logic                 drm_hwr_valid,
     input logic [          5:0] drm_hwr_tag,
     input logic                 mis_hst_replay_valid,
@@ -67,7 +68,14 @@ module iol_host_chk #(
     input logic                 w_acc_pending,
     input logic                 w_wait,
     input logic                 retry_take,
-    input logic                 retry_flagged
+    input logic                 retry_flagged,
+    input logic [          1:0] rd_need_drm,
+    input logic                 rd_own,
+    input logic                 rd_own_valid,
+    input logic                 rd_show_fast,
+    input logic [          1:0] rd_fast_count,
+    input logic                 rd_fast_push,
+    input logic                 rd_fast_pop
 );
 
   localparam logic [2:0] DRSP_AROUND = 3'd2;
@@ -147,6 +155,25 @@ module iol_host_chk #(
   a_wpos_free :
   assert property (@(posedge clk) disable iff (!rst_n) w_acc |-> !w_acc_pending);
 
+  // The DRAM port sends only beats that a line still wants
+  a_hrd_wanted :
+  assert property (@(posedge clk) disable iff (!rst_n) drm_hrd_valid |-> rd_need_drm[drm_hrd_beat]);
+
+  // A beat acts only on the burst that still holds its line
+  a_rd_owner_live :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_own |-> rd_own_valid);
+
+  // The first-beat queue is shown only when it holds a beat
+  a_rd_fast_shown :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_show_fast |-> rd_fast_count != 2'd0);
+
+  // A first beat is shown in the next cycle when R moves and no other first beat waits
+  a_rd_fast_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_fast_push && !(s_axi_rvalid && !s_axi_rready) &&
+      ((rd_fast_count == 2'd0) || ((rd_fast_count == 2'd1) && rd_fast_pop)) |=>
+      rd_show_fast && (rd_fast_count == 2'd1));
+
   // Retries keep their spacing
   a_retry_gap :
   assert property (@(posedge clk) disable iff (!rst_n) retry_take |=> !retry_take [* 7]);
@@ -214,6 +241,10 @@ module iol_host_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) w_wait);
   c_lines_together :
   cover property (@(posedge clk) disable iff (!rst_n) hst_rlop_valid && hst_wlop_valid);
+  c_rd_fast_behind :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_fast_push && s_axi_rvalid && !rd_show_fast);
+  c_rd_fast_full :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_fast_count == 2'd2);
 
 endmodule
 
@@ -234,5 +265,12 @@ bind iol_host iol_host_chk #(
     .retry_take(u_table.take_retry),
     .retry_flagged(u_table.take_retry_write ? u_table.w_refused_q[u_table.w_retry_sel] :
         u_table.r_refused_q[u_table.r_retry_sel]),
+    .rd_need_drm(u_rd.l_need_q[drm_hrd_tag]),
+    .rd_own(u_rd.s1_own_q),
+    .rd_own_valid(u_rd.b_valid_q[u_rd.s1_owner_q]),
+    .rd_show_fast(u_rd.show_fast_q),
+    .rd_fast_count(u_rd.fastq_count_q),
+    .rd_fast_push(u_rd.byp_to_fast),
+    .rd_fast_pop(u_rd.fastq_pop),
     .*
 );

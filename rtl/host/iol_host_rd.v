@@ -62,6 +62,14 @@ module iol_host_rd (
   localparam OUTQ_PTR_W = 2;
   localparam OUTQ_CNT_W = 3;
   localparam OUTQ_W = BURST_IDX_W + 1 + HOST_ID_W + DATA_W + 2 + 1;
+  localparam OUTQ_LAST = 0;
+  localparam OUTQ_RESP_LSB = 1;
+  localparam OUTQ_DATA_LSB = 3;
+  localparam OUTQ_ID_LSB = OUTQ_DATA_LSB + DATA_W;
+  localparam OUTQ_FIRST = OUTQ_ID_LSB + HOST_ID_W;
+  localparam OUTQ_IDX_LSB = OUTQ_FIRST + 1;
+  localparam FASTQ_CNT_W = 2;
+  localparam [FASTQ_CNT_W-1:0] FASTQ_DEPTH = 2'd2;
   localparam LAT_W = 24;
   localparam EPOCH_W = 2;
   localparam [EPOCH_W-1:0] EPOCH_OLD = 2'd2;
@@ -144,7 +152,7 @@ module iol_host_rd (
   reg [RLINES-1:0] l_done_q;
   reg [RLINES-1:0] l_first_beat_q;
   reg [RLINES-1:0] l_one_q;
-  reg [1:0] l_beats_q[0:RLINES-1];
+  reg [1:0] l_need_q[0:RLINES-1];
   reg [1:0] l_err_q[0:RLINES-1];
   reg [BURST_IDX_W-1:0] l_owner_q[0:RLINES-1];
 
@@ -172,6 +180,7 @@ module iol_host_rd (
   );
 
   reg s1_valid_q;
+  reg s1_own_q;
   reg [RTAG_W-1:0] s1_tag_q;
   reg s1_beat_q;
   reg [DATA_W-1:0] s1_data_q;
@@ -180,39 +189,13 @@ module iol_host_rd (
   reg [BURST_IDX_W-1:0] s1_owner_q;
   wire [RTAG_W-1:0] skid_tag = skid_data[HRD_W-1-:RTAG_W];
 
-  // Look up the owner burst on the way in, to keep it off the R outputs
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s1_valid_q <= 1'b0;
-      s1_tag_q   <= {RTAG_W{1'b0}};
-      s1_beat_q  <= 1'b0;
-      s1_err_q   <= 1'b0;
-      s1_mis_q   <= 1'b0;
-      s1_owner_q <= {BURST_IDX_W{1'b0}};
-    end else begin
-      s1_valid_q <= drm_hrd_valid || skid_valid;
-      s1_mis_q   <= !drm_hrd_valid;
-      if (drm_hrd_valid) begin
-        s1_tag_q   <= drm_hrd_tag;
-        s1_beat_q  <= drm_hrd_beat;
-        s1_err_q   <= drm_hrd_poison;
-        s1_owner_q <= l_owner_q[drm_hrd_tag];
-      end else begin
-        s1_tag_q   <= skid_tag;
-        s1_beat_q  <= skid_data[DATA_W+1];
-        s1_err_q   <= skid_data[0];
-        s1_owner_q <= l_owner_q[skid_tag];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    s1_data_q <= drm_hrd_valid ? drm_hrd_data : skid_data[DATA_W:1];
-  end
-
-  // Line complete when its second beat lands
+  // Line complete when its wanted beats are in
+  // The miss handler sends beat 0 and then beat 1 of every line, so a line that it feeds is held
+  // until beat 1, which keeps that beat out of a later use of the line.
   wire [1:0] s1_beat_bit = s1_beat_q ? 2'b10 : 2'b01;
-  wire s1_line_done = s1_valid_q && ((l_beats_q[s1_tag_q] | s1_beat_bit) == 2'b11);
+  wire s1_mis_wait = s1_mis_q && !s1_beat_q;
+  wire [1:0] s1_need_left = l_need_q[s1_tag_q] & ~s1_beat_bit;
+  wire s1_line_done = s1_valid_q && (s1_need_left == 2'b00) && !s1_mis_wait;
 
   assign hst_rdone_valid = s1_line_done;
   assign hst_rdone_idx   = s1_tag_q;
@@ -234,6 +217,18 @@ module iol_host_rd (
   wire [OUTQ_CNT_W-1:0] outq_used = outq_count_q + {2'b00, p1_valid_q};
   wire pick_room = (outq_used <= 3'd2);
   wire bypass_room = (outq_used <= 3'd3);
+  wire outq_empty = (outq_count_q == {OUTQ_CNT_W{1'b0}});
+
+  // First-beat queue, shown on R ahead of the output queue
+  reg [OUTQ_W-1:0] fastq_q[0:FASTQ_DEPTH-1];
+  reg fastq_wr_q;
+  reg fastq_rd_q;
+  reg [FASTQ_CNT_W-1:0] fastq_count_q;
+  reg show_fast_q;
+
+  wire fastq_empty = (fastq_count_q == {FASTQ_CNT_W{1'b0}});
+  wire fastq_room = (fastq_count_q != FASTQ_DEPTH);
+  wire r_idle = outq_empty && fastq_empty && !p1_valid_q;
 
   // Bursts allowed to send
   reg [BURSTS-1:0] eligible;
@@ -271,12 +266,37 @@ module iol_host_rd (
 
   // Straight-through beat for the oldest line of its ID
   // A line's owner is set only when the line is allocated, before any of its data, so the owner
-  // registered with the beat is current.
+  // registered with the beat is current for a line that its burst still holds. The beat must
+  // also be in the burst's current line, which is allocated to the burst.
   wire [BURST_IDX_W-1:0] byp_idx = s1_owner_q;
-  wire bypass = s1_valid_q && bypass_room && b_valid_q[byp_idx] && b_info_q[byp_idx] &&
-      b_head_q[byp_idx] && (b_resp_q[byp_idx] == RESP_OKAY) &&
-      ({1'b0, b_k_q[byp_idx]} < b_alloc_q[byp_idx]) && (b_line_q[byp_idx] == s1_tag_q) &&
+  wire y_cur_held = ({1'b0, b_k_q[byp_idx]} < b_alloc_q[byp_idx]);
+  wire y_line_match = (b_line_q[byp_idx] == s1_tag_q);
+  wire y_core = s1_own_q && b_valid_q[byp_idx] && b_info_q[byp_idx] && b_head_q[byp_idx] &&
+      (b_resp_q[byp_idx] == RESP_OKAY) && y_cur_held && y_line_match &&
       (b_beat_q[byp_idx] == s1_beat_q);
+  wire [HOST_ID_W-1:0] y_id = b_id_q[byp_idx];
+
+  // Beats of the same ID queued or in the pick stage, which a first beat must not pass
+  reg [OUTQ_DEPTH-1:0] outq_id_hit;
+  reg [OUTQ_PTR_W-1:0] outq_age;
+
+  always @(*) begin
+    for (i = 0; i < OUTQ_DEPTH; i = i + 1) begin
+      outq_age = i[OUTQ_PTR_W-1:0] - outq_rd_q;
+      outq_id_hit[i] = ({1'b0, outq_age} < outq_count_q) &&
+          (outq_q[i][OUTQ_ID_LSB+:HOST_ID_W] == y_id);
+    end
+  end
+
+  wire y_id_queued = (|outq_id_hit) || (p1_valid_q && (p1_id_q == y_id));
+
+  // Route of the straight-through beat
+  // A first beat goes to the first-beat queue unless R is idle, where it is shown at once and
+  // enters the output queue as before.
+  wire y_fast = !r_idle && b_first_q[byp_idx] && fastq_room && !y_id_queued;
+  wire bypass = y_core && (y_fast || bypass_room);
+  wire byp_to_fast = y_core && y_fast;
+  wire byp_to_outq = y_core && !y_fast && bypass_room;
 
   // Advance of the picked burst
   wire p_err = (b_resp_q[pick_idx] != RESP_OKAY);
@@ -299,12 +319,55 @@ module iol_host_rd (
   wire p_free = pick && p_last;
   wire y_free = bypass && y_last;
 
+  // Look up the owner burst on the way in, to keep it off the R outputs
+  // A beat of a line that its burst has already left belongs to no burst. It is taken into the
+  // line, and marks nothing in the burst slot, which may hold a new burst by then.
+  wire drm_line_held = !l_sent_q[drm_hrd_tag] && !(p_release && (p_line == drm_hrd_tag)) &&
+      !(y_release && (s1_tag_q == drm_hrd_tag));
+  wire skid_line_held = !l_sent_q[skid_tag] && !(p_release && (p_line == skid_tag)) &&
+      !(y_release && (s1_tag_q == skid_tag));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+      s1_own_q   <= 1'b0;
+      s1_tag_q   <= {RTAG_W{1'b0}};
+      s1_beat_q  <= 1'b0;
+      s1_err_q   <= 1'b0;
+      s1_mis_q   <= 1'b0;
+      s1_owner_q <= {BURST_IDX_W{1'b0}};
+    end else begin
+      s1_valid_q <= drm_hrd_valid || skid_valid;
+      s1_mis_q   <= !drm_hrd_valid;
+      if (drm_hrd_valid) begin
+        s1_own_q   <= drm_line_held;
+        s1_tag_q   <= drm_hrd_tag;
+        s1_beat_q  <= drm_hrd_beat;
+        s1_err_q   <= drm_hrd_poison;
+        s1_owner_q <= l_owner_q[drm_hrd_tag];
+      end else begin
+        s1_own_q   <= skid_valid && skid_line_held;
+        s1_tag_q   <= skid_tag;
+        s1_beat_q  <= skid_data[DATA_W+1];
+        s1_err_q   <= skid_data[0];
+        s1_owner_q <= l_owner_q[skid_tag];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_data_q <= drm_hrd_valid ? drm_hrd_data : skid_data[DATA_W:1];
+  end
+
+  // Current line of the owner burst completing now
+  wire y_line_done = s1_own_q && s1_line_done && y_cur_held && y_line_match;
+
   // Next line of the owner burst completing now
-  wire y_next_done = s1_line_done && ({1'b0, y_k_next} < b_alloc_q[byp_idx]) &&
+  wire y_next_done = s1_own_q && s1_line_done && ({1'b0, y_k_next} < b_alloc_q[byp_idx]) &&
       (s1_tag_q == y_line_next);
 
   // Readiness of the next line after an advance
-  // A burst is ready when its current line is its own and holds both beats. The flag
+  // A burst is ready when its current line is its own and holds its wanted beats. The flag
   // b_ndone_q tells whether the line after the current one is ready, so the pick needs no
   // buffer lookup behind the arbiter. It is looked up again in the cycle after a burst moves
   // on, which is early enough because the burst then sends beat 0 before it can move again.
@@ -313,6 +376,8 @@ module iol_host_rd (
   wire y_rdy_next = y_leave ? b_ndone_q[byp_idx] : (l_done_q[s1_tag_q] || s1_line_done);
 
   // Next-line lookups for the bursts that moved on in the last cycle
+  // Each lookup reads lines below the burst's allocation count only, which are lines of the
+  // burst now in the slot.
   reg refresh_p_valid_q;
   reg [BURST_IDX_W-1:0] refresh_p_idx_q;
   reg refresh_y_valid_q;
@@ -391,56 +456,75 @@ module iol_host_rd (
       (l_err_q[p1_line_q][p1_beat_q] ? RESP_SLVERR : RESP_OKAY);
 
   // Queue writes, picked beat ahead of the bypass beat
+  // The bypass beat is written wherever there is room and counted only when taken, so that the
+  // route decision stays off the enables of the data bits.
   wire [OUTQ_W-1:0] p1_entry = {p1_idx_q, p1_first_q, p1_id_q, ram_rd_data, p1_resp, p1_last_q};
   wire [OUTQ_W-1:0] byp_entry = {
-    byp_idx,
-    b_first_q[byp_idx],
-    b_id_q[byp_idx],
-    s1_data_q,
-    s1_err_q ? RESP_SLVERR : RESP_OKAY,
-    y_last
+    byp_idx, b_first_q[byp_idx], y_id, s1_data_q, s1_err_q ? RESP_SLVERR : RESP_OKAY, y_last
   };
-  wire outq_pop = s_axi_rvalid && s_axi_rready;
   wire [OUTQ_PTR_W-1:0] outq_wr_next = outq_wr_q + {1'b0, p1_valid_q};
 
   always @(posedge clk) begin
     if (p1_valid_q) begin
       outq_q[outq_wr_q] <= p1_entry;
     end
-    if (bypass) begin
+    if (s1_valid_q && bypass_room) begin
       outq_q[outq_wr_next] <= byp_entry;
     end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      outq_wr_q    <= {OUTQ_PTR_W{1'b0}};
-      outq_rd_q    <= {OUTQ_PTR_W{1'b0}};
-      outq_count_q <= {OUTQ_CNT_W{1'b0}};
-    end else begin
-      outq_wr_q <= outq_wr_next + {1'b0, bypass};
-      if (outq_pop) begin
-        outq_rd_q <= outq_rd_q + 1'b1;
-      end
-      outq_count_q <= outq_count_q + {2'b00, p1_valid_q} + {2'b00, bypass} - {2'b00, outq_pop};
+    if (s1_valid_q && fastq_room) begin
+      fastq_q[fastq_wr_q] <= byp_entry;
     end
   end
 
   // Show a straight-through beat on R at once when nothing is queued ahead of it
-  // It still enters the queue, where it stays as the head if R is stalled. This saves the cycle
-  // that a read starting at the second beat of a line needs to meet the hit latency, because the
-  // DRAM returns that beat second.
-  // The empty queue alone selects the straight-through fields, so that the bypass decision
+  // It still enters the output queue, where it stays as the head if R is stalled. This saves the
+  // cycle that a read starting at the second beat of a line needs to meet the hit latency.
+  // The queue states alone select the straight-through fields, so that the bypass decision
   // drives only RVALID and stays off the select of the 256 data bits.
-  wire outq_empty = (outq_count_q == {OUTQ_CNT_W{1'b0}});
-  wire direct = bypass && outq_empty && !p1_valid_q;
-  wire [OUTQ_W-1:0] outq_head = outq_empty ? byp_entry : outq_q[outq_rd_q];
+  wire direct = y_core && r_idle;
+  wire show_bypass = outq_empty && !show_fast_q;
+  wire [OUTQ_W-1:0] queued_head = show_fast_q ? fastq_q[fastq_rd_q] : outq_q[outq_rd_q];
+  wire [OUTQ_W-1:0] r_head = show_bypass ? byp_entry : queued_head;
 
-  assign s_axi_rvalid = !outq_empty || direct;
-  assign s_axi_rid = outq_head[HOST_ID_W+DATA_W+2:DATA_W+3];
-  assign s_axi_rdata = outq_head[3+:DATA_W];
-  assign s_axi_rresp = outq_head[2:1];
-  assign s_axi_rlast = outq_head[0];
+  assign s_axi_rvalid = show_fast_q || !outq_empty || direct;
+  assign s_axi_rid = r_head[OUTQ_ID_LSB+:HOST_ID_W];
+  assign s_axi_rdata = r_head[OUTQ_DATA_LSB+:DATA_W];
+  assign s_axi_rresp = r_head[OUTQ_RESP_LSB+:2];
+  assign s_axi_rlast = r_head[OUTQ_LAST];
+
+  // Queue pointers
+  // A beat shown on R stays there until taken. Otherwise the first-beat queue goes first.
+  wire r_pop = s_axi_rvalid && s_axi_rready;
+  wire r_held = s_axi_rvalid && !s_axi_rready;
+  wire outq_pop = r_pop && !show_fast_q;
+  wire fastq_pop = show_fast_q && s_axi_rready;
+  wire [FASTQ_CNT_W-1:0] fastq_count_next = fastq_count_q + {1'b0, byp_to_fast} - {1'b0, fastq_pop};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outq_wr_q     <= {OUTQ_PTR_W{1'b0}};
+      outq_rd_q     <= {OUTQ_PTR_W{1'b0}};
+      outq_count_q  <= {OUTQ_CNT_W{1'b0}};
+      fastq_wr_q    <= 1'b0;
+      fastq_rd_q    <= 1'b0;
+      fastq_count_q <= {FASTQ_CNT_W{1'b0}};
+      show_fast_q   <= 1'b0;
+    end else begin
+      outq_wr_q <= outq_wr_next + {1'b0, byp_to_outq};
+      if (outq_pop) begin
+        outq_rd_q <= outq_rd_q + 1'b1;
+      end
+      outq_count_q <= outq_count_q + {2'b00, p1_valid_q} + {2'b00, byp_to_outq} - {2'b00, outq_pop};
+      if (byp_to_fast) begin
+        fastq_wr_q <= !fastq_wr_q;
+      end
+      if (fastq_pop) begin
+        fastq_rd_q <= !fastq_rd_q;
+      end
+      fastq_count_q <= fastq_count_next;
+      show_fast_q   <= r_held ? show_fast_q : (fastq_count_next != {FASTQ_CNT_W{1'b0}});
+    end
+  end
 
   // Free burst index, one cycle behind the releases
   // The index on offer is skipped whether or not it is taken, to keep the port out of this path.
@@ -474,12 +558,12 @@ module iol_host_rd (
   assign hst_rd_free_idx   = free_idx_q;
 
   // Read latency, AR handshake to the first R beat valid
-  // A burst index stays taken until its last beat pops from the output queue, because the
-  // latency fields of a burst are read there. The start, wraps and time of a first beat are
-  // registered first, and the interval is computed a cycle later, to keep the subtract off the
-  // output queue head. The event leaves one cycle later to match.
-  wire [BURST_IDX_W-1:0] head_idx = outq_head[OUTQ_W-1-:BURST_IDX_W];
-  wire head_first = outq_head[OUTQ_W-1-BURST_IDX_W];
+  // A burst index stays taken until its last beat leaves on R, because the latency fields of a
+  // burst are read there. The start, wraps and time of a first beat are registered first, and
+  // the interval is computed a cycle later, to keep the subtract off the R head. The event
+  // leaves one cycle later to match.
+  wire [BURST_IDX_W-1:0] head_idx = r_head[OUTQ_IDX_LSB+:BURST_IDX_W];
+  wire head_first = r_head[OUTQ_FIRST];
   reg [BURSTS-1:0] b_miss_q;
   reg [LAT_W-1:0] b_start_q[0:BURSTS-1];
   reg [EPOCH_W-1:0] b_epoch_q[0:BURSTS-1];
@@ -498,7 +582,7 @@ module iol_host_rd (
   reg [LAT_W-1:0] rlat_cycles_q;
 
   wire first_shown = s_axi_rvalid && head_first && !head_seen_q;
-  wire burst_end = outq_pop && s_axi_rlast;
+  wire burst_end = r_pop && s_axi_rlast;
   wire [LAT_W-1:0] first_elapsed = lat_time_q - lat_start_q;
   wire first_saturated = (lat_epoch_q >= EPOCH_OLD) ||
       ((lat_epoch_q != {EPOCH_W{1'b0}}) && (lat_time_q >= lat_start_q));
@@ -529,7 +613,7 @@ module iol_host_rd (
         b_lat_q[i]   <= {LAT_W{1'b0}};
       end
     end else begin
-      head_seen_q <= s_axi_rvalid && !s_axi_rready;
+      head_seen_q <= r_held;
 
       // Register the first beat and the burst end
       lat_first_q <= first_shown;
@@ -540,9 +624,10 @@ module iol_host_rd (
         lat_time_q      <= hst_time;
       end
       lat_end_q <= burst_end;
+      // A beat shown straight from the miss handler marks its burst only from the next cycle
       if (burst_end) begin
         lat_end_idx_q  <= head_idx;
-        lat_end_miss_q <= b_miss_q[head_idx];
+        lat_end_miss_q <= b_miss_q[head_idx] || (direct && s1_mis_q);
       end
 
       // Send the event a cycle after the end
@@ -561,7 +646,7 @@ module iol_host_rd (
           if (burst_end && (head_idx == i[BURST_IDX_W-1:0])) begin
             b_hold_q[i] <= 1'b0;
           end
-          if ((s1_valid_q && s1_mis_q && (byp_idx == i[BURST_IDX_W-1:0])) ||
+          if ((s1_own_q && s1_mis_q && (byp_idx == i[BURST_IDX_W-1:0])) ||
               (mis_hst_replay_valid && (replay_owner == i[BURST_IDX_W-1:0]))) begin
             b_miss_q[i] <= 1'b1;
           end
@@ -598,6 +683,8 @@ module iol_host_rd (
       !(y_free && (byp_idx == pred_idx));
 
   // Burst control
+  // The burst information takes priority over every term that follows a beat or a lookup,
+  // because those can still name the burst that held the slot before.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       b_valid_q    <= {BURSTS{1'b0}};
@@ -631,6 +718,7 @@ module iol_host_rd (
           b_tail_q[i]  <= 1'b1;
           b_id_q[i]    <= s_axi_arid;
           b_pred_q[i]  <= pred_idx;
+          b_k_q[i]     <= 8'd0;
           b_alloc_q[i] <= 9'd0;
         end else begin
           if (hst_ar_acc && pred_match[i]) begin
@@ -640,19 +728,12 @@ module iol_host_rd (
                                (y_free && (byp_idx == b_pred_q[i])))) begin
             b_head_q[i] <= 1'b1;
           end
-          // Track the next line, cleared when the burst moves on until its lookup
-          if (refresh_p_valid_q && (refresh_p_idx_q == i[BURST_IDX_W-1:0])) begin
-            b_ndone_q[i] <= rp_done;
-          end
-          if (refresh_y_valid_q && (refresh_y_idx_q == i[BURST_IDX_W-1:0])) begin
-            b_ndone_q[i] <= ry_done;
-          end
-          if (y_next_done && (byp_idx == i[BURST_IDX_W-1:0])) begin
-            b_ndone_q[i] <= 1'b1;
-          end
-          if ((pick && grant[i] && b_beat_q[i]) ||
-              (bypass && y_leave && (byp_idx == i[BURST_IDX_W-1:0]))) begin
-            b_ndone_q[i] <= 1'b0;
+          if (hst_ralloc_valid && (hst_ralloc_burst == i[BURST_IDX_W-1:0])) begin
+            b_alloc_q[i] <= b_alloc_q[i] + 1'b1;
+            if (b_alloc_q[i] == 9'd0) begin
+              b_base_q[i] <= hst_ralloc_line;
+              b_line_q[i] <= hst_ralloc_line;
+            end
           end
 
           if (hst_info_valid && (hst_info_idx == i[BURST_IDX_W-1:0])) begin
@@ -666,44 +747,52 @@ module iol_host_rd (
             b_rdy_q[i]      <= 1'b0;
             b_kmask_q[i]    <= hst_info_kmask;
             b_left_q[i]     <= hst_info_len;
-          end
-          if (hst_ralloc_valid && (hst_ralloc_burst == i[BURST_IDX_W-1:0])) begin
-            b_alloc_q[i] <= b_alloc_q[i] + 1'b1;
-            if (b_alloc_q[i] == 9'd0) begin
-              b_base_q[i] <= hst_ralloc_line;
-              b_line_q[i] <= hst_ralloc_line;
+          end else begin
+            // Track the next line, cleared when the burst moves on until its lookup
+            if (refresh_p_valid_q && (refresh_p_idx_q == i[BURST_IDX_W-1:0])) begin
+              b_ndone_q[i] <= rp_done;
             end
-          end
-          // The grant selects the picked burst, so its own flags need no multiplexer
-          if (pick && grant[i]) begin
-            b_rdy_q[i]   <= !b_beat_q[i] || b_ndone_q[i];
-            b_beat_q[i]  <= !b_beat_q[i];
-            b_first_q[i] <= 1'b0;
-            b_left_q[i]  <= b_left_q[i] - 1'b1;
-            if (b_left_q[i] == 8'd0) begin
-              b_valid_q[i] <= 1'b0;
+            if (refresh_y_valid_q && (refresh_y_idx_q == i[BURST_IDX_W-1:0])) begin
+              b_ndone_q[i] <= ry_done;
             end
-            if (b_beat_q[i]) begin
-              b_k_q[i]    <= p_k_next;
-              b_line_q[i] <= p_line_next;
+            if (y_next_done && (byp_idx == i[BURST_IDX_W-1:0])) begin
+              b_ndone_q[i] <= 1'b1;
             end
-          end else if (bypass && (byp_idx == i[BURST_IDX_W-1:0])) begin
-            b_rdy_q[i]   <= y_rdy_next;
-            b_beat_q[i]  <= !b_beat_q[i];
-            b_first_q[i] <= 1'b0;
-            b_left_q[i]  <= b_left_q[i] - 1'b1;
-            if (y_last) begin
-              b_valid_q[i] <= 1'b0;
+            if ((pick && grant[i] && b_beat_q[i]) ||
+                (bypass && y_leave && (byp_idx == i[BURST_IDX_W-1:0]))) begin
+              b_ndone_q[i] <= 1'b0;
             end
-            if (y_leave) begin
-              b_k_q[i]    <= y_k_next;
-              b_line_q[i] <= y_line_next;
+
+            // The grant selects the picked burst, so its own flags need no multiplexer
+            if (pick && grant[i]) begin
+              b_rdy_q[i]   <= !b_beat_q[i] || b_ndone_q[i];
+              b_beat_q[i]  <= !b_beat_q[i];
+              b_first_q[i] <= 1'b0;
+              b_left_q[i]  <= b_left_q[i] - 1'b1;
+              if (b_left_q[i] == 8'd0) begin
+                b_valid_q[i] <= 1'b0;
+              end
+              if (b_beat_q[i]) begin
+                b_k_q[i]    <= p_k_next;
+                b_line_q[i] <= p_line_next;
+              end
+            end else if (bypass && (byp_idx == i[BURST_IDX_W-1:0])) begin
+              b_rdy_q[i]   <= y_rdy_next;
+              b_beat_q[i]  <= !b_beat_q[i];
+              b_first_q[i] <= 1'b0;
+              b_left_q[i]  <= b_left_q[i] - 1'b1;
+              if (y_last) begin
+                b_valid_q[i] <= 1'b0;
+              end
+              if (y_leave) begin
+                b_k_q[i]    <= y_k_next;
+                b_line_q[i] <= y_line_next;
+              end
+            end else if ((y_line_done && (byp_idx == i[BURST_IDX_W-1:0])) ||
+                         (refresh_p_valid_q && rp_cur && (refresh_p_idx_q == i[BURST_IDX_W-1:0])) ||
+                         (refresh_y_valid_q && ry_cur && (refresh_y_idx_q == i[BURST_IDX_W-1:0]))) begin
+              b_rdy_q[i] <= 1'b1;
             end
-          end else if ((s1_line_done && (byp_idx == i[BURST_IDX_W-1:0]) &&
-                        (b_line_q[i] == s1_tag_q)) ||
-                       (refresh_p_valid_q && rp_cur && (refresh_p_idx_q == i[BURST_IDX_W-1:0])) ||
-                       (refresh_y_valid_q && ry_cur && (refresh_y_idx_q == i[BURST_IDX_W-1:0]))) begin
-            b_rdy_q[i] <= 1'b1;
           end
         end
       end
@@ -719,7 +808,7 @@ module iol_host_rd (
       l_first_beat_q <= {RLINES{1'b0}};
       l_one_q <= {RLINES{1'b0}};
       for (i = 0; i < RLINES; i = i + 1) begin
-        l_beats_q[i] <= 2'b00;
+        l_need_q[i]  <= 2'b00;
         l_err_q[i]   <= 2'b00;
         l_owner_q[i] <= {BURST_IDX_W{1'b0}};
       end
@@ -731,12 +820,12 @@ module iol_host_rd (
           l_done_q[i] <= 1'b0;
           l_first_beat_q[i] <= hst_ralloc_beat;
           l_one_q[i] <= hst_ralloc_one;
-          l_beats_q[i] <= 2'b00;
+          l_need_q[i] <= hst_ralloc_one ? (hst_ralloc_beat ? 2'b10 : 2'b01) : 2'b11;
           l_err_q[i] <= 2'b00;
           l_owner_q[i] <= hst_ralloc_burst;
         end else begin
           if (s1_valid_q && (s1_tag_q == i[RTAG_W-1:0])) begin
-            l_beats_q[i] <= l_beats_q[i] | s1_beat_bit;
+            l_need_q[i] <= (l_need_q[i] & ~s1_beat_bit) | (s1_mis_wait ? 2'b10 : 2'b00);
             if (s1_err_q) begin
               l_err_q[i] <= l_err_q[i] | s1_beat_bit;
             end
