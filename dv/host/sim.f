@@ -8,3 +8,4 @@ rtl/host/iol_host.v
 -f dv/macro_models/macro_models.f
 -f dv/sva/common_sva.f
 dv/sva/iol_host_chk.sv
+dv/sva/iol_host_split_chk.sv

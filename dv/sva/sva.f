@@ -12,6 +12,7 @@ dv/sva/iol_block_chk.sv
 dv/sva/iol_sched_chk.sv
 dv/sva/iol_sched_die_chk.sv
 dv/sva/iol_host_chk.sv
+dv/sva/iol_host_split_chk.sv
 dv/sva/iol_miss_chk.sv
 dv/sva/iol_power_chk.sv
 dv/sva/iol_power_drain_sweep_chk.sv

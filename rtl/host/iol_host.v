@@ -235,7 +235,8 @@ module iol_host (
       .LOGICAL_FRAMES(LOGICAL_FRAMES),
       .BUF_LINES     (RLINES),
       .BUF_IDX_W     (RTAG_W),
-      .ACCEPT_PROBE  (1)
+      .ACCEPT_PROBE  (1),
+      .FIRST_AHEAD   (1)
   ) u_rsplit (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -285,7 +286,8 @@ module iol_host (
       .LOGICAL_FRAMES(LOGICAL_FRAMES),
       .BUF_LINES     (WLINES),
       .BUF_IDX_W     (WTAG_W),
-      .ACCEPT_PROBE  (0)
+      .ACCEPT_PROBE  (0),
+      .FIRST_AHEAD   (0)
   ) u_wsplit (
       .clk                (clk),
       .rst_n              (rst_n),

@@ -49,6 +49,7 @@ module iol_host_split (
   parameter BUF_LINES = 128;
   parameter BUF_IDX_W = 7;
   parameter ACCEPT_PROBE = 1;
+  parameter FIRST_AHEAD = 0;
 
   `include "iol_defs.vh"
 
@@ -62,6 +63,9 @@ module iol_host_split (
   localparam NLINES_W = 9;
   localparam PARAM_W = HOST_ADDR_W + 8 + 3 + 2;
   localparam [LFN_W:0] LF_LIMIT = LOGICAL_FRAMES;
+  localparam AHEAD_WINDOW = 4;
+  localparam AHEAD_LINES = 16;
+  localparam [NLINES_W:0] AHEAD_ROOM = BUF_LINES - AHEAD_WINDOW;
 
   localparam [1:0] BURST_FIXED = 2'd0;
   localparam [1:0] BURST_INCR = 2'd1;
@@ -174,8 +178,8 @@ module iol_host_split (
   reg [BURSTS-1:0] cur_conflict_q;
   reg last_bad_q;
 
-  wire cur_done;
-  wire cur_free = !cur_valid_q || cur_done;
+  wire cur_pass;
+  wire cur_free = !cur_valid_q || cur_pass;
 
   // A new burst skips the queue when the splitter is free and nothing waits
   wire bypass = acc && cur_free && queue_empty;
@@ -249,17 +253,155 @@ module iol_host_split (
   wire [LADDR_W-1:0] line_mask = is_wrap ? {{(LADDR_W - 3) {1'b0}}, cur_len_q[3:1]} :
       {LADDR_W{1'b1}};
 
-  // Buffer line allocation in acceptance order
+  // Buffer line allocation
+  // Without FIRST_AHEAD every line is taken in circular order and a burst waits at the first
+  // line that is still busy. With it, a burst of up to AHEAD_LINES lines takes a free first line
+  // from a window at the allocation pointer, reserves the lines after it, and leaves them to the
+  // remaining-line stage. A longer burst is split whole in circular order once no remaining
+  // lines are owed, because a 256-beat burst reuses its own first lines.
   reg [WSEQ_W-1:0] alloc_q;
-  wire buf_free = !hst_line_busy[alloc_q[BUF_IDX_W-1:0]];
-  wire in_emit = (cur_phase_q == PHASE_EMIT) || (decide && (decide_resp == RESP_OKAY));
-  wire emit = cur_valid_q && in_emit && buf_free && !conflict;
-  wire last_op = ({1'b0, cur_k_q} == (nlines - 1'b1));
+  reg [POS_W-1:0] pass_ptr_q;
+  reg cand_valid_q;
+  reg [1:0] cand_skip_q;
+  reg [BUF_IDX_W-1:0] cand_buf_q;
+  reg [BUF_IDX_W-1:0] base_q;
 
-  assign cur_done = decide_err || (emit && last_op);
+  wire [BURST_IDX_W-1:0] pass_slot = pass_ptr_q[BURST_IDX_W-1:0];
+  wire [BURST_IDX_W-1:0] done_slot = done_ptr_q[BURST_IDX_W-1:0];
+  wire waiting = (FIRST_AHEAD != 0) && (done_ptr_q != pass_ptr_q);
+  wire ahead = (FIRST_AHEAD != 0) && (nlines <= AHEAD_LINES);
+  wire buf_free = !hst_line_busy[alloc_q[BUF_IDX_W-1:0]];
+
+  // Keep the lines of unfinished bursts one window short of a full ring, so that a window never
+  // reaches a reserved line. The base is the first line of the oldest unfinished burst, taken a
+  // cycle late, when it can only lie behind the true one.
+  wire [BUF_IDX_W-1:0] span = alloc_q[BUF_IDX_W-1:0] - base_q;
+  wire room = ({{(NLINES_W + 1 - BUF_IDX_W) {1'b0}}, span} + {1'b0, nlines}) <= AHEAD_ROOM;
+  wire line_ready = ahead ? (cand_valid_q && room) : (buf_free && !waiting);
+
+  wire in_emit = (cur_phase_q == PHASE_EMIT) || (decide && (decide_resp == RESP_OKAY));
+  wire emit = cur_valid_q && in_emit && line_ready && !conflict;
+  wire last_op = ({1'b0, cur_k_q} == (nlines - 1'b1));
+  wire [BUF_IDX_W-1:0] emit_buf = ahead ? cand_buf_q : alloc_q[BUF_IDX_W-1:0];
+
+  // Hand the burst on once its own lines are out
+  assign cur_pass = decide_err || (emit && (ahead || last_op));
+  wire pass_rest = emit && ahead && (nlines != {{(NLINES_W - 1) {1'b0}}, 1'b1});
 
   // Next line address, wrapping inside a WRAP region
   wire [LADDR_W-1:0] next_line = (cur_line_q & ~line_mask) | ((cur_line_q + 1'b1) & line_mask);
+
+  // Remaining lines of passed bursts, in acceptance order
+  reg [BURSTS-1:0] slot_rest_q;
+  reg [BUF_IDX_W-1:0] slot_base_q[0:BURSTS-1];
+  reg rest_valid_q;
+  reg [BURST_IDX_W-1:0] rest_idx_q;
+  reg [LADDR_W-1:0] rest_line_q;
+  reg [LADDR_W-1:0] rest_mask_q;
+  reg [BUF_IDX_W-1:0] rest_buf_q;
+  reg [7:0] rest_k_q;
+  reg [7:0] rest_last_q;
+  reg rest_incr_q;
+  reg rest_end_beat_q;
+
+  wire rest_load = !rest_valid_q && waiting && slot_rest_q[done_slot];
+  wire rest_go = rest_valid_q && !hst_line_busy[rest_buf_q] && !emit;
+  wire rest_end = (rest_k_q == rest_last_q);
+  wire [LADDR_W-1:0] rest_next = (rest_line_q & ~rest_mask_q) |
+      ((rest_line_q + 1'b1) & rest_mask_q);
+
+  // Fields of the oldest passed burst
+  wire [PARAM_W-1:0] done_data = slot_param_q[done_slot];
+  wire [7:0] done_len = done_data[5+:8];
+  wire done_beat = done_data[13+LINE_LSB-1];
+  wire done_wrap = (done_data[1:0] == BURST_WRAP);
+  wire [LADDR_W-1:0] done_line = done_data[13+LINE_LSB+:LADDR_W];
+  wire [LADDR_W-1:0] done_mask = done_wrap ? {{(LADDR_W - 3) {1'b0}}, done_len[3:1]} :
+      {LADDR_W{1'b1}};
+  wire [8:0] done_beats = {1'b0, done_len} + {8'd0, done_beat};
+  wire [7:0] done_last = done_wrap ? {1'b0, done_len[7:1]} : done_beats[8:1];
+
+  // A burst leaves the split in order, from whichever stage holds it
+  wire done_rest = rest_go && rest_end;
+  wire done_empty = !rest_valid_q && waiting && !slot_rest_q[done_slot];
+  wire done_pass = cur_pass && !waiting && !pass_rest;
+  wire done_now = done_rest || done_empty || done_pass;
+
+  // Next first line, looked up a cycle ahead from the next allocation pointer
+  wire [WSEQ_W-1:0] alloc_next = !emit ? alloc_q : (ahead ?
+      (alloc_q + {{(WSEQ_W - 2) {1'b0}}, cand_skip_q} + nlines) : (alloc_q + 1'b1));
+  reg [AHEAD_WINDOW-1:0] window_free;
+  reg [1:0] window_skip;
+  reg [BUF_IDX_W-1:0] window_line;
+
+  always @(*) begin
+    window_skip = 2'd0;
+    for (i = 0; i < AHEAD_WINDOW; i = i + 1) begin
+      window_line = alloc_next[BUF_IDX_W-1:0] + i[BUF_IDX_W-1:0];
+      window_free[i] = !hst_line_busy[window_line];
+    end
+    for (i = AHEAD_WINDOW - 1; i >= 0; i = i - 1) begin
+      if (window_free[i]) begin
+        window_skip = i[1:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_valid_q <= 1'b0;
+      cand_skip_q  <= 2'd0;
+      cand_buf_q   <= {BUF_IDX_W{1'b0}};
+      base_q       <= {BUF_IDX_W{1'b0}};
+    end else begin
+      cand_valid_q <= |window_free;
+      cand_skip_q  <= window_skip;
+      cand_buf_q   <= alloc_next[BUF_IDX_W-1:0] + {{(BUF_IDX_W - 2) {1'b0}}, window_skip};
+      base_q       <= waiting ? slot_base_q[done_slot] : alloc_q[BUF_IDX_W-1:0];
+    end
+  end
+
+  // Passed bursts and the remaining-line stage
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_ptr_q   <= {POS_W{1'b0}};
+      slot_rest_q  <= {BURSTS{1'b0}};
+      rest_valid_q <= 1'b0;
+      rest_k_q     <= 8'd0;
+    end else begin
+      if (cur_pass) begin
+        pass_ptr_q <= pass_ptr_q + 1'b1;
+        slot_rest_q[pass_slot] <= pass_rest;
+      end
+      if (rest_load) begin
+        rest_valid_q <= 1'b1;
+        rest_k_q     <= 8'd1;
+      end else if (rest_go) begin
+        rest_k_q <= rest_k_q + 1'b1;
+        if (rest_end) begin
+          rest_valid_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cur_pass) begin
+      slot_base_q[pass_slot] <= emit ? emit_buf : alloc_q[BUF_IDX_W-1:0];
+    end
+    if (rest_load) begin
+      rest_idx_q      <= slot_idx_q[done_slot];
+      rest_line_q     <= (done_line & ~done_mask) | ((done_line + 1'b1) & done_mask);
+      rest_mask_q     <= done_mask;
+      rest_buf_q      <= slot_base_q[done_slot] + 1'b1;
+      rest_last_q     <= done_last;
+      rest_incr_q     <= (done_data[1:0] == BURST_INCR);
+      rest_end_beat_q <= done_beat ^ done_len[0];
+    end else if (rest_go) begin
+      rest_line_q <= rest_next;
+      rest_buf_q  <= rest_buf_q + 1'b1;
+    end
+  end
 
   // Positions and pending flags
   always @(posedge clk or negedge rst_n) begin
@@ -276,7 +418,7 @@ module iol_host_split (
       if (load) begin
         head_ptr_q <= head_ptr_q + 1'b1;
       end
-      if (cur_done) begin
+      if (done_now) begin
         done_ptr_q <= done_ptr_q + 1'b1;
       end
       for (i = 0; i < BURSTS; i = i + 1) begin
@@ -284,7 +426,7 @@ module iol_host_split (
           pend_q[i]       <= 1'b1;
           slot_older_q[i] <= peer_older;
         end else begin
-          if (cur_done && (done_ptr_q[BURST_IDX_W-1:0] == i[BURST_IDX_W-1:0])) begin
+          if (done_now && (done_slot == i[BURST_IDX_W-1:0])) begin
             pend_q[i] <= 1'b0;
           end
           if (hst_peer_done_ptr == slot_snap_q[i]) begin
@@ -320,9 +462,7 @@ module iol_host_split (
       cur_conflict_q <= {BURSTS{1'b0}};
       alloc_q        <= {WSEQ_W{1'b0}};
     end else begin
-      if (emit) begin
-        alloc_q <= alloc_q + 1'b1;
-      end
+      alloc_q <= alloc_next;
       if (cur_free) begin
         cur_phase_q <= PHASE_CHECK;
         cur_k_q <= 8'd0;
@@ -386,20 +526,22 @@ module iol_host_split (
     end
   end
 
-  // Line operations
-  assign hst_lop_valid = emit;
-  assign hst_lop_addr  = cur_line_q;
-  assign hst_lop_buf   = alloc_q[BUF_IDX_W-1:0];
-  assign hst_lop_burst = cur_idx_q;
-  assign hst_alloc_seq = alloc_q;
-
-  // Only the first line of a burst can start at its second beat
-  assign hst_lop_beat  = (cur_k_q == 8'd0) && cur_addr_q[5];
-
-  // A line of an INCR burst wants one beat when the burst starts at its second beat or ends at
-  // its first. Every line of a WRAP burst is wanted whole.
+  // Line operations, a first line ahead of the remaining lines
+  // Only the first line of a burst can start at its second beat. A line of an INCR burst wants
+  // one beat when the burst starts at its second beat or ends at its first. Every line of a WRAP
+  // burst is wanted whole.
   wire end_beat = cur_addr_q[5] ^ cur_len_q[0];
-  assign hst_lop_one = is_incr && (((cur_k_q == 8'd0) && cur_addr_q[5]) || (last_op && !end_beat));
+  wire first_beat = (cur_k_q == 8'd0) && cur_addr_q[5];
+  wire cur_one = is_incr && (first_beat || (last_op && !end_beat));
+  wire rest_one = rest_incr_q && rest_end && !rest_end_beat_q;
+
+  assign hst_lop_valid = emit || rest_go;
+  assign hst_lop_addr = emit ? cur_line_q : rest_line_q;
+  assign hst_lop_buf = emit ? emit_buf : rest_buf_q;
+  assign hst_lop_burst = emit ? cur_idx_q : rest_idx_q;
+  assign hst_lop_beat = emit && first_beat;
+  assign hst_lop_one = emit ? cur_one : rest_one;
+  assign hst_alloc_seq = alloc_q;
 
   // Burst decision to the response side
   assign hst_info_valid = decide;
@@ -421,8 +563,10 @@ module iol_host_split (
   assign hst_pend_last = slot_last_q;
   assign hst_acc_ptr = acc_ptr_q;
   assign hst_done_ptr = done_ptr_q;
-  assign hst_done_valid = cur_done;
+  assign hst_done_valid = done_now;
 
-  wire unused_split = &{1'b0, frame_beat_end[6:0], last_addr[LFN_LSB-1:0], ax_last_beat[0]};
+  wire unused_split = &{
+      1'b0, frame_beat_end[6:0], last_addr[LFN_LSB-1:0], ax_last_beat[0], done_beats[0]
+  };
 
 endmodule
