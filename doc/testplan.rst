@@ -787,6 +787,51 @@ of a frame that ends uncorrectable is one entry with code 1 from the die
 scheduler, with the PFA of the frame, and that the scan logs nothing else for
 it.
 
+Read hits under load
+~~~~~~~~~~~~~~~~~~~~
+
+These tests keep many reads in flight on the frames that they wrote, so the
+splitter, the read buffer and the DRAM port all work at once. No two reads in
+flight share an ID or a line, so AXI ordering never holds one read behind
+another. Every read must be a hit, and a test fails if a host-class NAND read
+is issued during a load. Each test first finds the cache frame of each frame
+from one read alone and then times a hit only against host-class reads of
+that cache frame that cover its first beat, the longest of them if there are
+several. A failed check of one load is raised after every load of the test has
+run, so each kind is reported.
+
+===================== ======================================================== =================== ===============================
+Test                  Checks                                                   Specification       Cover points
+                                                                               section
+===================== ======================================================== =================== ===============================
+hit_load_whole        32 random frames written whole in 16-beat INCR bursts,   Latency and         back-to-back hits, 64 in
+                      every B taken and 2,000 cycles idle. Then three loads    bandwidth           flight
+                      of 600 reads each, one kind at a time: one beat from
+                      beat 1, one beat from beat 0, and 64-byte reads of
+                      whole lines. AR is offered every cycle with up to 64
+                      reads in flight, and the DRAM answers after 10 to 40
+                      cycles with no AR stall and no R bubble, each burst
+                      whole. Every hit is at most 8 cycles beyond the DRAM
+                      read of its first beat; prints worst, mean and the
+                      count over the bound of each kind
+hit_load_interleave   the same three loads, whole lines first, with a DRAM     Latency and         back-to-back hits while R
+                      that interleaves R beats of different IDs, which it      bandwidth, DRAM     beats interleave
+                      must do at least once. With ``+load=n`` either test      AXI4 master
+                      runs only its nth load
+hit_load_shapes       the same frames, then 600 hits of eight shapes inside    Latency and         multi-line and WRAP hits in
+                      one frame (1- and 2-beat INCR from either beat, 2-beat   bandwidth           flight together
+                      WRAP from beat 1, 4-beat WRAP from any beat, 3- and
+                      4-beat INCR) offered with a chance of 0.1 per cycle, up
+                      to 16 in flight, DRAM as in hit_load_whole. Every hit
+                      meets the same bound; prints each shape
+stale_slot            the same frames, then 2,000 one-beat reads, half of      Outstanding         burst slot reused while a late
+                      beat 0 and half of beat 1, offered every cycle with up   requests and        beat of its last line is due
+                      to 64 in flight, under a DRAM of 10 to 200 cycles that   ordering, DRAM
+                      interleaves R beats of different IDs. Every beat         AXI4 master
+                      matches the reference model; prints the first read that
+                      does not. Run on four seeds
+===================== ======================================================== =================== ===============================
+
 Collection
 ~~~~~~~~~~
 

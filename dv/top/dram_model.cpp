@@ -201,7 +201,7 @@ void DramModel::cycle(AxiBus& bus, uint64_t now) {
           recent_read_ids.pop_front();
         }
         read_log.push_back(DramRead{r.id, r.addr, r.beats, r.accepted, now + 1});
-        if (read_log.size() > 256) read_log.pop_front();
+        while (read_log.size() > read_log_limit) read_log.pop_front();
       }
       bus.rvalid = true;
       bus.rid = r.id;

@@ -77,8 +77,9 @@ class DramModel {
   uint64_t error_beats = 0;
   uint64_t error_writes = 0;
 
-  // Reads with their first R valid, oldest first
+  // Reads with their first R valid, oldest first, up to read_log_limit of them
   std::deque<DramRead> read_log;
+  size_t read_log_limit = 256;
 
   // Statistics of the last read bursts
   uint64_t last_read_latency = 0;

@@ -18,4 +18,5 @@ dv/top/tests_path.cpp
 dv/top/tests_wear.cpp
 dv/top/tests_journal.cpp
 dv/top/tests_ports.cpp
+dv/top/tests_load.cpp
 dv/top/main.cpp
