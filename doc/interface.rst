@@ -105,7 +105,11 @@ with different IDs in any order and interleave their beats. Every read on
 behalf of a host read hit, the poison map read of a hit included, has the top
 ID bit clear, and every other read (fills, cleaning, mapping, the poison map
 read of a host write and the power-loss unit) has it set, so a DRAM controller
-can serve host reads first. A burst that gets a non-OKAY response is
+can serve host reads first. A read hit reads only the beats of each line that
+the host wants, so a line can be read as a single beat, and a line wanted whole
+from its second beat as two single-beat reads, beat 1 first. The poison map of
+a frame with poisoned beats is read again only when the bridge does not still
+hold it from an earlier hit. A burst that gets a non-OKAY response is
 treated as a fatal DRAM error and logged with code 9 (see Error log and
 interrupt). Its data is used as is.
 
@@ -262,9 +266,10 @@ wait for buffer space or for the cache.
 Because of this, you may hold back the W data of a write until you have seen
 the R data of later reads, as long as none of those reads touches a line of a
 write whose data you are holding back, and none follows such a read in the
-same ID. Note that the read buffer is filled in acceptance order. A read line
-that waits for held-back W data therefore stops the splitting of later reads
-once the 127 read lines accepted after it are all in use.
+same ID. Note that the read buffer is allocated around a ring of 128 lines in
+acceptance order. A read line that waits for held-back W data therefore stops
+the splitting of later reads once the lines of unfinished read bursts, counted
+from the oldest, fill about 124 lines of the ring.
 
 Refused operations
 ~~~~~~~~~~~~~~~~~~
@@ -287,9 +292,10 @@ the DRAM's own latency, measured from the AR handshake on the host port to the
 first R beat valid, less the time from the DRAM AR handshake to its first R beat
 valid. The DRAM read counted is the one that carries the first beat the host
 wants, which is always that read's first beat. On a frame with poisoned beats
-it is the longer of that read and the frame's poison map read. The bound also
-holds while write bursts to other lines wait for buffer space or for the
-cache. Random 64-byte read hits sustain at least 90 % of the
+whose poison map read is sent for the hit, it is the longer of that read and
+the map read. The bound holds with other reads in flight, of any shape, under
+a DRAM that returns bursts whole or interleaves them, while RREADY is high, and
+while write bursts to other lines wait for buffer space or for the cache. Random 64-byte read hits sustain at least 90 % of the
 port's 32 bytes per cycle with a DRAM whose latency is up to 100 cycles and
 which returns each burst whole. A DRAM that interleaves beats of different
 bursts, as AXI allows, gives 0.90 to 0.97 beats per cycle on the same traffic.

@@ -79,8 +79,27 @@ Each splitter keeps its bursts by position, the count of accepted bursts
 modulo 128, in 64 slots. A burst is pending from its handshake until its last
 line operation is issued or its error response is decided. Every pending burst
 publishes the range of lines it touches (the whole region for WRAP) to the
-other splitter. Buffer lines are allocated in circular order, and a burst
-waits at the first line that is still busy.
+other splitter. Write buffer lines are allocated in circular order, and a
+write burst waits at the first line that is still busy, because write data
+arrive in AW order.
+
+The read splitter hands out lines in two stages. A read burst of up to 16
+lines takes as its first line the first free line in a window of four at the
+allocation pointer, found a cycle ahead from the next pointer, so a burst that
+meets an idle splitter still has its first line operation one cycle after its
+handshake. The pointer then moves past the burst's other lines, which reserves
+them, and the burst passes to the remaining-line stage. That stage issues the
+other lines of passed bursts in acceptance order, in cycles that no first line
+uses, each once its buffer line is free. So the first line of a new burst
+never waits behind the other lines of an older one, and the lines of a burst
+stay contiguous in the ring, which the read buffer relies on. A first line is
+issued only while the lines of unfinished bursts, counted from the first line
+of the oldest one, plus the new burst and the window fit in the ring, so a
+window never reaches a reserved line. A read burst of more than 16 lines is
+split whole in circular order once no remaining lines are owed, because a
+256-beat burst has 129 lines and reuses its own first lines. The limit covers
+every WRAP burst. The split count that the other splitter watches still moves
+in acceptance order, when the last line of a burst is out.
 
 A burst issues lines only when no older pending burst of the other direction
 overlaps its range. A read burst that enters an idle splitter is compared at
@@ -99,10 +118,24 @@ bursts finishes splitting.
 A beat from the DRAM port that is the next one its burst owes on R, for the
 oldest burst of its ID, goes straight to R in the cycle after it lands when no
 beat is queued ahead of it. It also enters the output queue, where it stays as
-the head while R is stalled. Each read buffer line has a flag, set at
-allocation, that tells whether the line is wanted from its second beat (only
-the first line of a burst can be), and ``hst_rline_beat`` shows these flags to
-the DRAM port.
+the head while R is stalled. The first beat of a burst that lands while R is
+busy goes to a two-entry first-beat queue, which R shows ahead of the output
+queue once the beat on R is taken, unless a beat of the same ID is queued or in
+the pick stage. So a first beat waits at most one cycle behind beats of other
+bursts while RREADY is high. The route decision drives neither the data
+enables nor the data select.
+
+Each read buffer line has two flags, set at allocation: the beat it is wanted
+from (only the first line of a burst can start at its second beat) and whether
+only that beat is wanted (the first line of an INCR burst that starts at beat
+1, or the last line of one that ends at beat 0). ``hst_rline_beat`` and
+``hst_rline_one`` show them to the DRAM port, which reads only the wanted
+beats. A line is complete when its wanted beats are in. The miss handler sends
+beat 0 and then beat 1 of every line, so a line that it feeds is complete at
+beat 1, which keeps that beat out of a later use of the line. A beat acts on
+its owner burst only while the burst still holds the line and the line is the
+burst's current one, and the burst information written when a burst slot is
+taken again goes ahead of every beat and lookup of that cycle.
 
 Each read burst keeps a flag that tells whether the line after its current one
 is complete, looked up again in the cycle after the burst moves on, so that
@@ -131,9 +164,12 @@ blocked is marked issued until its write completes, and then it is picked like
 any other waiting line. Otherwise it waits in the table, and the pick stage
 does not yield to it, so that a younger read never takes the die's read slot
 ahead of an older miss. Other lines are picked round robin, reads and writes in turn. A refused operation is flagged in
-its entry. Because both buffers are allocated in circular order, the oldest
-flagged entry of a kind is the first one at or after the allocation pointer,
-and a priority pick from that pointer finds it. The age mask of that pick is
+its entry. Lines are allocated around the ring in acceptance order, so the
+oldest flagged entry of a kind is the first one at or after the allocation
+pointer, and a priority pick from that pointer finds it. The read pointer can
+pass a line still in flight (a busy line skipped by the window, or an older use
+under a reservation). Such a line is flagged as passed until it is allocated
+again, and passed refused lines rank ahead of the others. The age mask of that pick is
 registered, so it lags the pointer by a cycle. This only ranks the lines of the
 previous cycle's allocation as the oldest, and those cannot be refused yet,
 because a refusal returns at least four cycles after its line was allocated.
@@ -400,12 +436,17 @@ DRAM port
 ---------
 
 Host reads go to AR ahead of every other client whenever they are waiting.
-A host line is read as one two-beat burst from beat 0. A line that
-``hst_rline_beat`` marks as wanted from its second beat is read as two
-single-beat reads with the line's ID, beat 1 first, so that a DRAM that
-interleaves bursts of other IDs cannot put a gap before the wanted beat. The
-beat-0 read goes to AR behind the beat-1 read ahead of the next host read, and
-it skips the hazard check because its line is already held against writes.
+A host line is read as the beats the host wants, from ``hst_rline_one`` and
+``hst_rline_beat``: a single-beat read of the one wanted beat, a two-beat
+burst from beat 0 for a whole line, and for a whole line wanted from its
+second beat (a WRAP burst's first line) two single-beat reads with the line's
+ID, beat 1 first, so that a DRAM that interleaves bursts of other IDs cannot
+put a gap before the wanted beat. Each tag keeps three bits (single-beat
+reads, the next beat's index, a second read to come), which give each
+returning beat its index and mark the line's last read. The beat-0 read of
+such a line waits in a four-entry queue behind host line reads, and goes first
+after four cycles of waiting. It skips the hazard check because its line is
+already held against writes from its beat-1 read on.
 While host reads wait, the other clients together get at most one read-data
 beat in ten, in bursts of at most 16 beats, and an aging counter bounds every
 client's wait. A read waits while a write to its line is in flight, and a write
@@ -450,6 +491,16 @@ two poison bits wait in a table by tag until its last read returns. These map
 reads are not in the table of reads in flight. While any of them is out, a
 write candidate in the poison map waits, and while such a candidate stands,
 no new read hit is taken, so neither side starves.
+
+The port keeps the maps of the last eight frames whose map beats came back for
+read hits, 128 bits each, tagged by frame index. A read hit on a frame in this
+cache is sent as a plain line read, and its line's two poison bits are taken
+from the cache a cycle after its AR, before any of its data can return. So a
+read hit needs a map read only for a frame not in the cache. Every write
+candidate in the map region empties the cache, and so does every poisoned
+write that the port takes, whose host response comes before its map write.
+A map read in flight across either does not fill it, nor does a map beat with
+an error response. Map writes are rare, so the cache is emptied whole.
 
 Writes on a way with ``POISON`` are served one at a time, each after the
 earlier ones have their responses. A write reads the map with the background ID of the poison

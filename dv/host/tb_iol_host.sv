@@ -1159,9 +1159,14 @@ module tb_iol_host;
     end
   end
 
-  // Refused operations: oldest first by allocation order, and a bounded wait
-  // Ages come from counting line allocations, stalls from the directory channel.
+  // Refused operations: oldest first by acceptance order, and a bounded wait
+  // A read line's age is its burst's acceptance count and its index in the burst, because the
+  // first lines of later bursts can be allocated before the other lines of an earlier one. Write
+  // ages count line allocations. Stalls come from the directory channel.
   longint r_age[128];
+  longint r_burst_acc[64];
+  int r_burst_lines[64];
+  longint ar_count;
   longint w_age[64];
   longint alloc_count;
   bit r_refused[int];
@@ -1228,7 +1233,16 @@ module tb_iol_host;
         if (rsp_tag[7]) w_refused[int'(rsp_tag[5:0])] = 1;
         else r_refused[int'(rsp_tag[6:0])] = 1;
       end
-      if (dut.hst_rlop_valid) r_age[dut.hst_rlop_buf] = alloc_count;
+      if (dut.hst_rlop_valid) begin
+        r_age[dut.hst_rlop_buf] = r_burst_acc[dut.hst_rlop_burst] * 512 +
+            r_burst_lines[dut.hst_rlop_burst];
+        r_burst_lines[dut.hst_rlop_burst]++;
+      end
+      if (dut.hst_ar_acc) begin
+        r_burst_acc[dut.hst_rd_free_idx] = ar_count;
+        r_burst_lines[dut.hst_rd_free_idx] = 0;
+        ar_count++;
+      end
       if (dut.hst_wlop_valid) w_age[dut.hst_wlop_buf] = alloc_count;
       alloc_count++;
     end

@@ -14,8 +14,7 @@ module iol_host_split_chk #(
     input logic [          5:0] hst_info_idx,
     input logic [          1:0] hst_info_resp,
     input logic [          8:0] hst_info_nlines,
-    input logic                 hst_done_valid,
-    input logic [          5:0] done_idx
+    input logic                 hst_done_valid
 );
 
   localparam int BURSTS = 64;
@@ -50,27 +49,51 @@ module iol_host_split_chk #(
     end
   end
 
+  // Bursts are decided and done in acceptance order, so both count positions. A burst index
+  // can be given out again once its burst has taken every line it owes, which may come before
+  // the burst is done, so the done check follows positions.
+  int decide_pos_q;
+  int done_pos_q;
+  int pos_of_q[BURSTS];
+  int pos_owed_q[BURSTS];
+  int pos_taken_q[BURSTS];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       decided_q <= '0;
+      decide_pos_q <= 0;
+      done_pos_q <= 0;
       for (int j = 0; j < BURSTS; j++) begin
         owed_q[j]  <= 0;
         taken_q[j] <= 0;
         base_q[j]  <= '0;
+        pos_of_q[j] <= 0;
+        pos_owed_q[j] <= 0;
+        pos_taken_q[j] <= 0;
       end
     end else begin
       if (hst_info_valid) begin
-        decided_q[hst_info_idx] <= 1'b1;
+        decided_q[hst_info_idx] <= (hst_info_resp == 2'd0);
         owed_q[hst_info_idx] <= (hst_info_resp == 2'd0) ? int'(hst_info_nlines) : 0;
         taken_q[hst_info_idx] <= 0;
+        pos_of_q[hst_info_idx] <= decide_pos_q;
+        pos_owed_q[decide_pos_q] <= (hst_info_resp == 2'd0) ? int'(hst_info_nlines) : 0;
+        pos_taken_q[decide_pos_q] <= (hst_lop_valid && lop_fresh) ? 1 : 0;
+        decide_pos_q <= (decide_pos_q + 1) % BURSTS;
       end
       if (hst_done_valid) begin
-        decided_q[done_idx] <= 1'b0;
+        done_pos_q <= (done_pos_q + 1) % BURSTS;
       end
       if (hst_lop_valid) begin
         taken_q[hst_lop_burst] <= lop_taken + 1;
+        if (lop_taken + 1 >= (lop_fresh ? int'(hst_info_nlines) : owed_q[hst_lop_burst])) begin
+          decided_q[hst_lop_burst] <= 1'b0;
+        end
         if (lop_taken == 0) begin
           base_q[hst_lop_burst] <= hst_lop_buf;
+        end
+        if (!lop_fresh) begin
+          pos_taken_q[pos_of_q[hst_lop_burst]] <= pos_taken_q[pos_of_q[hst_lop_burst]] + 1;
         end
       end
     end
@@ -96,7 +119,7 @@ module iol_host_split_chk #(
   a_lop_not_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) hst_lop_valid |-> !lop_reserved);
 
-  // A burst is decided once
+  // A burst index is decided again only once its burst has taken every line it owes
   a_info_once :
   assert property (@(posedge clk) disable iff (!rst_n) hst_info_valid |-> !decided_q[hst_info_idx]);
 
@@ -106,16 +129,16 @@ module iol_host_split_chk #(
   int   done_taken;
 
   always_comb begin
-    done_fresh = hst_info_valid && (hst_info_idx == done_idx);
+    done_fresh = hst_info_valid && (decide_pos_q == done_pos_q);
     done_owed = done_fresh ? ((hst_info_resp == 2'd0) ? int'(hst_info_nlines) : 0) :
-        owed_q[done_idx];
-    done_taken = (done_fresh ? 0 : taken_q[done_idx]) +
-        ((hst_lop_valid && (hst_lop_burst == done_idx)) ? 1 : 0);
+        pos_owed_q[done_pos_q];
+    done_taken = (done_fresh ? 0 : pos_taken_q[done_pos_q]) +
+        ((hst_lop_valid && (lop_fresh ? done_fresh : (pos_of_q[hst_lop_burst] == done_pos_q))) ? 1 : 0);
   end
 
   a_done_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hst_done_valid |-> (done_fresh || decided_q[done_idx]) && (done_taken == done_owed));
+      hst_done_valid |-> (done_fresh || (done_pos_q != decide_pos_q)) && (done_taken == done_owed));
 
   c_lop_skip :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -130,6 +153,5 @@ bind iol_host_split iol_host_split_chk #(
     .BUF_LINES(BUF_LINES),
     .BUF_IDX_W(BUF_IDX_W)
 ) u_iol_host_split_chk (
-    .done_idx(slot_idx_q[done_ptr_q[5:0]]),
     .*
 );

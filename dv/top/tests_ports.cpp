@@ -256,7 +256,8 @@ void test_hit_interleave(Env& env) {
   uint64_t reordered = env.dram.reordered_reads;
   uint64_t dram_reads = env.dram.read_bursts;
 
-  // Read one burst at a time, 1 or 2 beats from beat 0 or beat 1 of a written line
+  // Read two bursts at a time, 1 or 2 beats from beat 0 or beat 1 of two written lines, so that
+  // the DRAM has two reads to interleave
   Stats stats[4] = {{"one beat from beat 0"}, {"two beats from beat 0"}, {"one beat from beat 1"},
                     {"two beats from beat 1"}};
   uint64_t host_nand_reads = env.nand.host_reads;
@@ -265,23 +266,16 @@ void test_hit_interleave(Env& env) {
   int unmatched = 0;
   int late = 0;
   const int reads = 800;
-  std::printf("cycle %llu: %d single INCR reads, half of them from beat 1\n", (unsigned long long)env.now(), reads);
-  for (int i = 0; i < reads; ++i) {
+  std::printf("cycle %llu: %d INCR reads, two at a time, half of them from beat 1\n", (unsigned long long)env.now(),
+              reads);
+  auto judge = [&](int i, const std::shared_ptr<HostTxn>& txn, uint64_t address) {
     int kind = i % 4;
-    int half = kind / 2;
-    int length = 1 + kind % 2;
-    auto& [lfn, start] = pairs[p.rng().below(pairs.size())];
-    int line = half && length == 2 ? start : start + int(p.rng().below(2));
-    uint64_t address = Port::addr(lfn, line, half);
-    auto txn = p.read(address, length);
-    p.idle();
-    beats += uint64_t(length);
     const DramRead* served = line_read(env, *txn);
     if (!served) {
       if (++unmatched <= 4)
         std::printf("read %d at %llx: no host-class DRAM read of the cache served its first beat\n", i,
                     (unsigned long long)address);
-      continue;
+      return;
     }
     int64_t extra = host_latency(*txn) - dram_latency(*served);
     stats[kind].add(extra);
@@ -299,6 +293,32 @@ void test_hit_interleave(Env& env) {
                   (long long)(int64_t(served->first_valid) - int64_t(txn->ordered)), (long long)extra,
                   others.empty() ? " none" : others.c_str());
     }
+  };
+  std::shared_ptr<HostTxn> txns[2];
+  uint64_t addresses[2];
+  size_t picked[2] = {0, 0};
+  uint32_t ids[2] = {0, 0};
+  for (int i = 0; i < reads; ++i) {
+    int kind = i % 4;
+    int half = kind / 2;
+    int length = 1 + kind % 2;
+    size_t pick = p.rng().below(pairs.size());
+    while (i % 2 == 1 && pick == picked[0])
+      pick = p.rng().below(pairs.size());
+    picked[i % 2] = pick;
+    auto& [lfn, start] = pairs[pick];
+    int line = half && length == 2 ? start : start + int(p.rng().below(2));
+    addresses[i % 2] = Port::addr(lfn, line, half);
+    // The two reads of a pair take different IDs, so that AXI order holds neither behind the other
+    ids[i % 2] = i % 2 == 0 ? p.id() : (ids[0] + 1 + uint32_t(p.rng().below(7))) % 8;
+    p.room();
+    txns[i % 2] = env.host.read(ids[i % 2], addresses[i % 2], length);
+    beats += uint64_t(length);
+    if (i % 2 == 0)
+      continue;
+    p.idle();
+    for (int j = 0; j < 2; ++j)
+      judge(i - 1 + j, txns[j], addresses[j]);
   }
   switches = env.dram.interleave_switches - switches;
   reordered = env.dram.reordered_reads - reordered;

@@ -278,8 +278,41 @@ module iol_host_table (
     end
   end
 
+  // Read entries that the allocation pointer passed while they were in flight rank first
+  reg [RTAG_W-1:0] r_ptr_prev_q;
+  reg r_lop_prev_q;
+  reg [RTAG_W-1:0] r_lop_prev_buf_q;
+  reg [RLINES-1:0] r_lapped_q;
+  wire [RTAG_W-1:0] r_ptr_step = hst_ralloc_ptr - r_ptr_prev_q;
+  reg [RTAG_W-1:0] r_pass_off;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_ptr_prev_q <= {RTAG_W{1'b0}};
+      r_lop_prev_q <= 1'b0;
+      r_lop_prev_buf_q <= {RTAG_W{1'b0}};
+      r_lapped_q <= {RLINES{1'b0}};
+    end else begin
+      r_ptr_prev_q <= hst_ralloc_ptr;
+      r_lop_prev_q <= lop_read;
+      r_lop_prev_buf_q <= hst_rlop_buf;
+      for (i = 0; i < RLINES; i = i + 1) begin
+        r_pass_off = i[RTAG_W-1:0] - r_ptr_prev_q;
+        if (lop_read && (hst_rlop_buf == i[RTAG_W-1:0])) begin
+          r_lapped_q[i] <= 1'b0;
+        end else if ((r_pass_off < r_ptr_step) && r_valid_q[i] &&
+                     !(r_lop_prev_q && (r_lop_prev_buf_q == i[RTAG_W-1:0]))) begin
+          r_lapped_q[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Oldest flagged entry of each kind
-  wire [RLINES-1:0] r_old_req = r_refused_q & r_age_mask_q;
+  wire [RLINES-1:0] r_lap_req = r_refused_q & r_lapped_q;
+  wire [RLINES-1:0] r_lap_old_req = r_lap_req & r_age_mask_q;
+  wire [RLINES-1:0] r_old_req = (|r_lap_old_req) ? r_lap_old_req : ((|r_lap_req) ? r_lap_req :
+      (r_refused_q & r_age_mask_q));
   wire [WLINES-1:0] w_old_req = w_refused_q & w_age_mask_q;
   wire [RLINES-1:0] r_retry_req = (|r_old_req) ? r_old_req : r_refused_q;
   wire [WLINES-1:0] w_retry_req = (|w_old_req) ? w_old_req : w_refused_q;
@@ -302,9 +335,12 @@ module iol_host_table (
   reg [RTAG_W-1:0] r_late_idx_q;
   reg [WTAG_W-1:0] w_late_idx_q;
 
-  wire r_late_first = r_late_valid_q && (!r_retry_valid_q || older_entry(
+  wire r_late_lap = r_lapped_q[r_late_idx_q];
+  wire r_retry_lap = r_lapped_q[r_retry_idx_q];
+  wire r_late_first = r_late_valid_q && (!r_retry_valid_q || (r_late_lap && !r_retry_lap) ||
+      ((r_late_lap == r_retry_lap) && older_entry(
       r_late_idx_q, r_retry_idx_q, hst_ralloc_ptr
-  ));
+  )));
   wire w_late_first = w_late_valid_q && (!w_retry_valid_q || older_entry(
       {1'b0, w_late_idx_q}, {1'b0, w_retry_idx_q}, {1'b0, hst_walloc_ptr}
   ));
