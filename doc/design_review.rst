@@ -324,10 +324,27 @@ plan that was found in the built design and fixed there.
      - A line wanted from beat 1 is read as beat 1 and then beat 0 with the
        line's ID. A read hit's map read uses the hit's ID, so it returns
        first. Each tag keeps its map's wait flag, frame and line, and its
-       line's poison bits, so read hits overlap. Two weaknesses are listed:
-       a hit that needs only beat 1 still reads beat 0, and a poisoned hit
-       needs two or three reads on AR, so eight poisoned hits in a row still
-       miss the bound.
-     - ``top_hit_interleave``, ``top_poison_hit_order`` (``make test``, pass),
-       ``top_poison_hit_concurrent`` (``make test``, fails as a known issue,
-       worst 24 cycles)
+       line's poison bits, so read hits overlap.
+     - ``top_hit_interleave``, ``top_poison_hit_order`` (``make test``)
+   * - Hits under load
+     - The plan allocates read buffer lines in acceptance order and waits at
+       a busy line, keeps a line busy until both beats are in, splits every
+       line of a burst before the next burst, reads both beats of every line,
+       and sends a map read and a line read for every poisoned hit. With
+       other reads in flight the hit bound is then missed by up to hundreds of
+       cycles: one-beat hits from beat 1 back to back, 598 of 600 over; an
+       interleaving DRAM, hundreds over; shapes at a tenth of the port, 59 of
+       600 over, worst 13; eight poisoned hits in flight, 140 of 400 over.
+       The same reads left a reused burst slot marked ready by a late beat of
+       its last line, which returned another line's data.
+     - high
+     - The DRAM port reads only the beats the host wants, and a line is done
+       when they are in. A read burst's first line skips busy lines and goes
+       ahead of the remaining lines of older bursts, which are reserved.
+       First beats wait at most one cycle on R behind other bursts. A split
+       line's beat-0 read waits behind host line reads. Read hits use a cache
+       of eight frames' poison maps. A beat acts on a burst slot only while
+       its burst holds the line.
+     - ``top_hit_load_whole``, ``top_hit_load_interleave``,
+       ``top_hit_load_shapes``, ``top_stale_slot`` (four seeds),
+       ``top_poison_hit_concurrent`` (``make test``)

@@ -661,13 +661,14 @@ hit_second_beat       512 lines of 32 frames written, then 600 reads one at a  L
                       less the AR-to-R time of the DRAM read of the first
                       beat, is at most 8 cycles for every read; prints worst
                       and mean
-hit_interleave        the same 512 lines, then 800 reads one at a time of 1    Latency and         hit while R beats of other
-                      or 2 beats (INCR, half from beat 1) with a DRAM round    bandwidth, DRAM     IDs interleave
-                      trip of 10 to 40 cycles that returns IDs out of order    AXI4 master
-                      and interleaves beats of different IDs. Every hit meets
-                      the same 8-cycle bound; prints worst and mean of each
-                      kind and the DRAM's reorders and switches between
-                      bursts
+hit_interleave        the same 512 lines, then 800 reads two at a time under   Latency and         hit while R beats of other
+                      different IDs on different lines, of 1 or 2 beats        bandwidth, DRAM     IDs interleave
+                      (INCR, half from beat 1), with a DRAM round trip of 10   AXI4 master
+                      to 40 cycles that returns IDs out of order and
+                      interleaves beats of different IDs, which it must do at
+                      least once. Every hit meets the same 8-cycle bound;
+                      prints worst and mean of each kind and the DRAM's
+                      reorders and switches between bursts
 poison_beat_writes    A flushed frame is made uncorrectable at every retry     Responses, Where    full and empty beats over
                       level after a reset, and all its 128 beats answer        requests meet       poison, partial write refused
                       SLVERR. A full beat alone, or a full and an empty beat

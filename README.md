@@ -104,9 +104,14 @@ other units followed.
 | --- | --- | --- | --- |
 | Read hit latency beyond the DRAM latency | at most 8 cycles | 7 cycles worst and mean over 400 hits that start at a line's first beat | `make test` (`top_hit_latency`) |
 | Read hits that start at a line's second beat (1-beat and 2-beat INCR, 2-beat WRAP), DRAM latency 10 to 40 cycles | at most 8 cycles | 7 cycles worst and mean over 600 hits | `make test` (`top_hit_second_beat`) |
-| Read hits of 1 or 2 beats from either beat, with a DRAM of 10 to 40 cycles that reorders IDs and interleaves their beats | at most 8 cycles | 7 cycles worst and mean over 800 hits | `make test` (`top_hit_interleave`) |
-| Read hits on frames with poisoned beats, one at a time, DRAM of 10 to 40 cycles that reorders IDs, against the longer of the line and poison map reads | at most 8 cycles | 8 cycles worst and mean over 300 hits | `make test` (`top_poison_hit_order`) |
-| Random 64-byte hit bandwidth | at least 90 % of the port | 97.6 % | `make test` (`top_hit_bandwidth`) |
+| Read hits of 1 or 2 beats from either beat, two at a time, with a DRAM of 10 to 40 cycles that reorders IDs and interleaves their beats | at most 8 cycles | missed: 1 of 800 hits over, by 5 cycles (two beats from beat 0); every other hit 7 or 8 cycles (Known issues) | `make test` (`top_hit_interleave`) |
+| Read hits on frames with poisoned beats, one at a time, DRAM of 10 to 40 cycles that reorders IDs, against the longer of the line and poison map reads | at most 8 cycles | 8 cycles worst over 300 hits, 296 of them served with a cached poison map (7 cycles) and 4 with a map read (8 cycles) | `make test` (`top_poison_hit_order`) |
+| Read hits on frames with poisoned beats, eight in flight, AR offered every cycle | at most 8 cycles | 8 cycles worst, mean 7.09, over 400 hits, all with a cached poison map | `make test` (`top_poison_hit_concurrent`) |
+| Read hits back to back, up to 64 in flight, DRAM of 10 to 40 cycles returning bursts whole: one beat from beat 1, one beat from beat 0, whole lines | at most 8 cycles | 7 cycles worst and mean for each kind over 600 hits | `make test` (`top_hit_load_whole`) |
+| The same three loads with a DRAM that interleaves beats of different IDs | at most 8 cycles | 7 cycles worst and mean for each kind over 600 hits | `make test` (`top_hit_load_interleave`) |
+| Hits of eight shapes (1- to 4-beat INCR, 2- and 4-beat WRAP) at a tenth of the port, up to 16 in flight | at most 8 cycles | 8 cycles worst, mean 7.07, over 600 hits | `make test` (`top_hit_load_shapes`) |
+| One-beat reads of either beat, up to 64 in flight, DRAM of 10 to 200 cycles that interleaves | every beat equal to the reference model | 2,000 of 2,000 beats on each of four seeds | `make test` (`top_stale_slot` to `top_stale_slot_seed4`) |
+| Random 64-byte hit bandwidth | at least 90 % of the port | 99.6 % | `make test` (`top_hit_bandwidth`) |
 | Hits while full-frame write bursts wait for cleaning | at most 8 cycles | 8 cycles worst over 300 hits (on an earlier RTL, not rerun) | `make test-long` (`top_dr11_hit_fairness`) |
 | Read miss with the host reads ahead, CI timings | the specification's bound for each miss | missed: 178 of 2,000 reads over the bound (1,575 served by NAND), worst 17,582 cycles against 20,900 (seven reads ahead), largest excess 6,706 cycles (Known issues) | `make test-long` (`top_miss_bound`) |
 | Read misses while the collector runs, CI timings | the specification's bound for each miss | missed: 51 of 2,158 reads over the bound (2,008 served by NAND), largest excess 9,168 cycles, 4 blocks erased during the measurement | `make test-long` (`top_miss_gc`) |
@@ -174,8 +179,10 @@ In short:
 | DR-22 | since pacing per die was merged, the CI row on 8 dies at D = 256 no longer reaches its case (no cycle with the collector moving frames while all dies program); before the merge it was reached on 8 dies at D = 256 and D = 4,096, and it was never reached on 16 dies: the page writer gives the host stream at most 12 of its 16 page-pair descriptors, and host cleaning slows to a few dies while the collector holds victims |
 | Wear leveling while hot traffic runs | `top_wear_level_full` passes its checks at rest, but the erase count spread peaked at 6 against WEAR_DELTA 2 during the hot traffic |
 | Found by reasoning, not reached by a test | the abort of a running image reload is reached by no test, because a power failure during recovery lets the reload finish (`power_reload_abort`) |
-| Poisoned hits with several reads outstanding | with eight reads outstanding on frames with poisoned beats, 140 of 400 hits miss the 8-cycle bound, worst 24 cycles: each such hit needs two or three reads on AR, so AR is the bottleneck when hits come one per cycle (`top_poison_hit_concurrent`) |
-| Hits from a line's second beat | found by reasoning: such a line is read as beat 1 and then beat 0 even when the host wants only beat 1, so back-to-back hits of this kind need two reads each on AR and can miss the 8-cycle bound; no test issues them back to back (`split_beat0_reads`) |
+| Poison map cache | every map write and every poisoned host write empties the whole cache, so under frequent poisoned writes few hits use it (`poison_cache_whole_flush`); two of its safeguards are reached by no test and were found unreachable by reasoning (`poison_cache_flush_paths`) |
+| First beats behind other reads | a first beat goes ahead of queued beats of other reads only while no beat of its ID is queued and its two-entry queue has room, so after RREADY was low or right behind an older read of its ID it can wait longer (`first_beat_same_id`) |
+| Hits two at a time under an interleaving DRAM | `top_hit_interleave`: 1 of 800 hits misses the 8-cycle bound by 5 cycles, because its first beat was not sent straight through when it landed; not traced to its cause in this version |
+| Long read bursts under load | a read burst of more than 16 lines is split whole in order, so its first line can wait behind other bursts' lines and miss the hit bound under load; no test times it (`long_read_bursts_in_order`) |
 | Page writer error lanes | a failed program and a lost hole read in one cycle now reach the log on two lanes, but no test makes them coincide (`pgw_error_lanes`) |
 | Flush of sparse frames | a persistence flush of frames with one dirty line each takes about three times the programs of whole frames (`flush_one_line_frames`). Not traced |
 | Page writer testbench seeds | seed 68 of two page writer tests fails: four relocations finish about 54,000 cycles after they were taken, over the testbench's limit of 50,000 (`pgw_other_seeds`). Not traced |
