@@ -662,7 +662,7 @@ hit_second_beat       512 lines of 32 frames written, then 600 reads one at a  L
                       beat, is at most 8 cycles for every read; prints worst
                       and mean
 hit_interleave        the same 512 lines, then 800 reads two at a time under   Latency and         hit while R beats of other
-                      different IDs on different lines, of 1 or 2 beats        bandwidth, DRAM     IDs interleave
+                      different IDs on different line offsets, of 1 or 2 beats bandwidth, DRAM     IDs interleave
                       (INCR, half from beat 1), with a DRAM round trip of 10   AXI4 master
                       to 40 cycles that returns IDs out of order and
                       interleaves beats of different IDs, which it must do at

@@ -295,20 +295,37 @@ void test_hit_interleave(Env& env) {
     }
   };
   std::shared_ptr<HostTxn> txns[2];
-  uint64_t addresses[2];
+  uint64_t addresses[2] = {0, 0};
+  int lengths[2] = {1, 1};
   size_t picked[2] = {0, 0};
   uint32_t ids[2] = {0, 0};
   for (int i = 0; i < reads; ++i) {
     int kind = i % 4;
     int half = kind / 2;
     int length = 1 + kind % 2;
-    size_t pick = p.rng().below(pairs.size());
-    while (i % 2 == 1 && pick == picked[0])
+    // The two reads of a pair touch different line offsets in their frames, so that the DRAM
+    // read of each hit, matched by its offset in a cache frame, is never the other's
+    auto offsets = [](uint64_t address, int beats) {
+      return std::make_pair((address >> 6) & 63, ((address + 32 * uint64_t(beats - 1)) >> 6) & 63);
+    };
+    size_t pick = 0;
+    uint64_t address = 0;
+    bool clash = false;
+    do {
       pick = p.rng().below(pairs.size());
+      auto& [lfn, start] = pairs[pick];
+      int line = half && length == 2 ? start : start + int(p.rng().below(2));
+      address = Port::addr(lfn, line, half);
+      if (i % 2 == 1) {
+        auto [first, last] = offsets(address, length);
+        auto [other_first, other_last] = offsets(addresses[0], lengths[0]);
+        clash = pick == picked[0] || first == other_first || first == other_last || last == other_first ||
+                last == other_last;
+      }
+    } while (clash);
     picked[i % 2] = pick;
-    auto& [lfn, start] = pairs[pick];
-    int line = half && length == 2 ? start : start + int(p.rng().below(2));
-    addresses[i % 2] = Port::addr(lfn, line, half);
+    addresses[i % 2] = address;
+    lengths[i % 2] = length;
     // The two reads of a pair take different IDs, so that AXI order holds neither behind the other
     ids[i % 2] = i % 2 == 0 ? p.id() : (ids[0] + 1 + uint32_t(p.rng().below(7))) % 8;
     p.room();

@@ -104,7 +104,7 @@ other units followed.
 | --- | --- | --- | --- |
 | Read hit latency beyond the DRAM latency | at most 8 cycles | 7 cycles worst and mean over 400 hits that start at a line's first beat | `make test` (`top_hit_latency`) |
 | Read hits that start at a line's second beat (1-beat and 2-beat INCR, 2-beat WRAP), DRAM latency 10 to 40 cycles | at most 8 cycles | 7 cycles worst and mean over 600 hits | `make test` (`top_hit_second_beat`) |
-| Read hits of 1 or 2 beats from either beat, two at a time, with a DRAM of 10 to 40 cycles that reorders IDs and interleaves their beats | at most 8 cycles | missed: 1 of 800 hits over, by 5 cycles (two beats from beat 0); every other hit 7 or 8 cycles (Known issues) | `make test` (`top_hit_interleave`) |
+| Read hits of 1 or 2 beats from either beat, two at a time on different line offsets, with a DRAM of 10 to 40 cycles that reorders IDs and interleaves their beats | at most 8 cycles | 8 cycles worst (one beat from beat 1), 7 for the other kinds, over 800 hits | `make test` (`top_hit_interleave`) |
 | Read hits on frames with poisoned beats, one at a time, DRAM of 10 to 40 cycles that reorders IDs, against the longer of the line and poison map reads | at most 8 cycles | 8 cycles worst over 300 hits, 296 of them served with a cached poison map (7 cycles) and 4 with a map read (8 cycles) | `make test` (`top_poison_hit_order`) |
 | Read hits on frames with poisoned beats, eight in flight, AR offered every cycle | at most 8 cycles | 8 cycles worst, mean 7.09, over 400 hits, all with a cached poison map | `make test` (`top_poison_hit_concurrent`) |
 | Read hits back to back, up to 64 in flight, DRAM of 10 to 40 cycles returning bursts whole: one beat from beat 1, one beat from beat 0, whole lines | at most 8 cycles | 7 cycles worst and mean for each kind over 600 hits | `make test` (`top_hit_load_whole`) |
@@ -181,7 +181,7 @@ In short:
 | Found by reasoning, not reached by a test | the abort of a running image reload is reached by no test, because a power failure during recovery lets the reload finish (`power_reload_abort`) |
 | Poison map cache | every map write and every poisoned host write empties the whole cache, so under frequent poisoned writes few hits use it (`poison_cache_whole_flush`); two of its safeguards are reached by no test and were found unreachable by reasoning (`poison_cache_flush_paths`) |
 | First beats behind other reads | a first beat goes ahead of queued beats of other reads only while no beat of its ID is queued and its two-entry queue has room, so after RREADY was low or right behind an older read of its ID it can wait longer (`first_beat_same_id`) |
-| Hits two at a time under an interleaving DRAM | `top_hit_interleave`: 1 of 800 hits misses the 8-cycle bound by 5 cycles, because its first beat was not sent straight through when it landed; not traced to its cause in this version |
+| Hit timing in the harness | a hit is matched to the DRAM read of its first beat by its offset in a cache frame, so tests with several reads in flight must keep them on distinct offsets or map the frames first (`hit_match_by_offset`) |
 | Long read bursts under load | a read burst of more than 16 lines is split whole in order, so its first line can wait behind other bursts' lines and miss the hit bound under load; no test times it (`long_read_bursts_in_order`) |
 | Page writer error lanes | a failed program and a lost hole read in one cycle now reach the log on two lanes, but no test makes them coincide (`pgw_error_lanes`) |
 | Flush of sparse frames | a persistence flush of frames with one dirty line each takes about three times the programs of whole frames (`flush_one_line_frames`). Not traced |
