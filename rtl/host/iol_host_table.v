@@ -285,6 +285,16 @@ module iol_host_table (
   reg [RLINES-1:0] r_lapped_q;
   wire [RTAG_W-1:0] r_ptr_step = hst_ralloc_ptr - r_ptr_prev_q;
   reg [RTAG_W-1:0] r_pass_off;
+  reg [RLINES-1:0] r_passed;
+
+  // Lines that the pointer stepped over in the last cycle, other than the one allocated then
+  always @(*) begin
+    for (i = 0; i < RLINES; i = i + 1) begin
+      r_pass_off = i[RTAG_W-1:0] - r_ptr_prev_q;
+      r_passed[i] = (r_pass_off < r_ptr_step) && r_valid_q[i] &&
+          !(r_lop_prev_q && (r_lop_prev_buf_q == i[RTAG_W-1:0]));
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -297,11 +307,9 @@ module iol_host_table (
       r_lop_prev_q <= lop_read;
       r_lop_prev_buf_q <= hst_rlop_buf;
       for (i = 0; i < RLINES; i = i + 1) begin
-        r_pass_off = i[RTAG_W-1:0] - r_ptr_prev_q;
         if (lop_read && (hst_rlop_buf == i[RTAG_W-1:0])) begin
           r_lapped_q[i] <= 1'b0;
-        end else if ((r_pass_off < r_ptr_step) && r_valid_q[i] &&
-                     !(r_lop_prev_q && (r_lop_prev_buf_q == i[RTAG_W-1:0]))) begin
+        end else if (r_passed[i]) begin
           r_lapped_q[i] <= 1'b1;
         end
       end
