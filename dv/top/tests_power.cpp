@@ -549,15 +549,22 @@ void test_power_suspended_relocation(Env& env) {
   for (uint64_t lfn = 0; lfn < frames; ++lfn) t.write_frame(lfn);
   t.idle();
   env.flush(50 * env.config.watchdog);
-  t.displace(std::min<uint64_t>(60000, env.config.logical_frames - 1024), 1024);
+  uint64_t displaced = std::min<uint64_t>(60000, env.config.logical_frames - 1024);
+  t.displace(displaced, 1024);
   env.flush(50 * env.config.watchdog);
 
-  // Reads of cold frames suspend programs while GC relocates
+  // Reads of cold frames suspend programs while GC relocates. Half the reads
+  // sweep the displaced frames in order, which the cache cannot hold beside
+  // the written ones, so reads keep going to NAND once the written frames are
+  // cached again.
   uint64_t start = env.now();
+  uint64_t sweep = 0;
   bool hit = false;
   while (env.now() - start < 40 * env.config.watchdog) {
-    if (env.rng.chance(0.4))
+    if (env.rng.chance(0.2))
       t.read_line(env.rng.below(frames), int(env.rng.below(64)));
+    else if (env.rng.chance(0.25))
+      t.read_line(displaced + (sweep++ % 1024), int(env.rng.below(64)));
     else
       t.write_line(env.rng.below(frames), int(env.rng.below(64)));
     if (env.nand.suspended_programs() > 0 && env.nand.background_reads() > 0 && env.nand.reclaim_erases > 0) {
