@@ -1040,7 +1040,11 @@ void test_recovery_after_drain_ckpt(Env& env) {
 
   // Traffic without flushes until the rounds are committed
   uint64_t start = env.now();
+  // Stop early when no round commits at all, because a round of every segment needs far fewer cycles
+  uint64_t first_round = plusarg_number(env, "first_round", 500000);
   while (watch.commits.size() < want_rounds) {
+    if (watch.commits.empty() && env.now() - start > first_round)
+      throw TestFailure(strf("no checkpoint round committed in %llu cycles", (unsigned long long)first_round));
     if (env.now() - start > 2000000)
       throw TestFailure(strf("only %zu rounds committed in 2,000,000 cycles", watch.commits.size()));
     t.until(env.now() + 20000, 0.6);
@@ -1242,7 +1246,11 @@ void test_recovery_fill(Env& env) {
 
   // Rewrite lines until the rounds are committed
   uint64_t start = env.now();
+  // Stop early when no round commits at all, because a round of every segment needs far fewer cycles
+  uint64_t first_round = plusarg_number(env, "first_round", 500000);
   while (watch.commits.size() < want_rounds) {
+    if (watch.commits.empty() && env.now() - start > first_round)
+      throw TestFailure(strf("no checkpoint round committed in %llu cycles", (unsigned long long)first_round));
     if (env.now() - start > 4000000)
       throw TestFailure(strf("only %zu rounds committed in 4,000,000 cycles", watch.commits.size()));
     for (int i = 0; i < 200; ++i) {
