@@ -471,7 +471,9 @@ say that the row stops before it.
 ========================== ================================== ==========================================
 Test of ``make test-long`` CI row                             Reduced to, and shown in the log
 ========================== ================================== ==========================================
-power_suspended_relocation power_suspended_relocation_short   300 frames, GC_LOW 14 and GC_HIGH 15; the
+power_suspended_relocation power_suspended_relocation_short   300 frames, GC_LOW 14 and GC_HIGH 15, half
+                                                              the reads sweeping the 1,024 displaced
+                                                              frames so that they reach NAND; the
                                                               programs suspended, background reads in
                                                               flight and blocks reclaimed at
                                                               ``power_fail``
