@@ -270,7 +270,7 @@ bind iol_host iol_host_chk #(
     .rd_own_valid(u_rd.b_valid_q[u_rd.s1_owner_q]),
     .rd_show_fast(u_rd.show_fast_q),
     .rd_fast_count(u_rd.fastq_count_q),
-    .rd_fast_push(u_rd.byp_to_fast),
+    .rd_fast_push(u_rd.bypass_to_fast),
     .rd_fast_pop(u_rd.fastq_pop),
     .*
 );

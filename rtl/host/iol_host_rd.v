@@ -55,6 +55,8 @@ module iol_host_rd (
 
   localparam BURST_IDX_W = 6;
   localparam BURSTS = 64;
+  localparam LEN_W = 8;
+  localparam ALLOC_W = LEN_W + 1;
   localparam RLINES = 128;
   localparam RBEATS = 256;
   localparam HRD_W = RTAG_W + 1 + DATA_W + 1;
@@ -86,8 +88,8 @@ module iol_host_rd (
   input [BURST_IDX_W-1:0] hst_info_idx;
   input [1:0] hst_info_resp;
   input hst_info_beat;
-  input [7:0] hst_info_len;
-  input [7:0] hst_info_kmask;
+  input [LEN_W-1:0] hst_info_len;
+  input [LEN_W-1:0] hst_info_kmask;
   input hst_ralloc_valid;
   input [BURST_IDX_W-1:0] hst_ralloc_burst;
   input [RTAG_W-1:0] hst_ralloc_line;
@@ -125,6 +127,15 @@ module iol_host_rd (
 
   integer i;
 
+  // Line of a burst after line k, wrapping inside a WRAP region
+  function [LEN_W-1:0] next_k;
+    input [LEN_W-1:0] k;
+    input [LEN_W-1:0] kmask;
+    begin
+      next_k = (k + 1'b1) & kmask;
+    end
+  endfunction
+
   // Burst state
   reg [BURSTS-1:0] b_valid_q;
   reg [BURSTS-1:0] b_info_q;
@@ -139,10 +150,10 @@ module iol_host_rd (
   reg [1:0] b_resp_q[0:BURSTS-1];
   reg [HOST_ID_W-1:0] b_id_q[0:BURSTS-1];
   reg [BURST_IDX_W-1:0] b_pred_q[0:BURSTS-1];
-  reg [7:0] b_k_q[0:BURSTS-1];
-  reg [7:0] b_kmask_q[0:BURSTS-1];
-  reg [7:0] b_left_q[0:BURSTS-1];
-  reg [8:0] b_alloc_q[0:BURSTS-1];
+  reg [LEN_W-1:0] b_k_q[0:BURSTS-1];
+  reg [LEN_W-1:0] b_kmask_q[0:BURSTS-1];
+  reg [LEN_W-1:0] b_left_q[0:BURSTS-1];
+  reg [ALLOC_W-1:0] b_alloc_q[0:BURSTS-1];
   reg [RTAG_W-1:0] b_base_q[0:BURSTS-1];
   reg [RTAG_W-1:0] b_line_q[0:BURSTS-1];
 
@@ -268,13 +279,14 @@ module iol_host_rd (
   // A line's owner is set only when the line is allocated, before any of its data, so the owner
   // registered with the beat is current for a line that its burst still holds. The beat must
   // also be in the burst's current line, which is allocated to the burst.
-  wire [BURST_IDX_W-1:0] byp_idx = s1_owner_q;
-  wire y_cur_held = ({1'b0, b_k_q[byp_idx]} < b_alloc_q[byp_idx]);
-  wire y_line_match = (b_line_q[byp_idx] == s1_tag_q);
-  wire y_core = s1_own_q && b_valid_q[byp_idx] && b_info_q[byp_idx] && b_head_q[byp_idx] &&
-      (b_resp_q[byp_idx] == RESP_OKAY) && y_cur_held && y_line_match &&
-      (b_beat_q[byp_idx] == s1_beat_q);
-  wire [HOST_ID_W-1:0] y_id = b_id_q[byp_idx];
+  wire [BURST_IDX_W-1:0] bypass_idx = s1_owner_q;
+  wire bypass_cur_held = ({1'b0, b_k_q[bypass_idx]} < b_alloc_q[bypass_idx]);
+  wire bypass_line_match = (b_line_q[bypass_idx] == s1_tag_q);
+  wire bypass_core = s1_own_q && b_valid_q[bypass_idx] && b_info_q[bypass_idx] &&
+      b_head_q[bypass_idx] &&
+      (b_resp_q[bypass_idx] == RESP_OKAY) && bypass_cur_held && bypass_line_match &&
+      (b_beat_q[bypass_idx] == s1_beat_q);
+  wire [HOST_ID_W-1:0] bypass_id = b_id_q[bypass_idx];
 
   // Beats of the same ID queued or in the pick stage, which a first beat must not pass
   reg [OUTQ_DEPTH-1:0] outq_id_hit;
@@ -284,48 +296,48 @@ module iol_host_rd (
     for (i = 0; i < OUTQ_DEPTH; i = i + 1) begin
       outq_age = i[OUTQ_PTR_W-1:0] - outq_rd_q;
       outq_id_hit[i] = ({1'b0, outq_age} < outq_count_q) &&
-          (outq_q[i][OUTQ_ID_LSB+:HOST_ID_W] == y_id);
+          (outq_q[i][OUTQ_ID_LSB+:HOST_ID_W] == bypass_id);
     end
   end
 
-  wire y_id_queued = (|outq_id_hit) || (p1_valid_q && (p1_id_q == y_id));
+  wire bypass_id_queued = (|outq_id_hit) || (p1_valid_q && (p1_id_q == bypass_id));
 
   // Route of the straight-through beat
   // A first beat goes to the first-beat queue unless R is idle, where it is shown at once and
-  // enters the output queue as before.
-  wire y_fast = !r_idle && b_first_q[byp_idx] && fastq_room && !y_id_queued;
-  wire bypass = y_core && (y_fast || bypass_room);
-  wire byp_to_fast = y_core && y_fast;
-  wire byp_to_outq = y_core && !y_fast && bypass_room;
+  // enters the output queue like any other straight-through beat.
+  wire bypass_fast = !r_idle && b_first_q[bypass_idx] && fastq_room && !bypass_id_queued;
+  wire bypass = bypass_core && (bypass_fast || bypass_room);
+  wire bypass_to_fast = bypass_core && bypass_fast;
+  wire bypass_to_outq = bypass_core && !bypass_fast && bypass_room;
 
   // Advance of the picked burst
-  wire p_err = (b_resp_q[pick_idx] != RESP_OKAY);
-  wire p_leave = b_beat_q[pick_idx];
-  wire p_last = (b_left_q[pick_idx] == 8'd0);
-  wire [7:0] p_k_next = (b_k_q[pick_idx] + 1'b1) & b_kmask_q[pick_idx];
-  wire [RTAG_W-1:0] p_line_next = b_base_q[pick_idx] + p_k_next[RTAG_W-1:0];
-  wire p_release = pick && !p_err &&
-      ((p_leave && !(b_wrap_odd_q[pick_idx] && b_first_q[pick_idx])) || p_last);
-  wire [RTAG_W-1:0] p_line = b_line_q[pick_idx];
+  wire pick_err = (b_resp_q[pick_idx] != RESP_OKAY);
+  wire pick_leave = b_beat_q[pick_idx];
+  wire pick_last = (b_left_q[pick_idx] == {LEN_W{1'b0}});
+  wire [LEN_W-1:0] pick_k_next = next_k(b_k_q[pick_idx], b_kmask_q[pick_idx]);
+  wire [RTAG_W-1:0] pick_line_next = b_base_q[pick_idx] + pick_k_next[RTAG_W-1:0];
+  wire pick_release = pick && !pick_err &&
+      ((pick_leave && !(b_wrap_odd_q[pick_idx] && b_first_q[pick_idx])) || pick_last);
+  wire [RTAG_W-1:0] pick_line = b_line_q[pick_idx];
 
   // Advance of the bypassed burst
-  wire y_leave = b_beat_q[byp_idx];
-  wire y_last = (b_left_q[byp_idx] == 8'd0);
-  wire [7:0] y_k_next = (b_k_q[byp_idx] + 1'b1) & b_kmask_q[byp_idx];
-  wire [RTAG_W-1:0] y_line_next = b_base_q[byp_idx] + y_k_next[RTAG_W-1:0];
-  wire y_release = bypass && ((y_leave && !(b_wrap_odd_q[byp_idx] && b_first_q[byp_idx])) ||
-                              y_last);
+  wire bypass_leave = b_beat_q[bypass_idx];
+  wire bypass_last = (b_left_q[bypass_idx] == {LEN_W{1'b0}});
+  wire [LEN_W-1:0] bypass_k_next = next_k(b_k_q[bypass_idx], b_kmask_q[bypass_idx]);
+  wire [RTAG_W-1:0] bypass_line_next = b_base_q[bypass_idx] + bypass_k_next[RTAG_W-1:0];
+  wire bypass_release = bypass &&
+      ((bypass_leave && !(b_wrap_odd_q[bypass_idx] && b_first_q[bypass_idx])) || bypass_last);
 
-  wire p_free = pick && p_last;
-  wire y_free = bypass && y_last;
+  wire pick_free = pick && pick_last;
+  wire bypass_free = bypass && bypass_last;
 
   // Look up the owner burst on the way in, to keep it off the R outputs
   // A beat of a line that its burst has already left belongs to no burst. It is taken into the
   // line, and marks nothing in the burst slot, which may hold a new burst by then.
-  wire drm_line_held = !l_sent_q[drm_hrd_tag] && !(p_release && (p_line == drm_hrd_tag)) &&
-      !(y_release && (s1_tag_q == drm_hrd_tag));
-  wire skid_line_held = !l_sent_q[skid_tag] && !(p_release && (p_line == skid_tag)) &&
-      !(y_release && (s1_tag_q == skid_tag));
+  wire drm_line_held = !l_sent_q[drm_hrd_tag] && !(pick_release && (pick_line == drm_hrd_tag)) &&
+      !(bypass_release && (s1_tag_q == drm_hrd_tag));
+  wire skid_line_held = !l_sent_q[skid_tag] && !(pick_release && (pick_line == skid_tag)) &&
+      !(bypass_release && (s1_tag_q == skid_tag));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -360,11 +372,11 @@ module iol_host_rd (
   end
 
   // Current line of the owner burst completing now
-  wire y_line_done = s1_own_q && s1_line_done && y_cur_held && y_line_match;
+  wire bypass_line_done = s1_own_q && s1_line_done && bypass_cur_held && bypass_line_match;
 
   // Next line of the owner burst completing now
-  wire y_next_done = s1_own_q && s1_line_done && ({1'b0, y_k_next} < b_alloc_q[byp_idx]) &&
-      (s1_tag_q == y_line_next);
+  wire bypass_next_done = s1_own_q && s1_line_done &&
+      ({1'b0, bypass_k_next} < b_alloc_q[bypass_idx]) && (s1_tag_q == bypass_line_next);
 
   // Readiness of the next line after an advance
   // A burst is ready when its current line is its own and holds its wanted beats. The flag
@@ -373,40 +385,48 @@ module iol_host_rd (
   // on, which is early enough because the burst then sends beat 0 before it can move again.
   // A line that completes in the very cycle its burst moves onto it is found by the same
   // lookup a cycle later, at the cost of one idle cycle for that burst.
-  wire y_rdy_next = y_leave ? b_ndone_q[byp_idx] : (l_done_q[s1_tag_q] || s1_line_done);
+  wire bypass_rdy_next = bypass_leave ? b_ndone_q[bypass_idx] :
+      (l_done_q[s1_tag_q] || s1_line_done);
 
   // Next-line lookups for the bursts that moved on in the last cycle
   // Each lookup reads lines below the burst's allocation count only, which are lines of the
   // burst now in the slot.
-  reg refresh_p_valid_q;
-  reg [BURST_IDX_W-1:0] refresh_p_idx_q;
-  reg refresh_y_valid_q;
-  reg [BURST_IDX_W-1:0] refresh_y_idx_q;
+  reg pick_refresh_valid_q;
+  reg [BURST_IDX_W-1:0] pick_refresh_idx_q;
+  reg bypass_refresh_valid_q;
+  reg [BURST_IDX_W-1:0] bypass_refresh_idx_q;
 
-  wire [7:0] rp_k_next = (b_k_q[refresh_p_idx_q] + 1'b1) & b_kmask_q[refresh_p_idx_q];
-  wire [RTAG_W-1:0] rp_line = b_base_q[refresh_p_idx_q] + rp_k_next[RTAG_W-1:0];
-  wire rp_done = ({1'b0, rp_k_next} < b_alloc_q[refresh_p_idx_q]) &&
-      (l_done_q[rp_line] || (s1_line_done && (s1_tag_q == rp_line)));
-  wire rp_cur = ({1'b0, b_k_q[refresh_p_idx_q]} < b_alloc_q[refresh_p_idx_q]) &&
-      l_done_q[b_line_q[refresh_p_idx_q]];
-  wire [7:0] ry_k_next = (b_k_q[refresh_y_idx_q] + 1'b1) & b_kmask_q[refresh_y_idx_q];
-  wire [RTAG_W-1:0] ry_line = b_base_q[refresh_y_idx_q] + ry_k_next[RTAG_W-1:0];
-  wire ry_done = ({1'b0, ry_k_next} < b_alloc_q[refresh_y_idx_q]) &&
-      (l_done_q[ry_line] || (s1_line_done && (s1_tag_q == ry_line)));
-  wire ry_cur = ({1'b0, b_k_q[refresh_y_idx_q]} < b_alloc_q[refresh_y_idx_q]) &&
-      l_done_q[b_line_q[refresh_y_idx_q]];
+  wire [LEN_W-1:0] pick_refresh_k_next = next_k(
+      b_k_q[pick_refresh_idx_q], b_kmask_q[pick_refresh_idx_q]
+  );
+  wire [RTAG_W-1:0] pick_refresh_line =
+      b_base_q[pick_refresh_idx_q] + pick_refresh_k_next[RTAG_W-1:0];
+  wire pick_refresh_done = ({1'b0, pick_refresh_k_next} < b_alloc_q[pick_refresh_idx_q]) &&
+      (l_done_q[pick_refresh_line] || (s1_line_done && (s1_tag_q == pick_refresh_line)));
+  wire pick_refresh_cur = ({1'b0, b_k_q[pick_refresh_idx_q]} < b_alloc_q[pick_refresh_idx_q]) &&
+      l_done_q[b_line_q[pick_refresh_idx_q]];
+  wire [LEN_W-1:0] bypass_refresh_k_next = next_k(
+      b_k_q[bypass_refresh_idx_q], b_kmask_q[bypass_refresh_idx_q]
+  );
+  wire [RTAG_W-1:0] bypass_refresh_line =
+      b_base_q[bypass_refresh_idx_q] + bypass_refresh_k_next[RTAG_W-1:0];
+  wire bypass_refresh_done = ({1'b0, bypass_refresh_k_next} < b_alloc_q[bypass_refresh_idx_q]) &&
+      (l_done_q[bypass_refresh_line] || (s1_line_done && (s1_tag_q == bypass_refresh_line)));
+  wire bypass_refresh_cur =
+      ({1'b0, b_k_q[bypass_refresh_idx_q]} < b_alloc_q[bypass_refresh_idx_q]) &&
+      l_done_q[b_line_q[bypass_refresh_idx_q]];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      refresh_p_valid_q <= 1'b0;
-      refresh_p_idx_q   <= {BURST_IDX_W{1'b0}};
-      refresh_y_valid_q <= 1'b0;
-      refresh_y_idx_q   <= {BURST_IDX_W{1'b0}};
+      pick_refresh_valid_q <= 1'b0;
+      pick_refresh_idx_q <= {BURST_IDX_W{1'b0}};
+      bypass_refresh_valid_q <= 1'b0;
+      bypass_refresh_idx_q <= {BURST_IDX_W{1'b0}};
     end else begin
-      refresh_p_valid_q <= pick && p_leave;
-      refresh_p_idx_q   <= pick_idx;
-      refresh_y_valid_q <= bypass && y_leave;
-      refresh_y_idx_q   <= byp_idx;
+      pick_refresh_valid_q <= pick && pick_leave;
+      pick_refresh_idx_q <= pick_idx;
+      bypass_refresh_valid_q <= bypass && bypass_leave;
+      bypass_refresh_idx_q <= bypass_idx;
     end
   end
 
@@ -418,8 +438,8 @@ module iol_host_rd (
       .WIDTH(DATA_W)
   ) u_rbuf (
       .clk    (clk),
-      .rd_en  (pick && !p_err),
-      .rd_addr({p_line, b_beat_q[pick_idx]}),
+      .rd_en  (pick && !pick_err),
+      .rd_addr({pick_line, b_beat_q[pick_idx]}),
       .rd_data(ram_rd_data),
       .wr_en  (s1_valid_q),
       .wr_addr({s1_tag_q, s1_beat_q}),
@@ -442,9 +462,9 @@ module iol_host_rd (
       if (pick) begin
         p1_id_q    <= b_id_q[pick_idx];
         p1_resp_q  <= b_resp_q[pick_idx];
-        p1_line_q  <= p_line;
+        p1_line_q  <= pick_line;
         p1_beat_q  <= b_beat_q[pick_idx];
-        p1_last_q  <= p_last;
+        p1_last_q  <= pick_last;
         p1_first_q <= b_first_q[pick_idx];
         p1_idx_q   <= pick_idx;
       end
@@ -459,8 +479,13 @@ module iol_host_rd (
   // The bypass beat is written wherever there is room and counted only when taken, so that the
   // route decision stays off the enables of the data bits.
   wire [OUTQ_W-1:0] p1_entry = {p1_idx_q, p1_first_q, p1_id_q, ram_rd_data, p1_resp, p1_last_q};
-  wire [OUTQ_W-1:0] byp_entry = {
-    byp_idx, b_first_q[byp_idx], y_id, s1_data_q, s1_err_q ? RESP_SLVERR : RESP_OKAY, y_last
+  wire [OUTQ_W-1:0] bypass_entry = {
+    bypass_idx,
+    b_first_q[bypass_idx],
+    bypass_id,
+    s1_data_q,
+    s1_err_q ? RESP_SLVERR : RESP_OKAY,
+    bypass_last
   };
   wire [OUTQ_PTR_W-1:0] outq_wr_next = outq_wr_q + {1'b0, p1_valid_q};
 
@@ -469,10 +494,10 @@ module iol_host_rd (
       outq_q[outq_wr_q] <= p1_entry;
     end
     if (s1_valid_q && bypass_room) begin
-      outq_q[outq_wr_next] <= byp_entry;
+      outq_q[outq_wr_next] <= bypass_entry;
     end
     if (s1_valid_q && fastq_room) begin
-      fastq_q[fastq_wr_q] <= byp_entry;
+      fastq_q[fastq_wr_q] <= bypass_entry;
     end
   end
 
@@ -481,10 +506,10 @@ module iol_host_rd (
   // cycle that a read starting at the second beat of a line needs to meet the hit latency.
   // The queue states alone select the straight-through fields, so that the bypass decision
   // drives only RVALID and stays off the select of the 256 data bits.
-  wire direct = y_core && r_idle;
+  wire direct = bypass_core && r_idle;
   wire show_bypass = outq_empty && !show_fast_q;
   wire [OUTQ_W-1:0] queued_head = show_fast_q ? fastq_q[fastq_rd_q] : outq_q[outq_rd_q];
-  wire [OUTQ_W-1:0] r_head = show_bypass ? byp_entry : queued_head;
+  wire [OUTQ_W-1:0] r_head = show_bypass ? bypass_entry : queued_head;
 
   assign s_axi_rvalid = show_fast_q || !outq_empty || direct;
   assign s_axi_rid = r_head[OUTQ_ID_LSB+:HOST_ID_W];
@@ -498,7 +523,8 @@ module iol_host_rd (
   wire r_held = s_axi_rvalid && !s_axi_rready;
   wire outq_pop = r_pop && !show_fast_q;
   wire fastq_pop = show_fast_q && s_axi_rready;
-  wire [FASTQ_CNT_W-1:0] fastq_count_next = fastq_count_q + {1'b0, byp_to_fast} - {1'b0, fastq_pop};
+  wire [FASTQ_CNT_W-1:0] fastq_count_next =
+      fastq_count_q + {1'b0, bypass_to_fast} - {1'b0, fastq_pop};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -510,12 +536,13 @@ module iol_host_rd (
       fastq_count_q <= {FASTQ_CNT_W{1'b0}};
       show_fast_q   <= 1'b0;
     end else begin
-      outq_wr_q <= outq_wr_next + {1'b0, byp_to_outq};
+      outq_wr_q <= outq_wr_next + {1'b0, bypass_to_outq};
       if (outq_pop) begin
         outq_rd_q <= outq_rd_q + 1'b1;
       end
-      outq_count_q <= outq_count_q + {2'b00, p1_valid_q} + {2'b00, byp_to_outq} - {2'b00, outq_pop};
-      if (byp_to_fast) begin
+      outq_count_q <= outq_count_q + {2'b00, p1_valid_q} + {2'b00, bypass_to_outq} -
+          {2'b00, outq_pop};
+      if (bypass_to_fast) begin
         fastq_wr_q <= !fastq_wr_q;
       end
       if (fastq_pop) begin
@@ -537,7 +564,8 @@ module iol_host_rd (
     free_found = 1'b0;
     free_idx   = {BURST_IDX_W{1'b0}};
     for (i = BURSTS - 1; i >= 0; i = i - 1) begin
-      if (!b_valid_q[i] && !b_hold_q[i] && !(free_valid_q && (free_idx_q == i[BURST_IDX_W-1:0]))) begin
+      if (!b_valid_q[i] && !b_hold_q[i] &&
+          !(free_valid_q && (free_idx_q == i[BURST_IDX_W-1:0]))) begin
         free_found = 1'b1;
         free_idx   = i[BURST_IDX_W-1:0];
       end
@@ -646,7 +674,7 @@ module iol_host_rd (
           if (burst_end && (head_idx == i[BURST_IDX_W-1:0])) begin
             b_hold_q[i] <= 1'b0;
           end
-          if ((s1_own_q && s1_mis_q && (byp_idx == i[BURST_IDX_W-1:0])) ||
+          if ((s1_own_q && s1_mis_q && (bypass_idx == i[BURST_IDX_W-1:0])) ||
               (mis_hst_replay_valid && (replay_owner == i[BURST_IDX_W-1:0]))) begin
             b_miss_q[i] <= 1'b1;
           end
@@ -679,8 +707,8 @@ module iol_host_rd (
     end
   end
 
-  wire pred_live = (|pred_match) && !(p_free && (pick_idx == pred_idx)) &&
-      !(y_free && (byp_idx == pred_idx));
+  wire pred_live = (|pred_match) && !(pick_free && (pick_idx == pred_idx)) &&
+      !(bypass_free && (bypass_idx == pred_idx));
 
   // Burst control
   // The burst information takes priority over every term that follows a beat or a lookup,
@@ -700,10 +728,10 @@ module iol_host_rd (
         b_resp_q[i]  <= RESP_OKAY;
         b_id_q[i]    <= {HOST_ID_W{1'b0}};
         b_pred_q[i]  <= {BURST_IDX_W{1'b0}};
-        b_k_q[i]     <= 8'd0;
-        b_kmask_q[i] <= 8'd0;
-        b_left_q[i]  <= 8'd0;
-        b_alloc_q[i] <= 9'd0;
+        b_k_q[i]     <= {LEN_W{1'b0}};
+        b_kmask_q[i] <= {LEN_W{1'b0}};
+        b_left_q[i]  <= {LEN_W{1'b0}};
+        b_alloc_q[i] <= {ALLOC_W{1'b0}};
         b_base_q[i]  <= {RTAG_W{1'b0}};
         b_line_q[i]  <= {RTAG_W{1'b0}};
       end
@@ -718,19 +746,19 @@ module iol_host_rd (
           b_tail_q[i]  <= 1'b1;
           b_id_q[i]    <= s_axi_arid;
           b_pred_q[i]  <= pred_idx;
-          b_k_q[i]     <= 8'd0;
-          b_alloc_q[i] <= 9'd0;
+          b_k_q[i]     <= {LEN_W{1'b0}};
+          b_alloc_q[i] <= {ALLOC_W{1'b0}};
         end else begin
           if (hst_ar_acc && pred_match[i]) begin
             b_tail_q[i] <= 1'b0;
           end
-          if (!b_head_q[i] && ((p_free && (pick_idx == b_pred_q[i])) ||
-                               (y_free && (byp_idx == b_pred_q[i])))) begin
+          if (!b_head_q[i] && ((pick_free && (pick_idx == b_pred_q[i])) ||
+                               (bypass_free && (bypass_idx == b_pred_q[i])))) begin
             b_head_q[i] <= 1'b1;
           end
           if (hst_ralloc_valid && (hst_ralloc_burst == i[BURST_IDX_W-1:0])) begin
             b_alloc_q[i] <= b_alloc_q[i] + 1'b1;
-            if (b_alloc_q[i] == 9'd0) begin
+            if (b_alloc_q[i] == {ALLOC_W{1'b0}}) begin
               b_base_q[i] <= hst_ralloc_line;
               b_line_q[i] <= hst_ralloc_line;
             end
@@ -742,24 +770,24 @@ module iol_host_rd (
             b_resp_q[i]     <= hst_info_resp;
             b_beat_q[i]     <= hst_info_beat;
             b_first_q[i]    <= 1'b1;
-            b_wrap_odd_q[i] <= (hst_info_kmask != 8'hff) && hst_info_beat;
-            b_k_q[i]        <= 8'd0;
+            b_wrap_odd_q[i] <= (hst_info_kmask != {LEN_W{1'b1}}) && hst_info_beat;
+            b_k_q[i]        <= {LEN_W{1'b0}};
             b_rdy_q[i]      <= 1'b0;
             b_kmask_q[i]    <= hst_info_kmask;
             b_left_q[i]     <= hst_info_len;
           end else begin
             // Track the next line, cleared when the burst moves on until its lookup
-            if (refresh_p_valid_q && (refresh_p_idx_q == i[BURST_IDX_W-1:0])) begin
-              b_ndone_q[i] <= rp_done;
+            if (pick_refresh_valid_q && (pick_refresh_idx_q == i[BURST_IDX_W-1:0])) begin
+              b_ndone_q[i] <= pick_refresh_done;
             end
-            if (refresh_y_valid_q && (refresh_y_idx_q == i[BURST_IDX_W-1:0])) begin
-              b_ndone_q[i] <= ry_done;
+            if (bypass_refresh_valid_q && (bypass_refresh_idx_q == i[BURST_IDX_W-1:0])) begin
+              b_ndone_q[i] <= bypass_refresh_done;
             end
-            if (y_next_done && (byp_idx == i[BURST_IDX_W-1:0])) begin
+            if (bypass_next_done && (bypass_idx == i[BURST_IDX_W-1:0])) begin
               b_ndone_q[i] <= 1'b1;
             end
             if ((pick && grant[i] && b_beat_q[i]) ||
-                (bypass && y_leave && (byp_idx == i[BURST_IDX_W-1:0]))) begin
+                (bypass && bypass_leave && (bypass_idx == i[BURST_IDX_W-1:0]))) begin
               b_ndone_q[i] <= 1'b0;
             end
 
@@ -769,28 +797,30 @@ module iol_host_rd (
               b_beat_q[i]  <= !b_beat_q[i];
               b_first_q[i] <= 1'b0;
               b_left_q[i]  <= b_left_q[i] - 1'b1;
-              if (b_left_q[i] == 8'd0) begin
+              if (b_left_q[i] == {LEN_W{1'b0}}) begin
                 b_valid_q[i] <= 1'b0;
               end
               if (b_beat_q[i]) begin
-                b_k_q[i]    <= p_k_next;
-                b_line_q[i] <= p_line_next;
+                b_k_q[i]    <= pick_k_next;
+                b_line_q[i] <= pick_line_next;
               end
-            end else if (bypass && (byp_idx == i[BURST_IDX_W-1:0])) begin
-              b_rdy_q[i]   <= y_rdy_next;
+            end else if (bypass && (bypass_idx == i[BURST_IDX_W-1:0])) begin
+              b_rdy_q[i]   <= bypass_rdy_next;
               b_beat_q[i]  <= !b_beat_q[i];
               b_first_q[i] <= 1'b0;
               b_left_q[i]  <= b_left_q[i] - 1'b1;
-              if (y_last) begin
+              if (bypass_last) begin
                 b_valid_q[i] <= 1'b0;
               end
-              if (y_leave) begin
-                b_k_q[i]    <= y_k_next;
-                b_line_q[i] <= y_line_next;
+              if (bypass_leave) begin
+                b_k_q[i]    <= bypass_k_next;
+                b_line_q[i] <= bypass_line_next;
               end
-            end else if ((y_line_done && (byp_idx == i[BURST_IDX_W-1:0])) ||
-                         (refresh_p_valid_q && rp_cur && (refresh_p_idx_q == i[BURST_IDX_W-1:0])) ||
-                         (refresh_y_valid_q && ry_cur && (refresh_y_idx_q == i[BURST_IDX_W-1:0]))) begin
+            end else if ((bypass_line_done && (bypass_idx == i[BURST_IDX_W-1:0])) ||
+                         (pick_refresh_valid_q && pick_refresh_cur &&
+                          (pick_refresh_idx_q == i[BURST_IDX_W-1:0])) ||
+                         (bypass_refresh_valid_q && bypass_refresh_cur &&
+                          (bypass_refresh_idx_q == i[BURST_IDX_W-1:0]))) begin
               b_rdy_q[i] <= 1'b1;
             end
           end
@@ -833,12 +863,12 @@ module iol_host_rd (
               l_done_q[i] <= 1'b1;
             end
           end
-          if ((p_release && (p_line == i[RTAG_W-1:0])) ||
-              (y_release && (s1_tag_q == i[RTAG_W-1:0]))) begin
+          if ((pick_release && (pick_line == i[RTAG_W-1:0])) ||
+              (bypass_release && (s1_tag_q == i[RTAG_W-1:0]))) begin
             l_sent_q[i] <= 1'b1;
           end
-          if ((l_sent_q[i] || (p_release && (p_line == i[RTAG_W-1:0])) ||
-               (y_release && (s1_tag_q == i[RTAG_W-1:0]))) &&
+          if ((l_sent_q[i] || (pick_release && (pick_line == i[RTAG_W-1:0])) ||
+               (bypass_release && (s1_tag_q == i[RTAG_W-1:0]))) &&
               (l_done_q[i] || (s1_line_done && (s1_tag_q == i[RTAG_W-1:0])))) begin
             l_busy_q[i] <= 1'b0;
           end
