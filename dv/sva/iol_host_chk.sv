@@ -69,6 +69,7 @@ module iol_host_chk #(
     input logic                 w_wait,
     input logic                 retry_take,
     input logic                 retry_flagged,
+    input logic                 rptr_moved,
     input logic [          1:0] rd_need_drm,
     input logic                 rd_own,
     input logic                 rd_own_valid,
@@ -182,6 +183,10 @@ module iol_host_chk #(
   a_retry_flagged :
   assert property (@(posedge clk) disable iff (!rst_n) retry_take |-> retry_flagged);
 
+  // The read allocation pointer moves only in the cycle after a read line is allocated
+  a_rptr_after_lop :
+  assert property (@(posedge clk) disable iff (!rst_n) rptr_moved |-> $past(hst_rlop_valid));
+
   // Latency events name a defined path
   a_lat_path :
   assert property (@(posedge clk) disable iff (!rst_n) hst_lat_valid |-> hst_lat_path != 2'd3);
@@ -265,6 +270,7 @@ bind iol_host iol_host_chk #(
     .retry_take(u_table.take_retry),
     .retry_flagged(u_table.take_retry_write ? u_table.w_refused_q[u_table.w_retry_sel] :
         u_table.r_refused_q[u_table.r_retry_sel]),
+    .rptr_moved(u_table.r_ptr_step != 7'd0),
     .rd_need_drm(u_rd.l_need_q[drm_hrd_tag]),
     .rd_own(u_rd.s1_own_q),
     .rd_own_valid(u_rd.b_valid_q[u_rd.s1_owner_q]),

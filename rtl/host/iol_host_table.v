@@ -100,6 +100,33 @@ module iol_host_table (
 
   integer i;
 
+  // Index of the set bit of a one-hot read or write line vector, zero when none is set
+  function [RTAG_W-1:0] read_index;
+    input [RLINES-1:0] onehot;
+    integer line;
+    begin
+      read_index = {RTAG_W{1'b0}};
+      for (line = 0; line < RLINES; line = line + 1) begin
+        if (onehot[line]) begin
+          read_index = read_index | line[RTAG_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  function [WTAG_W-1:0] write_index;
+    input [WLINES-1:0] onehot;
+    integer line;
+    begin
+      write_index = {WTAG_W{1'b0}};
+      for (line = 0; line < WLINES; line = line + 1) begin
+        if (onehot[line]) begin
+          write_index = write_index | line[WTAG_W-1:0];
+        end
+      end
+    end
+  endfunction
+
   // Read line entries, indexed by read buffer line
   reg [RLINES-1:0] r_valid_q;
   reg [RLINES-1:0] r_blocked_q;
@@ -156,22 +183,12 @@ module iol_host_table (
   // in the same cycle, and those are unordered, so neither checks the other.
   reg [WLINES-1:0] r_tail_match;
   reg [WLINES-1:0] w_tail_match;
-  reg [WTAG_W-1:0] r_tail_idx;
-  reg [WTAG_W-1:0] w_tail_idx;
   reg [RLINES-1:0] read_match;
 
   always @(*) begin
-    r_tail_idx = {WTAG_W{1'b0}};
-    w_tail_idx = {WTAG_W{1'b0}};
     for (i = 0; i < WLINES; i = i + 1) begin
       r_tail_match[i] = w_valid_q[i] && w_tail_q[i] && (w_addr_q[i] == hst_rlop_addr);
       w_tail_match[i] = w_valid_q[i] && w_tail_q[i] && (w_addr_q[i] == hst_wlop_addr);
-      if (r_tail_match[i]) begin
-        r_tail_idx = r_tail_idx | i[WTAG_W-1:0];
-      end
-      if (w_tail_match[i]) begin
-        w_tail_idx = w_tail_idx | i[WTAG_W-1:0];
-      end
     end
     for (i = 0; i < RLINES; i = i + 1) begin
       read_match[i] = r_valid_q[i] && !r_has_dep_q[i] &&
@@ -179,40 +196,42 @@ module iol_host_table (
     end
   end
 
+  wire [WTAG_W-1:0] r_tail_idx = write_index(r_tail_match);
+  wire [WTAG_W-1:0] w_tail_idx = write_index(w_tail_match);
+
   // Decode the completions, so that a tail match needs no encoded index
   wire [WLINES-1:0] cpl_lines = ({WLINES{cpl0}} & ({{(WLINES - 1) {1'b0}}, 1'b1} << rsp_widx)) |
       ({WLINES{cpl1}} & ({{(WLINES - 1) {1'b0}}, 1'b1} << drm_hwr_tag));
   wire r_lop_blocked = |(r_tail_match & ~cpl_lines);
   wire w_lop_blocked = |(w_tail_match & ~cpl_lines);
-  wire [WTAG_W-1:0] lop_widx = hst_wlop_buf;
   wire lop_read = hst_rlop_valid;
   wire lop_write = hst_wlop_valid;
 
   // Count older reads a new write waits for, one cycle after insertion
-  reg h2_valid_q;
-  reg [WTAG_W-1:0] h2_idx_q;
-  reg [RLINES-1:0] h2_match_q;
-  reg [RLINES-1:0] h2_final;
-  reg [CNT_W-1:0] h2_count;
+  reg older_valid_q;
+  reg [WTAG_W-1:0] older_idx_q;
+  reg [RLINES-1:0] older_match_q;
+  reg [RLINES-1:0] older_reads;
+  reg [CNT_W-1:0] older_count;
 
   always @(*) begin
-    h2_count = {CNT_W{1'b0}};
+    older_count = {CNT_W{1'b0}};
     for (i = 0; i < RLINES; i = i + 1) begin
-      h2_final[i] = h2_valid_q && h2_match_q[i] && r_valid_q[i] && !r_has_dep_q[i] &&
+      older_reads[i] = older_valid_q && older_match_q[i] && r_valid_q[i] && !r_has_dep_q[i] &&
           !(hst_rdone_valid && (hst_rdone_idx == i[RTAG_W-1:0]));
-      h2_count = h2_count + {{(CNT_W - 1) {1'b0}}, h2_final[i]};
+      older_count = older_count + {{(CNT_W - 1) {1'b0}}, older_reads[i]};
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      h2_valid_q <= 1'b0;
-      h2_idx_q   <= {WTAG_W{1'b0}};
-      h2_match_q <= {RLINES{1'b0}};
+      older_valid_q <= 1'b0;
+      older_idx_q   <= {WTAG_W{1'b0}};
+      older_match_q <= {RLINES{1'b0}};
     end else begin
-      h2_valid_q <= lop_write;
-      h2_idx_q   <= lop_widx;
-      h2_match_q <= read_match;
+      older_valid_q <= lop_write;
+      older_idx_q   <= hst_wlop_buf;
+      older_match_q <= read_match;
     end
   end
 
@@ -279,33 +298,31 @@ module iol_host_table (
   end
 
   // Read entries that the allocation pointer passed while they were in flight rank first
-  reg [RTAG_W-1:0] r_ptr_prev_q;
-  reg r_lop_prev_q;
-  reg [RTAG_W-1:0] r_lop_prev_buf_q;
-  reg [RLINES-1:0] r_lapped_q;
+  reg  [RTAG_W-1:0] r_ptr_prev_q;
+  reg  [RTAG_W-1:0] r_prev_buf_q;
+  reg  [RLINES-1:0] r_lapped_q;
   wire [RTAG_W-1:0] r_ptr_step = hst_ralloc_ptr - r_ptr_prev_q;
-  reg [RTAG_W-1:0] r_pass_off;
-  reg [RLINES-1:0] r_passed;
+  reg  [RTAG_W-1:0] r_pass_off;
+  reg  [RLINES-1:0] r_passed;
 
   // Lines that the pointer stepped over in the last cycle, other than the one allocated then
+  // The pointer moves only in the cycle after a first line is allocated, so the buffer line
+  // registered in that cycle needs no valid bit.
   always @(*) begin
     for (i = 0; i < RLINES; i = i + 1) begin
-      r_pass_off = i[RTAG_W-1:0] - r_ptr_prev_q;
-      r_passed[i] = (r_pass_off < r_ptr_step) && r_valid_q[i] &&
-          !(r_lop_prev_q && (r_lop_prev_buf_q == i[RTAG_W-1:0]));
+      r_pass_off  = i[RTAG_W-1:0] - r_ptr_prev_q;
+      r_passed[i] = (r_pass_off < r_ptr_step) && r_valid_q[i] && (r_prev_buf_q != i[RTAG_W-1:0]);
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r_ptr_prev_q <= {RTAG_W{1'b0}};
-      r_lop_prev_q <= 1'b0;
-      r_lop_prev_buf_q <= {RTAG_W{1'b0}};
-      r_lapped_q <= {RLINES{1'b0}};
+      r_prev_buf_q <= {RTAG_W{1'b0}};
+      r_lapped_q   <= {RLINES{1'b0}};
     end else begin
       r_ptr_prev_q <= hst_ralloc_ptr;
-      r_lop_prev_q <= lop_read;
-      r_lop_prev_buf_q <= hst_rlop_buf;
+      r_prev_buf_q <= hst_rlop_buf;
       for (i = 0; i < RLINES; i = i + 1) begin
         if (lop_read && (hst_rlop_buf == i[RTAG_W-1:0])) begin
           r_lapped_q[i] <= 1'b0;
@@ -403,33 +420,10 @@ module iol_host_table (
       .grant  (w_grant)
   );
 
-  reg [RTAG_W-1:0] r_grant_idx;
-  reg [WTAG_W-1:0] w_grant_idx;
-  reg [RTAG_W-1:0] r_retry_idx;
-  reg [WTAG_W-1:0] w_retry_idx;
-
-  always @(*) begin
-    r_grant_idx = {RTAG_W{1'b0}};
-    w_grant_idx = {WTAG_W{1'b0}};
-    r_retry_idx = {RTAG_W{1'b0}};
-    w_retry_idx = {WTAG_W{1'b0}};
-    for (i = 0; i < RLINES; i = i + 1) begin
-      if (r_grant[i]) begin
-        r_grant_idx = r_grant_idx | i[RTAG_W-1:0];
-      end
-      if (r_retry_grant[i]) begin
-        r_retry_idx = r_retry_idx | i[RTAG_W-1:0];
-      end
-    end
-    for (i = 0; i < WLINES; i = i + 1) begin
-      if (w_grant[i]) begin
-        w_grant_idx = w_grant_idx | i[WTAG_W-1:0];
-      end
-      if (w_retry_grant[i]) begin
-        w_retry_idx = w_retry_idx | i[WTAG_W-1:0];
-      end
-    end
-  end
+  wire [RTAG_W-1:0] r_grant_idx = read_index(r_grant);
+  wire [WTAG_W-1:0] w_grant_idx = write_index(w_grant);
+  wire [RTAG_W-1:0] r_retry_idx = read_index(r_retry_grant);
+  wire [WTAG_W-1:0] w_retry_idx = write_index(w_retry_grant);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -577,9 +571,9 @@ module iol_host_table (
           if (mis_hst_replay_valid && (mis_hst_replay_tag == i[RTAG_W-1:0])) begin
             r_issued_q[i] <= 1'b0;
           end
-          if (h2_final[i]) begin
+          if (older_reads[i]) begin
             r_has_dep_q[i] <= 1'b1;
-            r_dep_q[i] <= h2_idx_q;
+            r_dep_q[i] <= older_idx_q;
           end
         end
       end
@@ -606,7 +600,7 @@ module iol_host_table (
       end
     end else begin
       for (i = 0; i < WLINES; i = i + 1) begin
-        if (lop_write && (lop_widx == i[WTAG_W-1:0])) begin
+        if (lop_write && (hst_wlop_buf == i[WTAG_W-1:0])) begin
           w_valid_q[i]      <= 1'b1;
           w_tail_q[i]       <= 1'b1;
           w_blocked_q[i]    <= w_lop_blocked;
@@ -632,9 +626,9 @@ module iol_host_table (
           if ((cpl0 && (w_wait_q[i] == rsp_widx)) || (cpl1 && (w_wait_q[i] == drm_hwr_tag))) begin
             w_blocked_q[i] <= 1'b0;
           end
-          if (h2_valid_q && (h2_idx_q == i[WTAG_W-1:0])) begin
+          if (older_valid_q && (older_idx_q == i[WTAG_W-1:0])) begin
             w_count_pend_q[i] <= 1'b0;
-            w_count_q[i] <= h2_count;
+            w_count_q[i] <= older_count;
           end else if (rdone_dep && (rdone_dep_idx == i[WTAG_W-1:0])) begin
             w_count_q[i] <= w_count_q[i] - 1'b1;
           end
@@ -665,7 +659,7 @@ module iol_host_table (
       r_addr_q[hst_rlop_buf*LADDR_W+:LADDR_W] <= hst_rlop_addr;
     end
     if (lop_write) begin
-      w_addr_q[lop_widx] <= hst_wlop_addr;
+      w_addr_q[hst_wlop_buf] <= hst_wlop_addr;
     end
   end
 
