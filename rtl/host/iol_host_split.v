@@ -61,9 +61,14 @@ module iol_host_split (
   localparam BEAT_ADDR_W = LADDR_W + 1;
   localparam WSEQ_W = 9;
   localparam NLINES_W = 9;
-  localparam PARAM_W = HOST_ADDR_W + 8 + 3 + 2;
+  localparam PARAM_BURST_LSB = 0;
+  localparam PARAM_SIZE_LSB = 2;
+  localparam PARAM_LEN_LSB = 5;
+  localparam PARAM_ADDR_LSB = 13;
+  localparam PARAM_W = PARAM_ADDR_LSB + HOST_ADDR_W;
   localparam [LFN_W:0] LF_LIMIT = LOGICAL_FRAMES;
   localparam AHEAD_WINDOW = 4;
+  localparam SKIP_W = 2;
   localparam AHEAD_LINES = 16;
   localparam [NLINES_W:0] AHEAD_ROOM = BUF_LINES - AHEAD_WINDOW;
 
@@ -124,6 +129,15 @@ module iol_host_split (
   input hst_peer_done_valid;
 
   integer i;
+
+  // Next line address, wrapping inside the region that the mask selects
+  function [LADDR_W-1:0] ring_next;
+    input [LADDR_W-1:0] line;
+    input [LADDR_W-1:0] mask;
+    begin
+      ring_next = (line & ~mask) | ((line + 1'b1) & mask);
+    end
+  endfunction
 
   // Acceptance
   wire acc = s_axi_axvalid && s_axi_axready;
@@ -261,9 +275,9 @@ module iol_host_split (
   // lines are owed, because a 256-beat burst reuses its own first lines.
   reg [WSEQ_W-1:0] alloc_q;
   reg [POS_W-1:0] pass_ptr_q;
-  reg cand_valid_q;
-  reg [1:0] cand_skip_q;
-  reg [BUF_IDX_W-1:0] cand_buf_q;
+  reg window_valid_q;
+  reg [SKIP_W-1:0] window_skip_q;
+  reg [BUF_IDX_W-1:0] window_buf_q;
   reg [BUF_IDX_W-1:0] base_q;
 
   wire [BURST_IDX_W-1:0] pass_slot = pass_ptr_q[BURST_IDX_W-1:0];
@@ -277,19 +291,18 @@ module iol_host_split (
   // cycle late, when it can only lie behind the true one.
   wire [BUF_IDX_W-1:0] span = alloc_q[BUF_IDX_W-1:0] - base_q;
   wire room = ({{(NLINES_W + 1 - BUF_IDX_W) {1'b0}}, span} + {1'b0, nlines}) <= AHEAD_ROOM;
-  wire line_ready = ahead ? (cand_valid_q && room) : (buf_free && !waiting);
+  wire line_ready = ahead ? (window_valid_q && room) : (buf_free && !waiting);
 
   wire in_emit = (cur_phase_q == PHASE_EMIT) || (decide && (decide_resp == RESP_OKAY));
   wire emit = cur_valid_q && in_emit && line_ready && !conflict;
   wire last_op = ({1'b0, cur_k_q} == (nlines - 1'b1));
-  wire [BUF_IDX_W-1:0] emit_buf = ahead ? cand_buf_q : alloc_q[BUF_IDX_W-1:0];
+  wire [BUF_IDX_W-1:0] emit_buf = ahead ? window_buf_q : alloc_q[BUF_IDX_W-1:0];
 
   // Hand the burst on once its own lines are out
   assign cur_pass = decide_err || (emit && (ahead || last_op));
   wire pass_rest = emit && ahead && (nlines != {{(NLINES_W - 1) {1'b0}}, 1'b1});
 
-  // Next line address, wrapping inside a WRAP region
-  wire [LADDR_W-1:0] next_line = (cur_line_q & ~line_mask) | ((cur_line_q + 1'b1) & line_mask);
+  wire [LADDR_W-1:0] next_line = ring_next(cur_line_q, line_mask);
 
   // Remaining lines of passed bursts, in acceptance order
   reg [BURSTS-1:0] slot_rest_q;
@@ -307,15 +320,14 @@ module iol_host_split (
   wire rest_load = !rest_valid_q && waiting && slot_rest_q[done_slot];
   wire rest_go = rest_valid_q && !hst_line_busy[rest_buf_q] && !emit;
   wire rest_end = (rest_k_q == rest_last_q);
-  wire [LADDR_W-1:0] rest_next = (rest_line_q & ~rest_mask_q) |
-      ((rest_line_q + 1'b1) & rest_mask_q);
+  wire [LADDR_W-1:0] rest_next = ring_next(rest_line_q, rest_mask_q);
 
   // Fields of the oldest passed burst
   wire [PARAM_W-1:0] done_data = slot_param_q[done_slot];
-  wire [7:0] done_len = done_data[5+:8];
-  wire done_beat = done_data[13+LINE_LSB-1];
-  wire done_wrap = (done_data[1:0] == BURST_WRAP);
-  wire [LADDR_W-1:0] done_line = done_data[13+LINE_LSB+:LADDR_W];
+  wire [7:0] done_len = done_data[PARAM_LEN_LSB+:8];
+  wire done_beat = done_data[PARAM_ADDR_LSB+LINE_LSB-1];
+  wire done_wrap = (done_data[PARAM_BURST_LSB+:2] == BURST_WRAP);
+  wire [LADDR_W-1:0] done_line = done_data[PARAM_ADDR_LSB+LINE_LSB+:LADDR_W];
   wire [LADDR_W-1:0] done_mask = done_wrap ? {{(LADDR_W - 3) {1'b0}}, done_len[3:1]} :
       {LADDR_W{1'b1}};
   wire [8:0] done_beats = {1'b0, done_len} + {8'd0, done_beat};
@@ -329,35 +341,35 @@ module iol_host_split (
 
   // Next first line, looked up a cycle ahead from the next allocation pointer
   wire [WSEQ_W-1:0] alloc_next = !emit ? alloc_q : (ahead ?
-      (alloc_q + {{(WSEQ_W - 2) {1'b0}}, cand_skip_q} + nlines) : (alloc_q + 1'b1));
+      (alloc_q + {{(WSEQ_W - SKIP_W) {1'b0}}, window_skip_q} + nlines) : (alloc_q + 1'b1));
   reg [AHEAD_WINDOW-1:0] window_free;
-  reg [1:0] window_skip;
+  reg [SKIP_W-1:0] window_skip;
   reg [BUF_IDX_W-1:0] window_line;
 
   always @(*) begin
-    window_skip = 2'd0;
+    window_skip = {SKIP_W{1'b0}};
     for (i = 0; i < AHEAD_WINDOW; i = i + 1) begin
       window_line = alloc_next[BUF_IDX_W-1:0] + i[BUF_IDX_W-1:0];
       window_free[i] = !hst_line_busy[window_line];
     end
     for (i = AHEAD_WINDOW - 1; i >= 0; i = i - 1) begin
       if (window_free[i]) begin
-        window_skip = i[1:0];
+        window_skip = i[SKIP_W-1:0];
       end
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cand_valid_q <= 1'b0;
-      cand_skip_q  <= 2'd0;
-      cand_buf_q   <= {BUF_IDX_W{1'b0}};
-      base_q       <= {BUF_IDX_W{1'b0}};
+      window_valid_q <= 1'b0;
+      window_skip_q  <= {SKIP_W{1'b0}};
+      window_buf_q   <= {BUF_IDX_W{1'b0}};
+      base_q         <= {BUF_IDX_W{1'b0}};
     end else begin
-      cand_valid_q <= |window_free;
-      cand_skip_q  <= window_skip;
-      cand_buf_q   <= alloc_next[BUF_IDX_W-1:0] + {{(BUF_IDX_W - 2) {1'b0}}, window_skip};
-      base_q       <= waiting ? slot_base_q[done_slot] : alloc_q[BUF_IDX_W-1:0];
+      window_valid_q <= |window_free;
+      window_skip_q  <= window_skip;
+      window_buf_q   <= alloc_next[BUF_IDX_W-1:0] + {{(BUF_IDX_W - SKIP_W) {1'b0}}, window_skip};
+      base_q         <= waiting ? slot_base_q[done_slot] : alloc_q[BUF_IDX_W-1:0];
     end
   end
 
@@ -391,11 +403,11 @@ module iol_host_split (
     end
     if (rest_load) begin
       rest_idx_q      <= slot_idx_q[done_slot];
-      rest_line_q     <= (done_line & ~done_mask) | ((done_line + 1'b1) & done_mask);
+      rest_line_q     <= ring_next(done_line, done_mask);
       rest_mask_q     <= done_mask;
       rest_buf_q      <= slot_base_q[done_slot] + 1'b1;
       rest_last_q     <= done_last;
-      rest_incr_q     <= (done_data[1:0] == BURST_INCR);
+      rest_incr_q     <= (done_data[PARAM_BURST_LSB+:2] == BURST_INCR);
       rest_end_beat_q <= done_beat ^ done_len[0];
     end else if (rest_go) begin
       rest_line_q <= rest_next;
@@ -513,11 +525,11 @@ module iol_host_split (
         cur_first_q <= ax_first;
         cur_last_q  <= ax_last;
       end else if (load_head) begin
-        cur_addr_q  <= head_data[13+:HOST_ADDR_W];
-        cur_len_q   <= head_data[5+:8];
-        cur_size_q  <= head_data[2+:3];
-        cur_burst_q <= head_data[1:0];
-        cur_line_q  <= head_data[13+LINE_LSB+:LADDR_W];
+        cur_addr_q  <= head_data[PARAM_ADDR_LSB+:HOST_ADDR_W];
+        cur_len_q   <= head_data[PARAM_LEN_LSB+:8];
+        cur_size_q  <= head_data[PARAM_SIZE_LSB+:3];
+        cur_burst_q <= head_data[PARAM_BURST_LSB+:2];
+        cur_line_q  <= head_data[PARAM_ADDR_LSB+LINE_LSB+:LADDR_W];
         cur_first_q <= slot_first_q[head_slot*LADDR_W+:LADDR_W];
         cur_last_q  <= slot_last_q[head_slot*LADDR_W+:LADDR_W];
       end
