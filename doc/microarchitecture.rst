@@ -445,7 +445,7 @@ put a gap before the wanted beat. Each tag keeps three bits (single-beat
 reads, the next beat's index, a second read to come), which give each
 returning beat its index and mark the line's last read. The beat-0 read of
 such a line waits in a four-entry queue behind host line reads, and goes first
-after four cycles of waiting. It skips the hazard check because its line is
+once it has waited four cycles in which AR was free. It skips the hazard check because its line is
 already held against writes from its beat-1 read on.
 While host reads wait, the other clients together get at most one read-data
 beat in ten, in bursts of at most 16 beats, and an aging counter bounds every

@@ -417,7 +417,7 @@ module iol_dram_rd (
 
   // Queue the beat-0 reads of split lines
   // Host line reads go ahead of them, and the oldest one goes first once it has waited
-  // HALF_WAIT_MAX cycles. A split line is taken only while the queue has room.
+  // HALF_WAIT_MAX cycles with AR free. A split line is taken only while the queue has room.
   wire half_push = split_host || split_bypass;
   wire [HALF_W-1:0] half_in = split_host ? {hr_tag, hr_addr[DRAM_ADDR_W-1:6]} :
       {dir_drd_tag, drd_addr[DRAM_ADDR_W-1:6]};

@@ -248,8 +248,12 @@ module iol_host_split (
   wire last_bad = (|last_addr[HOST_ADDR_W-1:LFN_LSB+LFN_W]) ||
       ({1'b0, last_addr[LFN_LSB+:LFN_W]} >= LF_LIMIT);
 
-  always @(posedge clk) begin
-    last_bad_q <= last_bad;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_bad_q <= 1'b0;
+    end else begin
+      last_bad_q <= last_bad;
+    end
   end
 
   wire check_more = need_full || cur_probe_q;
@@ -286,8 +290,8 @@ module iol_host_split (
   wire ahead = (FIRST_AHEAD != 0) && (nlines <= AHEAD_LINES);
   wire buf_free = !hst_line_busy[alloc_q[BUF_IDX_W-1:0]];
 
-  // Keep the lines of unfinished bursts one window short of a full ring, so that a window never
-  // reaches a reserved line. The base is the first line of the oldest unfinished burst, taken a
+  // Keep the lines of unfinished bursts one window short of a full ring, so that no line a window
+  // hands out is reserved by another burst. The base is the first line of the oldest unfinished burst, taken a
   // cycle late, when it can only lie behind the true one.
   wire [BUF_IDX_W-1:0] span = alloc_q[BUF_IDX_W-1:0] - base_q;
   wire room = ({{(NLINES_W + 1 - BUF_IDX_W) {1'b0}}, span} + {1'b0, nlines}) <= AHEAD_ROOM;
