@@ -1264,9 +1264,20 @@ is sent, so that a drain stream never holds the program path while the sweep
 waits for another unit. An empty slot has LFN field FFFF_FFFFh and sequence
 number 0.
 
-A page pair of cleaning or collection that the page writer keeps at
-``pwr_stop`` programs ahead of the image's page pairs on its die, and the
-image's first page pair on that die is queued behind it as a cache program.
+Only one page pair streams at a time, and the stream waits for the scheduler
+to pull it, so a page pair placed on a busy die would hold the whole image
+until that die can take it. A die that the scheduler does not report idle
+(``sch_die_idle``) is therefore skipped as well, as long as some other die is
+idle and has no unfinished page pair of the drain. A busy die is one that
+still finishes a page pair of cleaning or collection that the page writer kept
+at ``pwr_stop``, or that still serves reads. A host read queued on such a die
+also keeps the scheduler from queuing a cache program there. When no die is
+idle, the page pair goes to the next die in turn and is queued behind the
+program in its array as a cache program. The commit record is placed by the
+same rule, so it goes to an idle die whenever there is one (``make test
+TESTS=top_power_suspended_relocation_short``: D 512, a kept page pair and a
+queued host read on die 0 at ``power_fail``, drain of 11,857 cycles against
+12,200).
 
 When the sweep is over and every image page pair is sent, the drain waits for
 ``pwr_img_tail_done`` and programs the commit record: slot 0 with page type 06h,
@@ -1277,7 +1288,7 @@ to the block manager and the drain goes on. Its die takes its next page pair
 from another block, because the block manager holds the die's allocations until
 it has taken the failed result. The image is then short of those frames, which
 recovery reports as an error (``make test TESTS=top_drain_image_fail``: D 384,
-``tPROG`` 60,000, the first image page pair of die 0 failed, drain of 247,443
+``tPROG`` 60,000, the first image page pair of die 0 failed, drain of 246,396
 cycles against 305,000, ``RECOVERY_STATUS`` 4, and the other 376 frames read
 back).
 
@@ -1548,6 +1559,11 @@ After ``pwr_stop`` a suspended program is resumed at once and finished.
 Reads keep running on a die that is idle or whose erase is parked, because the
 drain waits for the fills and hole reads that were queued. Erases are
 suspended and not resumed.
+
+Each die reports itself idle (``sch_die_idle``, registered) while it holds no
+program, running or suspended, runs no erase, waits for no suspend, has no
+read in its slots and has no host read, background read or program queued.
+The drain places its page pairs on idle dies by this report (see Drain).
 
 Each finished read command gives one latency event (``sch_lat_valid``,
 ``sch_lat_cycles``): the cycles from the channel taking the command to the

@@ -697,6 +697,7 @@ module iol_top (
   wire sch_pwr_cpl_valid;
   wire [NTAG_W-1:0] sch_pwr_cpl_tag;
   wire sch_pwr_cpl_pass;
+  wire [NUM_DIES-1:0] sch_die_idle;
   wire [SEQ_W-1:0] pgw_seq_next;
   wire map_count_idle;
   wire pwr_cnt_valid;
@@ -908,6 +909,7 @@ module iol_top (
       .sch_pwr_cpl_valid(sch_pwr_cpl_valid),
       .sch_pwr_cpl_tag(sch_pwr_cpl_tag),
       .sch_pwr_cpl_pass(sch_pwr_cpl_pass),
+      .sch_die_idle(sch_die_idle),
       .pwr_err_valid(pwr_err_valid),
       .pwr_err_code(pwr_err_code),
       .pwr_err_info(pwr_err_info)
@@ -1917,7 +1919,8 @@ module iol_top (
       .sch_err_code(sch_err_code),
       .sch_err_info(sch_err_info),
       .sch_lat_valid(sch_lat_valid),
-      .sch_lat_cycles(sch_lat_cycles)
+      .sch_lat_cycles(sch_lat_cycles),
+      .sch_die_idle(sch_die_idle)
   );
 
   iol_gc #(

@@ -101,6 +101,7 @@ module tb_iol_sched;
   logic [ERR_INFO_W-1:0] sch_err_info;
   logic sch_lat_valid;
   logic [23:0] sch_lat_cycles;
+  logic [NUM_DIES-1:0] sch_die_idle;
 
   iol_sched #(
       .NUM_DIES(NUM_DIES),
@@ -210,7 +211,8 @@ module tb_iol_sched;
       .sch_err_code(sch_err_code),
       .sch_err_info(sch_err_info),
       .sch_lat_valid(sch_lat_valid),
-      .sch_lat_cycles(sch_lat_cycles)
+      .sch_lat_cycles(sch_lat_cycles),
+      .sch_die_idle(sch_die_idle)
   );
 
   // ---------------------------------------------------------------------------------------

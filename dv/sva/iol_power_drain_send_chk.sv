@@ -15,7 +15,9 @@ module iol_power_drain_send_chk (
     input logic wd_ready,
     input logic [255:0] wd_data,
     input logic wd_last,
-    input logic drain_done
+    input logic drain_done,
+    input logic alloc_valid,
+    input logic die_pending
 );
 
   // Program commands and data hold while stalled
@@ -32,6 +34,10 @@ module iol_power_drain_send_chk (
   assert property (@(posedge clk) disable iff (!rst_n) crcq_push |-> crcq_in_ready);
   a_sendq_room :
   assert property (@(posedge clk) disable iff (!rst_n) crc_buf_done |-> sendq_in_ready);
+
+  // A die takes one unfinished drain page pair at a time
+  a_one_pair_per_die :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !die_pending);
 
   // Nothing is programmed once the drain is done
   a_quiet_after_done :

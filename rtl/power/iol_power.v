@@ -132,6 +132,7 @@ module iol_power (
     sch_pwr_cpl_valid,
     sch_pwr_cpl_tag,
     sch_pwr_cpl_pass,
+    sch_die_idle,
     // error log
     pwr_err_valid,
     pwr_err_code,
@@ -280,6 +281,7 @@ module iol_power (
   input sch_pwr_cpl_valid;
   input [NTAG_W-1:0] sch_pwr_cpl_tag;
   input sch_pwr_cpl_pass;
+  input [NUM_DIES-1:0] sch_die_idle;
 
   output pwr_err_valid;
   output [ERR_CODE_W-1:0] pwr_err_code;
@@ -467,6 +469,7 @@ module iol_power (
       .pwr_img_cpl_valid(sch_pwr_cpl_valid && sch_pwr_cpl_tag[NTAG_IMAGE_BIT]),
       .pwr_img_cpl_tag(sch_pwr_cpl_tag),
       .pwr_img_cpl_pass(sch_pwr_cpl_pass),
+      .sch_die_idle(sch_die_idle),
       .img_err_valid(img_err_valid),
       .img_err_code(img_err_code),
       .img_err_info(img_err_info)

@@ -65,6 +65,7 @@ module iol_power_drain_send (
     cpl_valid,
     cpl_tag,
     cpl_pass,
+    die_idle,
     // error log
     err_valid,
     err_code,
@@ -177,6 +178,7 @@ module iol_power_drain_send (
   input cpl_valid;
   input [NTAG_W-1:0] cpl_tag;
   input cpl_pass;
+  input [NUM_DIES-1:0] die_idle;
 
   output err_valid;
   output [ERR_CODE_W-1:0] err_code;
@@ -506,18 +508,25 @@ module iol_power_drain_send (
   // Skip a die that still has an unfinished page pair of the drain. A second page pair
   // of its block could otherwise reach the channel after the first had failed, and a
   // block whose program failed takes no further program.
-  reg die_pending;
+  reg [NUM_DIES-1:0] die_pending_mask;
   integer pending_index;
   always @(*) begin
-    die_pending = 1'b0;
+    die_pending_mask = {NUM_DIES{1'b0}};
     for (pending_index = 0; pending_index < NUM_PTAGS; pending_index = pending_index + 1) begin
-      if (ptag_busy_q[pending_index] && (ptag_pfa_q[pending_index][PFA_DIE_LSB+:DIE_W] == die_q)) begin
-        die_pending = 1'b1;
+      if (ptag_busy_q[pending_index]) begin
+        die_pending_mask[ptag_pfa_q[pending_index][PFA_DIE_LSB+:DIE_W]] = 1'b1;
       end
     end
   end
 
-  assign alloc_valid = (iss_q == IST_ALLOC) && !die_pending;
+  // Also skip a die that is busy with a kept program or with reads while another die is
+  // idle. The stream waits for the pull of its page pair, so one die that holds the
+  // pair back would stall the whole image.
+  wire [NUM_DIES-1:0] die_free_mask = die_idle & ~die_pending_mask;
+  wire die_pending = die_pending_mask[die_q];
+  wire die_skip = die_pending || (!die_idle[die_q] && (|die_free_mask));
+
+  assign alloc_valid = (iss_q == IST_ALLOC) && !die_skip;
   assign alloc_die   = die_q;
   // Take any free tag, because programs complete out of order when a die was still busy
   reg tag_free_any;
@@ -662,7 +671,7 @@ module iol_power_drain_send (
           end
         end
         IST_ALLOC: begin
-          if (die_pending) begin
+          if (die_skip) begin
             die_q <= last_die ? {DIE_W{1'b0}} : die_q + 1'b1;
           end else if (alloc_ready) begin
             iss_q <= IST_ALLOC_WAIT;

@@ -106,6 +106,7 @@ module iol_power_image (
     pwr_img_cpl_valid,
     pwr_img_cpl_tag,
     pwr_img_cpl_pass,
+    sch_die_idle,
     // error log
     img_err_valid,
     img_err_code,
@@ -227,6 +228,7 @@ module iol_power_image (
   input pwr_img_cpl_valid;
   input [NTAG_W-1:0] pwr_img_cpl_tag;
   input pwr_img_cpl_pass;
+  input [NUM_DIES-1:0] sch_die_idle;
 
   output img_err_valid;
   output [ERR_CODE_W-1:0] img_err_code;
@@ -413,6 +415,7 @@ module iol_power_image (
       .cpl_valid(pwr_img_cpl_valid),
       .cpl_tag(pwr_img_cpl_tag),
       .cpl_pass(pwr_img_cpl_pass),
+      .die_idle(sch_die_idle),
       .err_valid(img_err_valid),
       .err_code(img_err_code),
       .err_info(img_err_info)

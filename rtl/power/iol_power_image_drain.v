@@ -67,6 +67,7 @@ module iol_power_image_drain (
     cpl_valid,
     cpl_tag,
     cpl_pass,
+    die_idle,
     // error log
     err_valid,
     err_code,
@@ -154,6 +155,7 @@ module iol_power_image_drain (
   input cpl_valid;
   input [NTAG_W-1:0] cpl_tag;
   input cpl_pass;
+  input [NUM_DIES-1:0] die_idle;
 
   output err_valid;
   output [ERR_CODE_W-1:0] err_code;
@@ -363,6 +365,7 @@ module iol_power_image_drain (
       .cpl_valid(cpl_valid),
       .cpl_tag(cpl_tag),
       .cpl_pass(cpl_pass),
+      .die_idle(die_idle),
       .err_valid(err_valid),
       .err_code(err_code),
       .err_info(err_info)

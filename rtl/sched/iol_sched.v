@@ -115,7 +115,9 @@ module iol_sched (
     sch_err_code,
     sch_err_info,
     sch_lat_valid,
-    sch_lat_cycles
+    sch_lat_cycles,
+    // dies free for a drain page pair
+    sch_die_idle
 );
 
   parameter NUM_DIES = 16;
@@ -240,6 +242,7 @@ module iol_sched (
   output [ERR_INFO_W-1:0] sch_err_info;
   output sch_lat_valid;
   output [HIST_LAT_W-1:0] sch_lat_cycles;
+  output [NUM_DIES-1:0] sch_die_idle;
 
   // Unit-local sizes
   localparam CH_W = $clog2(NUM_CH);
@@ -547,7 +550,8 @@ module iol_sched (
           .program_source(die_program_source[g]),
           .program_tag(die_program_tag[g*NTAG_W+:NTAG_W]),
           .erase_tag(die_erase_tag[g*NTAG_W+:NTAG_W]),
-          .resume_erase(die_resume_erase[g])
+          .resume_erase(die_resume_erase[g]),
+          .die_idle(sch_die_idle[g])
       );
     end
   endgenerate

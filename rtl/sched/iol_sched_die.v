@@ -50,7 +50,8 @@ module iol_sched_die (
     program_source,
     program_tag,
     erase_tag,
-    resume_erase
+    resume_erase,
+    die_idle
 );
 
   parameter COUNT_W = 7;
@@ -137,6 +138,7 @@ module iol_sched_die (
   output [NTAG_W-1:0] program_tag;
   output [NTAG_W-1:0] erase_tag;
   output resume_erase;
+  output die_idle;
 
   // Read slots
   reg [SLOTS-1:0] slot_valid_q;
@@ -270,8 +272,7 @@ module iol_sched_die (
   // the last one has completed, because a program queued behind another at power_fail
   // would add a whole tPROG to the drain. After pwr_stop the drain's own programs go
   // in as a cache program behind the one in the array, so the image stream starts at once.
-  wire program_room = !program_any ||
-      (pwr_stop && (program_count_q == PCOUNT_ONE) && !queue_host);
+  wire program_room = !program_any || (pwr_stop && (program_count_q == PCOUNT_ONE) && !queue_host);
   wire erase_allows = !erase_valid_q || (pwr_stop && erase_suspended_q);
   wire want_program = queue_program && !suspend_pending_q && !program_suspended_q && !redo_host &&
       !any_out && program_room && erase_allows;
@@ -598,5 +599,18 @@ module iol_sched_die (
   assign program_tag = program_tag_q[0+:NTAG_W];
   assign erase_tag = erase_tag_q;
   assign resume_erase = resume_erase_q;
+
+  // Report a die that would take a program at once
+  reg die_idle_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      die_idle_q <= 1'b0;
+    end else begin
+      die_idle_q <= !program_any && !suspend_pending_q && !erase_running &&
+          (slot_valid_q == {SLOTS{1'b0}}) && !queue_host && !queue_background && !queue_program;
+    end
+  end
+
+  assign die_idle = die_idle_q;
 
 endmodule
