@@ -203,6 +203,9 @@ void finish(Env& env) {
   env.check(count == 0, strf("%zu deferred checks failed, first: %s", count, first.c_str()));
 }
 
+// Cycle of the last reset release
+uint64_t reset_release = 0;
+
 // Registers a test writes again after every reset
 std::function<void(Env&)> configure;
 
@@ -212,7 +215,7 @@ void bring_up(Env& env) {
   bool geometry = plusarg_flag(env, "dies");
   if (geometry && env.now() == 0) use_geometry(env);
   std::printf("cycle %llu: reset of a blank NAND\n", (unsigned long long)env.now());
-  env.reset();
+  env.reset([&] { reset_release = env.now(); });
   env.wait_port_open();
   read_recovery(env, kRecoveryBlank, "of a blank NAND");
   env.apply_timing_registers();
@@ -253,6 +256,7 @@ void restart(Env& env, Load& t, const char* what, uint32_t expected = kRecoveryF
   std::printf("cycle %llu: reset (%s), with an AR and an AW waiting from the first cycle\n",
               (unsigned long long)env.now(), what);
   env.reset([&] {
+    reset_release = env.now();
     note_frames_at_reset(env);
     note_homes_at_reset(env);
     if (at_release) at_release();
@@ -308,41 +312,77 @@ uint64_t dram_dword(Env& env, uint64_t addr) {
 
 struct PoolView {
   uint32_t free_blocks = 0;
+  uint64_t moved = 0;
   int by_state[8] = {0};
 };
 
-// One pass over L2P, the sequence table and every block's valid count; return the faults
+// Newest data frame of each LFN programmed since the last reset release, by
+// sequence number and then by program cycle, because a relocation keeps the
+// sequence number of its source
+struct Copy {
+  uint32_t pfa = 0;
+  const FrameInfo* info = nullptr;
+};
+
+std::unordered_map<uint32_t, Copy> copies_since_reset(const Env& env) {
+  std::unordered_map<uint32_t, Copy> newest;
+  for (uint32_t pfa : env.nand.frames_of_type(kPageData)) {
+    const FrameInfo* info = env.nand.frame_info(pfa);
+    if (!info || info->program_cycle < reset_release || info->lfn >= env.config.logical_frames) continue;
+    Copy& c = newest[info->lfn];
+    if (!c.info || info->seq > c.info->seq || (info->seq == c.info->seq && info->program_cycle > c.info->program_cycle))
+      c = Copy{pfa, info};
+  }
+  return newest;
+}
+
+// One pass over the mapping, the sequence table and every block's valid count;
+// return the faults. Recovery writes the whole L2P table and the sequence table
+// to DRAM, but later updates can stay in the mapping cache, whose dirty lines
+// reach DRAM only when they are evicted. An LFN with a data frame programmed
+// since the reset is therefore taken to map to the newest such frame when that
+// frame is at least as new as the home that recovery wrote.
 std::vector<std::string> mapping_faults(Env& env, PoolView* pool, uint64_t* mapped) {
   std::vector<std::string> faults;
   std::map<uint32_t, int> counts;
   std::unordered_map<uint32_t, uint32_t> owner;
+  std::unordered_map<uint32_t, Copy> since = copies_since_reset(env);
+  uint64_t moved_homes = 0;
   *mapped = 0;
   for (uint64_t lfn = 0; lfn < env.config.logical_frames; ++lfn) {
     uint32_t word = dram_word(env, kDramL2pBase + 4 * lfn);
-    if (!(word & kMapped)) continue;
+    uint64_t table_seq = dram_dword(env, kDramSeqBase + 8 * lfn);
+
+    // Take the newest copy programmed since the reset over the table in DRAM
+    auto newer = since.find(uint32_t(lfn));
+    bool moved = newer != since.end() && (!(word & kMapped) || newer->second.info->seq >= table_seq);
+    if (!moved && !(word & kMapped)) continue;
     ++*mapped;
-    uint32_t pfa = word & kPfaMask;
+    moved_homes += moved ? 1 : 0;
+    uint32_t pfa = moved ? newer->second.pfa : word & kPfaMask;
+    std::string source = moved ? "the newest copy programmed since the reset" : "the L2P table in DRAM";
     if (!owner.emplace(pfa, uint32_t(lfn)).second)
       faults.push_back(strf("LFN %llu and %u share home %s", (unsigned long long)lfn, owner[pfa], Pfa::str(pfa).c_str()));
     const FrameInfo* info = env.nand.frame_info(pfa);
     if (!info) {
-      faults.push_back(strf("LFN %llu maps to %s, which holds no programmed frame (%s; %s)", (unsigned long long)lfn,
-                            Pfa::str(pfa).c_str(), history(pfa).c_str(), rebuilt_home(lfn).c_str()));
-    } else if (info->type != kPageData || info->lfn != lfn) {
-      faults.push_back(strf("LFN %llu maps to %s, which holds type %02x for LFN %u (%s; %s)", (unsigned long long)lfn,
-                            Pfa::str(pfa).c_str(), info->type, info->lfn, history(pfa).c_str(),
+      faults.push_back(strf("LFN %llu maps to %s in %s, which holds no programmed frame (%s; %s)",
+                            (unsigned long long)lfn, Pfa::str(pfa).c_str(), source.c_str(), history(pfa).c_str(),
                             rebuilt_home(lfn).c_str()));
-    } else {
-      uint64_t seq = dram_dword(env, kDramSeqBase + 8 * lfn);
-      if (seq != info->seq)
-        faults.push_back(strf("LFN %llu: sequence table holds %llu, its home %s carries %llu", (unsigned long long)lfn,
-                              (unsigned long long)seq, Pfa::str(pfa).c_str(), (unsigned long long)info->seq));
+    } else if (info->type != kPageData || info->lfn != lfn) {
+      faults.push_back(strf("LFN %llu maps to %s in %s, which holds type %02x for LFN %u (%s; %s)",
+                            (unsigned long long)lfn, Pfa::str(pfa).c_str(), source.c_str(), info->type, info->lfn,
+                            history(pfa).c_str(), rebuilt_home(lfn).c_str()));
+    } else if (!moved && table_seq != info->seq) {
+      // Only recovery writes the sequence table, so it is compared for homes that recovery chose
+      faults.push_back(strf("LFN %llu: sequence table holds %llu, its home %s carries %llu", (unsigned long long)lfn,
+                            (unsigned long long)table_seq, Pfa::str(pfa).c_str(), (unsigned long long)info->seq));
     }
     ++counts[(uint32_t(Pfa::die(pfa)) << 11) | uint32_t(Pfa::block(pfa))];
   }
 
   // Compare every block's valid count and collect the block states
   *pool = PoolView();
+  pool->moved = moved_homes;
   for (int die = 0; die < env.config.nand.dies; ++die)
     for (int block = 0; block < env.config.nand.blocks; ++block) {
       uint32_t key = (uint32_t(die) << 11) | uint32_t(block);
@@ -358,9 +398,9 @@ std::vector<std::string> mapping_faults(Env& env, PoolView* pool, uint64_t* mapp
   return faults;
 }
 
-// Check every mapped LFN's home and every block's valid count against L2P and
-// the sequence table in DRAM. Collection or cleaning that moves frames during
-// the pass makes it retry, because the counts then lag the tables.
+// Check every mapped LFN's home and every block's valid count against the
+// mapping. Collection or cleaning that moves frames during the pass makes it
+// retry, because the counts then lag the mapping.
 PoolView check_mapping(Env& env, const char* when) {
   PoolView pool;
   uint64_t mapped = 0;
@@ -378,8 +418,10 @@ PoolView check_mapping(Env& env, const char* when) {
   }
   for (size_t i = 0; i < faults.size() && i < 8; ++i)
     failures().invariant(faults[i] + (moving ? " (frames were still being programmed)" : ""));
-  std::printf("cycle %llu: mapping checked %s: %llu LFNs mapped, %zu faults\n", (unsigned long long)env.now(), when,
-              (unsigned long long)mapped, faults.size());
+  std::printf("cycle %llu: mapping checked %s: %llu LFNs mapped, %llu of them to copies programmed since the reset, "
+              "%zu faults\n",
+              (unsigned long long)env.now(), when, (unsigned long long)mapped, (unsigned long long)pool.moved,
+              faults.size());
   std::printf("block states: %d free, %d open, %d closed, %d erasing, %d retiring, %d bad, %d not yet erased; "
               "FREE_BLOCKS %u\n",
               pool.by_state[0], pool.by_state[1], pool.by_state[2], pool.by_state[3], pool.by_state[4],
@@ -388,7 +430,7 @@ PoolView check_mapping(Env& env, const char* when) {
 }
 
 // Let the mapping updates in flight finish. The callers only read since the
-// last recovery, apart from one write, so no cleaning is running.
+// last recovery, apart from one write, but collection can still move frames.
 void settle(Load& t) {
   t.idle();
   t.env.run(5000);
