@@ -1214,12 +1214,27 @@ Several CI rows are shortened versions of longer tests, with the same checks:
 * The two wear-leveling tests run with ``+passes=32 +wear_delta=1``. With
   WEAR_DELTA 1 the spread that starts forced moves is reached between passes
   16 and 24 instead of 40 and 48, so 32 passes move cold blocks. The test skips
-  its check of the rule at rest whenever ``+passes`` is given. The full runs
-  are ``top_wear_level_full`` and ``top_wear_level_off_full`` in ``make
-  test-long``.
-* ``top_dr3_gc_pin`` waits for four erases of blocks that held data
-  (``+erases=4``) instead of one on every die, and ``top_dr3_gc_pin_full``
-  waits for all sixteen.
+  its check of the rule at rest whenever ``+passes`` is given, and
+  ``top_wear_level_off`` then stops its passes once every die has passed
+  WEAR_DELTA, which is all that it checks of the spread. Both rows read
+  back every eighth frame whole and one random line of each other frame
+  (``+whole_reads=512``), which checks written data in every line read because
+  every frame is written whole. The full runs are ``top_wear_level_full`` and
+  ``top_wear_level_off_full`` in ``make test-long``, and
+  ``top_wear_level_long`` and ``top_wear_level_off_long`` run the CI rows with
+  every frame read whole.
+* ``top_dr3_gc_pin`` runs on the small geometry of the collector rows and
+  waits for four erases of blocks that held data (``+erases=4``). It keeps the
+  field of four block rows (2,048 frames), because a field that fits in the
+  1,024 frames of the cache leaves every frame resident and the read-back then
+  takes no frame from NAND. ``top_dr3_gc_pin_long`` runs the same wait on the
+  test geometry, and ``top_dr3_gc_pin_full`` waits there for one erase on every
+  die.
+* ``top_eviction``, ``top_reset_traffic``, ``top_flush``, ``top_power_fail``
+  and ``top_program_fail`` read back 128 whole frames spread over the written
+  ones and only the written lines of the others (``+written_reads=128``). A
+  frame written whole gives one random line. Their rows with the suffix
+  ``_long`` in ``make test-long`` read every written frame whole.
 * The collector rows on the small geometry that build a field of victim
   blocks write two block rows (``+field_frames=1024``). The rows on the test
   geometry in ``make test-long`` keep the larger field.
@@ -1298,8 +1313,8 @@ Part                                       Measured                             
 Top-level build, test geometry             357 CPU s, 381 with coverage                 ``make test``, ``make test COVERAGE=1``
 Top-level build, small geometry            273 CPU s                                    ``make test``
 ``top_smoke``                              96,143 cycles, 18 CPU s (26 with coverage)   ``make test``, ``make test COVERAGE=1``
-``top_reset_traffic``                      2,988,165 cycles and 616 CPU s with three    ``make test``
-                                           rounds, 1,912,467 and 386 with two
+``top_reset_traffic``                      1,265,073 cycles and 301 CPU s with two      ``make test COVERAGE=1``
+                                           rounds and ``+written_reads=128``
 ``top_dr17_resident_uncorr_small``         1,317,504 cycles and 259 CPU s with four     ``make test``
                                            block rows, 730,702 and 136 with two
 Other collector rows with two block rows   542,158 to 717,415 cycles, 103 to 134 CPU s  ``make test``
@@ -1342,9 +1357,10 @@ cores (the sum divided by two), and 34 minutes on 8 cores.
 
 The largest remaining costs are the top-level runs with coverage (each bring-up
 alone recovers for 96,035 cycles on the test geometry) and the two
-wear-leveling tests of about 3.1 million cycles each. With
-24 passes instead of 32, ``top_wear_level`` took 3,105,582 cycles and moved
-only 4 of 72 cold blocks, so its row keeps 32 passes.
+wear-leveling tests. In ``make test COVERAGE=1`` ``top_wear_level`` took
+2,522,187 cycles and ``top_wear_level_off`` 1,917,172. With 24 passes instead
+of 32, ``top_wear_level`` moved only 4 of 72 cold blocks, so its row keeps 32
+passes.
 
 Two costs remain in the RTL and are not changed here. The power-loss unit's
 image drain flattens its 336 line headers (11,760 bits) in a combinational

@@ -31,15 +31,28 @@ class Ctx {
     env.wait_until([&] { return env.host.pending() < limit; }, 50 * env.config.watchdog, "room in the host queue");
   }
 
+  std::map<uint64_t, uint64_t> written;
+
+  // Record the lines of a frame that a write touched
+  void note(uint64_t lfn, const std::shared_ptr<HostTxn>& txn) {
+    int line = int((txn->burst.addr >> 6) & 63);
+    int last = std::min(63, line + (txn->burst.beats - 1) / 2);
+    for (int i = line; i <= last; ++i) written[lfn] |= 1ull << i;
+  }
+
   std::shared_ptr<HostTxn> write_line(uint64_t lfn, int line, bool partial = false) {
     room();
     lfns.insert(lfn);
-    return env.host.write_random(id(), addr(lfn, line), 2, rng(), partial);
+    auto txn = env.host.write_random(id(), addr(lfn, line), 2, rng(), partial);
+    note(lfn, txn);
+    return txn;
   }
   std::shared_ptr<HostTxn> write_frame(uint64_t lfn) {
     room();
     lfns.insert(lfn);
-    return env.host.write_random(id(), addr(lfn, 0), kBeatsPerFrame, rng(), false);
+    auto txn = env.host.write_random(id(), addr(lfn, 0), kBeatsPerFrame, rng(), false);
+    note(lfn, txn);
+    return txn;
   }
   std::shared_ptr<HostTxn> read_line(uint64_t lfn, int line) {
     room();
@@ -54,7 +67,62 @@ class Ctx {
 
   // Read back every frame the test wrote, or with +whole_reads that many whole
   // frames spread over them and one random line of each of the others
-  void verify(const char* what) { read_back_sampled(env, *this, lfns, what); }
+  void verify(const char* what) {
+    if (plusarg_flag(env, "written_reads"))
+      verify_written(what);
+    else
+      read_back_sampled(env, *this, lfns, what);
+  }
+
+  // Read +written_reads whole frames spread over the written ones, and the written
+  // lines of the others. A frame written whole gives one random line, and a frame
+  // with no record of its lines is read whole.
+  void verify_written(const char* what) {
+    size_t whole = size_t(plusarg_number(env, "written_reads", 0));
+    size_t every = whole && lfns.size() > whole ? lfns.size() / whole : 1;
+    std::printf("cycle %llu: reading back %zu frames, every %zu-th whole and the written lines of the others (%s)\n",
+                (unsigned long long)env.now(), lfns.size(), every, what);
+    uint64_t before = env.ref.checked_beats;
+    uint64_t beats = 0;
+    size_t index = 0;
+    size_t whole_frames = 0;
+    for (uint64_t lfn : lfns) {
+      auto it = written.find(lfn);
+      if (index++ % every == 0 || it == written.end()) {
+        read_frame(lfn);
+        beats += kBeatsPerFrame;
+        ++whole_frames;
+        continue;
+      }
+
+      // Read a frame written whole at one line, and the others by runs of written lines
+      uint64_t mask = it->second;
+      if (mask == ~0ull) {
+        read_line(lfn, int(rng().below(64)));
+        beats += 2;
+        continue;
+      }
+      int line = 0;
+      while (line < 64) {
+        if (!((mask >> line) & 1)) {
+          ++line;
+          continue;
+        }
+        int run = 0;
+        while (line + run < 64 && ((mask >> (line + run)) & 1)) ++run;
+        room();
+        env.host.read(id(), addr(lfn, line), 2 * run);
+        beats += uint64_t(2 * run);
+        line += run;
+      }
+    }
+    idle();
+    uint64_t checked = env.ref.checked_beats - before;
+    std::printf("cycle %llu: %zu whole frames and %llu beats in all read back, %llu checked\n",
+                (unsigned long long)env.now(), whole_frames, (unsigned long long)beats, (unsigned long long)checked);
+    env.check(checked == beats,
+              strf("%llu beats checked, %llu read", (unsigned long long)checked, (unsigned long long)beats));
+  }
 
   // Write one line of many other frames so the cache drops older ones
   void displace(uint64_t base, int count) {
@@ -436,8 +504,8 @@ void random_traffic(Ctx& t, int ops, uint64_t span, double write_share) {
       if (kind == 0)
         t.write_frame(lfn);
       else
-        env.host.write_random(t.id(), Ctx::addr(lfn, int(t.rng().below(64))), int(t.rng().range(1, 8)), t.rng(),
-                              kind < 4);
+        t.note(lfn, env.host.write_random(t.id(), Ctx::addr(lfn, int(t.rng().below(64))), int(t.rng().range(1, 8)),
+                                          t.rng(), kind < 4));
     } else {
       env.host.read(t.id(), Ctx::addr(lfn, int(t.rng().below(64))), kind == 0 ? 128 : int(t.rng().range(1, 8)));
     }
@@ -462,7 +530,7 @@ void test_reset_traffic(Env& env) {
     env.reset([&] {
       uint64_t lfn = *t.lfns.begin();
       env.host.read(t.id(), Ctx::addr(lfn, 0), 2);
-      env.host.write_random(t.id(), Ctx::addr(lfn, 1), 2, t.rng(), false);
+      t.note(lfn, env.host.write_random(t.id(), Ctx::addr(lfn, 1), 2, t.rng(), false));
     });
     env.wait_port_open();
     env.apply_timing_registers();

@@ -293,19 +293,37 @@ class WearRun {
     return pass;
   }
 
-  // Read back every logical frame; the reference model checks each beat
+  void read_line(uint64_t lfn, int line) {
+    env.wait_until([&] { return env.host.pending() < 32; }, long_wait(), "room in the host queue");
+    env.host.read(id(), addr(lfn) | (uint64_t(line) << 6), 2);
+  }
+
+  // Read back every logical frame, or with +whole_reads that many whole frames
+  // spread over them and one random line of each of the others. Every frame was
+  // written whole, so each line read holds data. The reference model checks each beat.
   void verify() {
-    std::printf("cycle %llu: reading back all %llu logical frames\n", (unsigned long long)env.now(),
-                (unsigned long long)env.config.logical_frames);
+    uint64_t frames = env.config.logical_frames;
+    uint64_t whole = plusarg_number(env, "whole_reads", 0);
+    uint64_t every = whole && frames > 2 * whole ? frames / whole : 1;
+    std::printf("cycle %llu: reading back all %llu logical frames, every %llu-th whole and one line of the others\n",
+                (unsigned long long)env.now(), (unsigned long long)frames, (unsigned long long)every);
     uint64_t checked = env.ref.checked_beats;
-    for (uint64_t lfn = 0; lfn < env.config.logical_frames; ++lfn) read_frame(lfn);
+    uint64_t want = 0;
+    for (uint64_t lfn = 0; lfn < frames; ++lfn) {
+      if (lfn % every == 0) {
+        read_frame(lfn);
+        want += kBeatsPerFrame;
+      } else {
+        read_line(lfn, int(env.rng.below(64)));
+        want += 2;
+      }
+    }
     idle();
     uint64_t beats = env.ref.checked_beats - checked;
     std::printf("cycle %llu: %llu beats read back and checked\n", (unsigned long long)env.now(),
                 (unsigned long long)beats);
-    env.check(beats == env.config.logical_frames * kBeatsPerFrame,
-              strf("%llu beats checked, expected %llu", (unsigned long long)beats,
-                   (unsigned long long)(env.config.logical_frames * kBeatsPerFrame)));
+    env.check(beats == want,
+              strf("%llu beats checked, expected %llu", (unsigned long long)beats, (unsigned long long)want));
   }
 };
 
@@ -366,11 +384,13 @@ void wear_case(Env& env, bool leveling) {
   int mismatches = check_block_info(env, watch);
 
   // Rewrite the hot range. Without leveling the run stops once every die has
-  // passed the reference, since the rest of the traffic only repeats it.
+  // passed the reference, since the rest of the traffic only repeats it. A
+  // shortened run checks only that every die passed WEAR_DELTA, so it stops there.
+  int stop_spread = plan.shortened ? int(plan.wear_delta) : bound;
   uint64_t passes = run.hot_passes(watch, [&] {
     if (leveling) return false;
     for (int d = 0; d < env.config.nand.dies; ++d)
-      if (watch.peak(d).spread() <= bound) return false;
+      if (watch.peak(d).spread() <= stop_spread) return false;
     return true;
   });
   std::printf("cycle %llu: %llu passes of %llu hot frames written\n", (unsigned long long)env.now(),
