@@ -174,7 +174,7 @@ In short:
 
 | Issue | Effect |
 | --- | --- |
-| Journal pages and checkpoints in NAND are not built | recovery scans every used block, so its time grows with the data in NAND (about three minutes for a full NAND at the product size, by arithmetic), and the tests written for the journal and checkpoints (`top_flush_durable`, `top_ckpt_cycle`, `top_recovery_after_drain_ckpt`, `top_power_fail_early`, `top_recovery_fill` and their long versions) fail. A journal writer, a checkpoint writer and a recovery from them were built apart from this version and not merged, because with them two collector tests never settled, a system block was programmed out of order, a drain missed its bound and the recovery lost data in two power tests (`power_journal`). The block table is kept in NAND copies of its own instead of in a checkpoint; a drain writes no copy, so erases after the last flush are not counted after a reset |
+| Journal pages and checkpoints in NAND are not built | recovery scans every used block, so its time grows with the data in NAND (about three minutes for a full NAND at the product size, by arithmetic), and the tests written for the journal and checkpoints (`top_flush_durable`, `top_ckpt_cycle`, `top_recovery_after_drain_ckpt`, `top_recovery_fill` and their long versions) fail. A journal writer, a checkpoint writer and a recovery from them were built apart from this version and not merged, because with them two collector tests never settled, a system block was programmed out of order, a drain missed its bound and the recovery lost data in two power tests (`power_journal`). The block table is kept in NAND copies of its own instead of in a checkpoint; a drain writes no copy, so erases after the last flush are not counted after a reset |
 | Acceptance fill at 12 % spare area | `top_accept_power_spare` (8 dies of 16 blocks of 4 page pairs, 90 % of the logical capacity filled one line a frame) stops host writes for 100,000 cycles during the fill, before its power cut. Not traced |
 | Read-miss bound at the CI timings | missed in `top_miss_bound`, `top_miss_gc` and the acceptance run `top_miss_gc_full` (Measured results). Most late reads wait only for an older read of the same AXI ID, whose R must go first; the others were reached first by reads that the harness does not count ahead of them |
 | Steady state at the reserve | `top_gc_steady` and `top_gc_steady_64` (dies of 64 blocks, where the spare area is not the limit): a die still reaches GC_RESERVE after the warm-up; on the 64-block dies the free pool settles one to two blocks below GC_LOW and a die is at the reserve for 95 % of the measurement. A trial that also held host page pairs on a die waiting for a collector slot cut that to 38 % at a higher write amplification, but kept the collector moving frames at rest in `top_write_amp_small`, so it was taken out. Not traced further |
