@@ -478,6 +478,14 @@ order, ``last`` on its last beat. Read data returns on ``drm_*_dmr`` with the
 tag and ``last``, and write completions on ``drm_*_dmb``. A client must have
 room for read data before it issues the read.
 
+Each background read burst holds a read ID from its AR until its last beat
+returns. The clients share 47 IDs, the poison map has one, and host-class
+mapping reads have 16 of their own. A stream of one-line reads needs a new ID
+every two cycles, so the 47 IDs keep R busy with such reads over a round trip
+of up to about 90 cycles. The unit testbench streams 256 one-line reads of one
+client through a DRAM with a 40-cycle latency and fails if they take more than
+2 x 256 + 40 + 16 cycles (``make test TESTS=dram_seed1``: 556 cycles).
+
 For a way with ``POISON``, the port reads the frame's poison map entry,
 returns ``drm_hrd_poison`` per beat, drops partial writes into poisoned beats
 (``drm_hwr_err``), writes nothing for beats without strobes and clears the

@@ -15,6 +15,7 @@ module tb_iol_dram;
   localparam int HW_FRAMES = 16;
   localparam int BG_FRAME0 = 48;
   localparam int BG_FRAMES = 16;
+  localparam int BG_TAGS = 64;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -278,6 +279,7 @@ module tb_iol_dram;
   // Directed phase: every AR handshake with its cycle, and a fixed DRAM latency
   localparam int DIRECTED_LATENCY = 10;
   bit directed;
+  int directed_latency;
   bit force_map_error;
   int ar_log_cycle[$];
   logic [DRAM_ID_W-1:0] ar_log_id[$];
@@ -318,7 +320,7 @@ module tb_iol_dram;
         burst.len  = int'(arlen) + 1;
         burst.done = 0;
         burst.err  = 0;
-        burst.due  = cycle + (directed ? DIRECTED_LATENCY : 10 + $urandom_range(0, 40));
+        burst.due  = cycle + (directed ? directed_latency : 10 + $urandom_range(0, 40));
         if (directed) begin
           ar_log_cycle.push_back(cycle);
           ar_log_id.push_back(arid);
@@ -516,11 +518,11 @@ module tb_iol_dram;
   bit wtag_expect_err[64];
 
   // Background requests in flight by client and tag
-  bit bg_busy[NUM_BG][16];
-  bit bg_write[NUM_BG][16];
-  longint bg_beat[NUM_BG][16];
-  int bg_len[NUM_BG][16];
-  int bg_got[NUM_BG][16];
+  bit bg_busy[NUM_BG][BG_TAGS];
+  bit bg_write[NUM_BG][BG_TAGS];
+  longint bg_beat[NUM_BG][BG_TAGS];
+  int bg_len[NUM_BG][BG_TAGS];
+  int bg_got[NUM_BG][BG_TAGS];
   logic [DATA_W-1:0] bg_wdata[NUM_BG][$];
   logic [STRB_W-1:0] bg_wstrb[NUM_BG][$];
   bit bg_wlast[NUM_BG][$];
@@ -574,8 +576,8 @@ module tb_iol_dram;
   bit map_dirty[RO_FRAMES];
   bit map_crossed[RO_FRAMES];
   int map_readers[RO_FRAMES];
-  bit bg_map[NUM_BG][16];
-  int bg_map_pair[NUM_BG][16];
+  bit bg_map[NUM_BG][BG_TAGS];
+  int bg_map_pair[NUM_BG][BG_TAGS];
 
   // Start a host read hit of one line, which the host wants whole or one beat of
   // A line wanted whole from beat 1 is read as beat 1 then beat 0, a whole line from beat 0 as
@@ -721,6 +723,15 @@ module tb_iol_dram;
     end
   endfunction
 
+  // Directed stream of one-line reads on one client
+  localparam int RATE_CLIENT = 4;
+  localparam int RATE_LINES = 256;
+  localparam int RATE_LATENCY = 40;
+  localparam int RATE_MARGIN = 16;
+  localparam logic [DLEN_W-1:0] LINE_LEN = 1;
+  int rate_left;
+  int rate_tag;
+
   // Directed request and its timing
   typedef struct {
     int tag;
@@ -854,6 +865,26 @@ module tb_iol_dram;
             end
           end
         end
+      end
+      // Directed stream of one-line reads, each on the lowest free tag
+      if (q_valid[RATE_CLIENT] && q_ready[RATE_CLIENT]) q_valid[RATE_CLIENT] <= 1'b0;
+      rate_tag = -1;
+      for (int t = BG_TAGS - 1; t >= 0; t--) if (!bg_busy[RATE_CLIENT][t]) rate_tag = t;
+      if (rate_left > 0 && (!q_valid[RATE_CLIENT] || q_ready[RATE_CLIENT]) && rate_tag >= 0) begin
+        automatic int line = RATE_LINES - rate_left;
+        automatic longint beat = cache_beat(BG_FRAME0 + (line / 64) % BG_FRAMES, line % 64, 0);
+        q_valid[RATE_CLIENT] <= 1'b1;
+        q_write[RATE_CLIENT] <= 1'b0;
+        q_addr[RATE_CLIENT]  <= DRAM_ADDR_W'(beat << 5);
+        q_len[RATE_CLIENT]   <= LINE_LEN;
+        q_tag[RATE_CLIENT]   <= TAG_W'(rate_tag);
+        bg_busy[RATE_CLIENT][rate_tag]  = 1;
+        bg_write[RATE_CLIENT][rate_tag] = 0;
+        bg_beat[RATE_CLIENT][rate_tag]  = beat;
+        bg_len[RATE_CLIENT][rate_tag]   = 2;
+        bg_got[RATE_CLIENT][rate_tag]   = 0;
+        mark(beat, 2, 1);
+        rate_left = rate_left - 1;
       end
       if (directed_map_go && !q_valid[0]) begin
         directed_map_go = 0;
@@ -999,7 +1030,7 @@ module tb_iol_dram;
   function automatic bit requests_open();
     foreach (rtag_busy[t]) if (rtag_busy[t]) return 1;
     foreach (wtag_busy[t]) if (wtag_busy[t]) return 1;
-    for (int c = 0; c < NUM_BG; c++) for (int t = 0; t < 16; t++) if (bg_busy[c][t]) return 1;
+    for (int c = 0; c < NUM_BG; c++) for (int t = 0; t < BG_TAGS; t++) if (bg_busy[c][t]) return 1;
     return 0;
   endfunction
 
@@ -1014,7 +1045,7 @@ module tb_iol_dram;
     foreach (wtag_busy[t])
       if (wtag_busy[t]) fail($sformatf("host write tag %0d never answered", t));
     for (int c = 0; c < NUM_BG; c++)
-      for (int t = 0; t < 16; t++)
+      for (int t = 0; t < BG_TAGS; t++)
         if (bg_busy[c][t]) fail($sformatf("client %0d tag %0d never answered", c, t));
     foreach (model[beat])
       if (mem_read(beat) !== model[beat]) fail($sformatf("memory beat %0h differs", beat));
@@ -1129,6 +1160,32 @@ module tb_iol_dram;
     checks++;
   endtask
 
+  // Stream one-line reads of one client on a quiet port with a round trip of RATE_LATENCY
+  // cycles. The port must take them at the rate of the R channel, one line every two cycles.
+  task automatic directed_line_rate();
+    automatic int start;
+    automatic int took;
+    automatic int bound = 2 * RATE_LINES + RATE_LATENCY + RATE_MARGIN;
+    automatic bit open = 1;
+    directed_latency = RATE_LATENCY;
+    @(posedge clk);
+    start = cycle;
+    rate_left = RATE_LINES;
+    while (open && cycle - start < 4 * bound) begin
+      @(posedge clk);
+      open = rate_left > 0;
+      for (int t = 0; t < BG_TAGS; t++) if (bg_busy[RATE_CLIENT][t]) open = 1;
+    end
+    took = cycle - start;
+    directed_latency = DIRECTED_LATENCY;
+    $display("tb_iol_dram: %0d one-line reads of client %0d in %0d cycles, bound %0d", RATE_LINES,
+             RATE_CLIENT, took, bound);
+    if (open) fail("directed line reads never answered");
+    else if (took > bound)
+      fail($sformatf("%0d one-line reads took %0d cycles, bound %0d", RATE_LINES, took, bound));
+    checks++;
+  endtask
+
   // Write a map beat on a quiet port and wait for its response
   task automatic directed_map_write(input int pair);
     automatic int start = cycle;
@@ -1147,6 +1204,8 @@ module tb_iol_dram;
     stimulus_on = 0;
     errors_on = 1;
     directed = 0;
+    directed_latency = DIRECTED_LATENCY;
+    rate_left = 0;
     force_map_error = 0;
     directed_map_go = 0;
     rline_beat = '0;
@@ -1179,7 +1238,7 @@ module tb_iol_dram;
     foreach (rtag_busy[t]) rtag_busy[t] = 0;
     foreach (wtag_busy[t]) wtag_busy[t] = 0;
     for (int c = 0; c < NUM_BG; c++) begin
-      for (int t = 0; t < 16; t++) bg_busy[c][t] = 0;
+      for (int t = 0; t < BG_TAGS; t++) bg_busy[c][t] = 0;
       bg_wdata[c].delete();
       bg_wstrb[c].delete();
       bg_wlast[c].delete();
@@ -1253,6 +1312,9 @@ module tb_iol_dram;
     directed_hit(28, 7, 31, 0, 0, 2, 2);
     directed_hit(29, 7, 32, 0, 0, 1, 1);
     for (int offset = 8; offset < 18; offset++) directed_fill_race(offset);
+
+    // Background line reads at the rate of the R channel
+    directed_line_rate();
     directed = 0;
 
     if (host_reads < 100 || host_writes < 50 || bg_ops < 50) fail("too little traffic");

@@ -3,9 +3,9 @@
 module iol_dram_rd_chk (
     input logic clk,
     input logic rst_n,
-    input logic [31:0] bg_id_busy_q,
+    input logic [63:0] bg_id_busy_q,
     input logic r_bg,
-    input logic [4:0] r_bg_id,
+    input logic [5:0] r_bg_id,
     input logic r_valid,
     input logic r_last,
     input logic drm_rd_err_valid,
@@ -57,8 +57,7 @@ module iol_dram_rd_chk (
 
   // A line read as single beats gets exactly one beat per read, and only its last ends it
   a_single_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      r_line && line_single_q[r_tag] |-> r_last);
+  assert property (@(posedge clk) disable iff (!rst_n) r_line && line_single_q[r_tag] |-> r_last);
   a_more_single :
   assert property (@(posedge clk) disable iff (!rst_n)
       line_more_q[r_tag] && r_line |-> line_single_q[r_tag] && !r_line_end);

@@ -7,10 +7,10 @@ localparam NUM_BG = 5;
 localparam MAP_CLIENT = 2;
 
 // Background read IDs below the poison map's, host-class mapping reads above it
-localparam BG_ID_W = 5;
-localparam BG_IDS = 32;
-localparam [BG_ID_W-1:0] PMAP_ID = 5'd15;
-localparam FIRST_MAP_ID = 16;
+localparam BG_ID_W = 6;
+localparam BG_IDS = 64;
+localparam [BG_ID_W-1:0] PMAP_ID = 6'd47;
+localparam FIRST_MAP_ID = 48;
 
 // Job sources beyond the background clients
 localparam SRC_W = 3;
