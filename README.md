@@ -139,7 +139,7 @@ other units followed.
 | Recovery of a blank NAND | none given | 96,046 cycles (fast timings) | `make test` (`top_flush`) |
 | Recovery after a flush of 1,140 frames | none given | 303,836 cycles | `make test` (`top_flush`) |
 | Erase count spread with wear leveling, 8 dies of 16 blocks of 8 pages | the rule of the specification | CI version (WEAR_DELTA 1, 32 passes): peak spread 2 on every die during the hot traffic; the full run (WEAR_DELTA 2, 100 passes) passes its checks at rest, with a peak spread of 6 during the hot traffic (missed, Known issues) | `make test` (`top_wear_level`), `make test-long` (`top_wear_level_full`) |
-| Synthesis at the product size, slow corner | 2.5 ns | met by the estimate before placement with 49 ps to spare; 974,149 cells, 206,738 flops | `make synth` |
+| Synthesis at the product size, slow corner | 2.5 ns | met by the estimate before placement with 98 ps to spare; 991,461 cells, 208,289 flops | `make synth` |
 | Proofs | every proof passes | block manager to depth 34 (106 CPU s), miss replay unbounded (158 CPU s), die scheduler read bound unbounded (63 CPU s), beside the tests, each under a limit of 900 CPU s a process and 2,400 s of wall time |  `make ci` (`formal`), `make formal` |
 | Protocol models | no error | 19 of 20 configurations as expected in the last run, which was not repeated for this version because no model changed, on a machine at a load of about 28: the host line and mapping cache models and every counterexample passed (mapping cache 409,075 states in 45 s), and `dir_pipe` ran into the 300-second limit (80 s on an idle machine in the previous version; its model did not change) | `make model` |
 | Top-level simulation speed | none given | about 7,000 to 8,100 cycles per CPU second with coverage (loops unrolled at most eight deep in coverage builds), against 4,225 to 4,718 before | the binaries of `make test COVERAGE=1` (summary line of each run) |
@@ -155,14 +155,13 @@ The coverage of the last CI run leaves out the data of the ten tests that
 failed in it as listed known issues.
 
 The synthesis figure is an estimate before placement, run on the RTL of this
-version before the line table's passed-line flags were moved into a
-combinational block (the same logic). The paths closest to the limit start at
-the host read path's straight-through beat and end at RVALID (49 ps) and RLAST
-(98 ps), beside the host read acceptance into the read splitter's conflict
-vector (98 ps). The estimate moves for paths whose logic did not change:
-the RVALID path gave between 10 and 76 ps on three intermediate versions of
-the DRAM port, because the estimated clock arrival at its first register
-changed. Place and route, the equivalence check of the routed netlist and the
+version. The paths closest to the limit start at the host read path's
+straight-through beat and end at RVALID (98 ps) and RLAST (121 ps), beside
+paths from the DRAM port's read ID into the drain's frame buffers (132 ps) and
+from the host read acceptance into the read splitter's conflict vector
+(144 ps). The estimate moves for paths whose logic did not change: the RVALID
+path gave between 10 and 98 ps on intermediate versions, because the
+estimated clock arrival at its first register changed. Place and route, the equivalence check of the routed netlist and the
 gate-level test (`make pnr`) are not built.
 
 ## Known issues
