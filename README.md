@@ -124,15 +124,15 @@ other units followed.
 | The same on 8 dies of 64 blocks of 4 pages, GC_LOW 4, GC_HIGH 6, GC_RESERVE 1 | no die at GC_RESERVE after warm-up | missed: a die at the reserve for 1,811,265 of 1,896,012 measured cycles; 6.48 bytes per cycle, write amplification 2.764, every die collected 19 to 27 blocks (Known issues) | `make test-long` (`top_gc_steady_64`) |
 | Write amplification, random writes with the collector running, 16 dies of 32 blocks of 32 pages | none given | 1.062 from the NAND ports, 1.136 from the GC counters (GC_FRAMES 2,032, HOST_FRAMES 14,966; not at the acceptance fill), on the RTL before this version's page writer and drain changes | `make test-long` (`top_write_amp`) |
 | Fill close after the packet's last beat | 150 cycles | 87 cycles worst (unit testbench, DRAM always ready) | `make test` (`miss_e8_s1`, `miss_e8_s2`, `miss_e32_rel`) |
-| Drain at D = 256, CI timings | 53,000 cycles | 47,311 cycles | `make test` (`top_drain_256`) |
-| Drain at D = 4,096, fast timings | 45,800 cycles | 20,201 cycles | `make test` (`top_power_fail`) |
+| Drain at D = 256, CI timings | 53,000 cycles | 47,461 cycles | `make test` (`top_drain_256`) |
+| Drain at D = 4,096, fast timings | 45,800 cycles | 21,272 cycles | `make test` (`top_power_fail`) |
 | Drain at D = 1,024 with cleaning in flight, fast timings | 17,000 cycles at every cut | 10,364 and 5,383 cycles (`top_power_cut_random`); 8,257 and 14,564 cycles around a cut during recovery (`top_power_fail_in_recovery_once`); 8,257, 12,649 and 14,044 cycles with the DRAM stalling during recovery (`top_power_fail_in_reload`); 15,066 and 15,193 cycles in the acceptance mix on 256 frames (`top_accept_power_short`); 15,733 cycles with uneven dirty lines per set (`top_drain_uneven_1024_fast`) | `make test` |
-| Drains with the collector running, 8 dies of 16 blocks of 8 pages, fast timings | the specification's bound | 5,266 cycles against 12,200 after GC relocated frames (`top_r2_3_no_stale_copy_small`); 5,873 against 12,200 with a merge after an older image (`top_dr15_image_vs_merge_small`); 7,830 against 12,200 with a suspended program and a relocation in flight (`top_power_suspended_relocation_short`); 3,871 against 9,800 with the free pool at the reserve (`top_power_reserve_budget_small`) | `make test` |
+| Drains with the collector running, 8 dies of 16 blocks of 8 pages, fast timings | the specification's bound | 5,473 cycles against 12,200 after GC relocated frames (`top_r2_3_no_stale_copy_small`); 5,948 against 12,200 with a merge after an older image (`top_dr15_image_vs_merge_small`); 11,139 against 12,200 with a suspended program and a relocation in flight (`top_power_suspended_relocation_short`, seed 1; seed 2 by hand gave 12,063 on the RTL before the DRAM port's wider background ID field, not rerun); 3,775 against 9,800 with the free pool at the reserve (`top_power_reserve_budget_small`) | `make test` |
 | Drain after an image page pair's program fails, D = 384, tPROG 60,000, 8 dies of 16 blocks of 8 pages | 305,000 cycles | 247,443 cycles, no program of the failed block, the other 376 frames read back | `make test` (`top_drain_image_fail`) |
 | Drain at D = 256 after a frame is written again while its page pair programs (DR-21), fast timings, 8 dies of 16 blocks of 8 pages | 9,800 cycles in every round | 7,828 and 9,163 cycles | `make test` (`top_dr21_redirty_cleaning`) |
 | Drain with a program in every array and the collector busy (DR-22), 8 dies, tPROG 40,000 | 165,000 cycles at D = 256, 1,365,000 at D = 4,096 | 81,062 cycles at D = 256 (16 blocks of 8 pages); 437,873 and 434,129 cycles at D = 4,096 (32 blocks of 16 pages, two seeds); all measured on the RTL before pacing per die was merged, after which the D = 256 row no longer reaches its case (Known issues) | `make test` (`top_dr22_drain_gc_busy_256_dies8`), `make test-long` (`top_dr22_drain_gc_busy_4096_dies8`, `_seed4`) |
-| Drains of sparse and uneven frames | the specification's bound | 38,650 cycles against 45,800 at D = 4,096 (`top_drain_sparse_4096_short`, fast timings); 24,643 against 26,600 at D = 2,048 (`top_drain_uneven_2048_fast`) | `make test` |
-| Drains at the test geometry, fast timings | the specification's bound | 5,686 cycles against 12,200 with a suspended program and a relocation in flight (`top_power_suspended_relocation`); 15,056 and 15,425 against 17,000 in the acceptance mix (`top_accept_power`) | `make test-long` |
+| Drains of sparse and uneven frames | the specification's bound | 32,221 cycles against 45,800 at D = 4,096 (`top_drain_sparse_4096_short`, fast timings); 23,836 against 26,600 at D = 2,048 (`top_drain_uneven_2048_fast`) | `make test` |
+| Drains at the test geometry, fast timings | the specification's bound | 5,686 cycles against 12,200 with a suspended program and a relocation in flight (`top_power_suspended_relocation`, on an earlier RTL and before its reads swept the displaced frames, not rerun); 15,056 and 15,425 against 17,000 in the acceptance mix (`top_accept_power`) | `make test-long` |
 | Drains at D = 1,024, 2,048 and 4,096, CI timings | 125,000, 221,000 and 413,000 cycles | 111,425 cycles with uneven lines at D = 1,024 (`top_drain_uneven_1024`), 197,239 at D = 2,048 (`top_drain_uneven_2048`), 49,447 with sparse frames at D = 4,096 (`top_drain_sparse_4096`), on the RTL of an earlier version; 364,825 at D = 4,096 with whole frames on this version's drain (`top_drain_4096`) | `make test-long` |
 | Recovery after a drain of 256 frames, CI timings | none given | 764,934 cycles | `make test` (`top_drain_256`) |
 | Recovery after a drain at D = 4,096, fast timings | none given | 449,003 cycles | `make test` (`top_power_fail`) |
@@ -142,16 +142,16 @@ other units followed.
 | Synthesis at the product size, slow corner | 2.5 ns | met by the estimate before placement with 98 ps to spare; 991,461 cells, 208,289 flops | `make synth` |
 | Proofs | every proof passes | block manager to depth 34 (106 CPU s), miss replay unbounded (158 CPU s), die scheduler read bound unbounded (63 CPU s), beside the tests, each under a limit of 900 CPU s a process and 2,400 s of wall time |  `make ci` (`formal`), `make formal` |
 | Protocol models | no error | 19 of 20 configurations as expected in the last run, which was not repeated for this version because no model changed, on a machine at a load of about 28: the host line and mapping cache models and every counterexample passed (mapping cache 409,075 states in 45 s), and `dir_pipe` ran into the 300-second limit (80 s on an idle machine in the previous version; its model did not change) | `make model` |
-| Top-level simulation speed | none given | about 7,000 to 8,100 cycles per CPU second with coverage (loops unrolled at most eight deep in coverage builds), against 4,225 to 4,718 before | the binaries of `make test COVERAGE=1` (summary line of each run) |
+| Top-level simulation speed | none given | 3,548 to 5,236 cycles per CPU second with coverage over the 87 top-level rows of the last CI run (median 4,069), with the runs of planted faults and proofs sharing the 8 cores | the binaries of `make test COVERAGE=1` (summary line of each run) |
 
 | Coverage | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Lines of the RTL | 90 % | 98.6 % (7,674 of 7,783), lowest unit power-loss 95.6 % | `make ci` (coverage step over the CI test list) |
-| Branches of the RTL | 90 % | 97.6 % (3,418 of 3,501), lowest unit power-loss 93.6 % | `make ci` |
+| Lines of the RTL | 90 % | 98.7 % (7,865 of 7,967), lowest unit power-loss 95.8 % | `make ci` (coverage step over the CI test list) |
+| Branches of the RTL | 90 % | 97.9 % (3,505 of 3,579), lowest unit power-loss 94.3 % | `make ci` |
 | Cover points of the test plan | every one | 36 of 36 | `make ci` |
 
 Verilator counts no continuous assignment, so the line figure leaves those out.
-The coverage of the last CI run leaves out the data of the ten tests that
+The coverage of the last CI run leaves out the data of the seven tests that
 failed in it as listed known issues.
 
 The synthesis figure is an estimate before placement, run on the RTL of this
@@ -186,10 +186,11 @@ In short:
 | Long read bursts under load | a read burst of more than 16 lines is split whole in order, so its first line can wait behind other bursts' lines and miss the hit bound under load; no test times it (`long_read_bursts_in_order`) |
 | Page writer error lanes | a failed program and a lost hole read in one cycle now reach the log on two lanes, but no test makes them coincide (`pgw_error_lanes`) |
 | Flush of sparse frames | a persistence flush of frames with one dirty line each takes about three times the programs of whole frames (`flush_one_line_frames`). Not traced |
+| Shortened CI rows | five top-level rows read a sample of frames whole and only the written lines of the others, and the wear rows sample their read-back, so a stray write into an unwritten line of a frame not sampled goes unseen there (`sampled_read_backs`); `top_wear_level_off` stops at pass 19 once every die passed WEAR_DELTA (`wear_level_off_early_stop`); the read-backs of `top_dr14_gc_reprogram_small` and `top_dr16_dirty_victim_small` are served by the cache, not by the copies in NAND (`dr14_dr16_readback_cached`). The `_long` rows keep the full versions |
 | Page writer testbench seeds | seed 68 of two page writer tests fails: four relocations finish about 54,000 cycles after they were taken, over the testbench's limit of 50,000 (`pgw_other_seeds`). Not traced |
 | Count events of one block | the count queue has back-pressure, but the block manager takes about one count event per 4 cycles for a block that changes bins on every event, so such a burst stalls the mapping pipeline |
 | Relocated frames are read twice from NAND | the collector reads every valid frame's spare beats before its probe and the page writer reads the holes again; for merged and fully dirty frames the first read is not needed |
 | Sequence limit | the page writer has the input that holds fresh sequence numbers below the journal's durable limit, tied to all ones until the journal writer exists |
 | Area | the directory's and mapping's two-port RAMs and the wear-leveling shadow table map to 2,774 small register-file macros at the product size |
 | Place and route | `make pnr` is not built, so no routed timing, equivalence check of the routed netlist or gate-level test exists |
-| CI time | The last `.ci/run`, on a fresh clone with an empty HOME on 8 cores, took 34 minutes against the half hour aimed at, and ended with 238 passed and 0 failed: lint 26 in 36 s; test 141 passed in 1,976 s (11,182 CPU s), with the ten listed known issues failing as listed; planted faults 29 in 620 s beside the other steps (1,900 CPU s; of the 30 real faults 27 killed by their tests, M09 and M32 proved equivalent from reset, M07 survives under its waiver; the four rows that plant nothing are not run); proofs 3 in 809 s beside the tests (503 CPU s); coverage report 38 in 10 s; elab 1 in 2 s. It took 13,628 CPU s, so 2 cores need at least about 113 minutes, inside CI's 120-minute limit but with little to spare. The longest step was the run of `top_recovery_fill`, 537 s. The commits after that run change this README and the CI time in the test plan, replace the DRAM port's count of outstanding poison map reads by the OR of its per-tag flags, and merge copied code of the hit tests into helpers. After them lint, elab, the DRAM port testbench and eight top-level hit and poison tests were run and print the same figures as in that run; synthesis was not run again |
+| CI time | The last `.ci/run`, on a fresh clone with an empty HOME on 8 cores, took 49 minutes against the half hour aimed at, with a synthesis run beside it at the lowest priority on two threads, and ended with 248 passed and 1 failed: lint 26 in 44 s; test 151 passed in 2,885 s (17,750 CPU s, 14,430 of them in runs), with the seven listed known issues that failed failing as listed; planted faults 29 in 962 s beside the other steps (2,898 CPU s; of the 30 real faults 27 killed by their tests, M09 and M32 proved equivalent from reset, M07 survives under its waiver; the four rows that plant nothing are not run); proofs 3 in 1,408 s beside the tests (895 CPU s); coverage report 38 passed and 1 failed, because an excluded line (the evictor's default state arm) ran in a test; elab 1 in 3 s. The exclusion was then removed, since the arm can run from a random power-up state before reset takes effect, and the coverage step was not run again. The run took 21,597 CPU s, so 2 cores need at least about 179 minutes, over CI's 120-minute limit: the requirement is not met. The longest step was the run of `top_accept_power_spare`, 907 s |
