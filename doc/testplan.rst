@@ -607,6 +607,13 @@ recovery_fill             one line of each of 3 % of ``LOGICAL_FRAMES``, a flush
                           RECOVERY_CYCLES and the time to the open port
 ========================= =========================================================== =================== ===============================
 
+The mapping check reads the L2P table in DRAM, which recovery writes whole.
+Later updates stay in the write-back mapping cache until their line is
+evicted, so an LFN with a data frame programmed since the last reset release
+is checked against the newest such frame instead, and the sequence table only
+for the homes that recovery chose. The valid counts of every block are
+compared as well.
+
 The specification sets no bound on recovery time, so ``recovery_fill`` prints
 its figures only. The long runs are ``recovery_fill_full``, which writes 90 %
 of ``LOGICAL_FRAMES`` and reads every line back, ``ckpt_cycle_long`` with 16
