@@ -690,19 +690,24 @@ module tb_iol_dram;
   endfunction
 
   // Write the map beat of a pair of read-only poisoned frames whole with new bits
+  // Offer a background request and note it as in flight
+  function automatic void start_request(int c, int tag, bit write, longint beat, int len);
+    q_valid[c] <= 1'b1;
+    q_write[c] <= write;
+    q_addr[c]  <= DRAM_ADDR_W'(beat << 5);
+    q_len[c]   <= DLEN_W'(len - 1);
+    q_tag[c]   <= TAG_W'(tag);
+    bg_busy[c][tag]  = 1;
+    bg_write[c][tag] = write;
+    bg_beat[c][tag]  = beat;
+    bg_len[c][tag]   = len;
+    bg_got[c][tag]   = 0;
+  endfunction
+
   function automatic void start_map_write(int tag, int pair);
     automatic longint beat = poison_beat(pair);
     automatic logic [DATA_W-1:0] data = {8{$urandom()}};
-    q_valid[0] <= 1'b1;
-    q_write[0] <= 1'b1;
-    q_addr[0]  <= DRAM_ADDR_W'(beat << 5);
-    q_len[0]   <= '0;
-    q_tag[0]   <= TAG_W'(tag);
-    bg_busy[0][tag] = 1;
-    bg_write[0][tag] = 1;
-    bg_beat[0][tag] = beat;
-    bg_len[0][tag] = 1;
-    bg_got[0][tag] = 0;
+    start_request(0, tag, 1'b1, beat, 1);
     bg_map[0][tag] = 1;
     bg_map_pair[0][tag] = pair;
     bg_wdata[0].push_back(data);
@@ -728,7 +733,6 @@ module tb_iol_dram;
   localparam int RATE_LINES = 256;
   localparam int RATE_LATENCY = 40;
   localparam int RATE_MARGIN = 16;
-  localparam logic [DLEN_W-1:0] LINE_LEN = 1;
   int rate_left;
   int rate_tag;
 
@@ -842,16 +846,7 @@ module tb_iol_dram;
           for (longint l = beat >> 1; l <= (beat + len - 1) >> 1; l++)
           if (busy.exists(l) && busy[l] != 0) free = 0;
           if (!bg_busy[c][tag] && free && (write || bg_wdata[c].size() == 0)) begin
-            q_valid[c] <= 1'b1;
-            q_write[c] <= write;
-            q_addr[c]  <= DRAM_ADDR_W'(beat << 5);
-            q_len[c]   <= DLEN_W'(len - 1);
-            q_tag[c]   <= TAG_W'(tag);
-            bg_busy[c][tag]  = 1;
-            bg_write[c][tag] = write;
-            bg_beat[c][tag]  = beat;
-            bg_len[c][tag]   = len;
-            bg_got[c][tag]   = 0;
+            start_request(c, tag, write, beat, len);
             mark(beat, len, 1);
             if (write) begin
               for (int b = 0; b < len; b++) begin
@@ -873,16 +868,7 @@ module tb_iol_dram;
       if (rate_left > 0 && (!q_valid[RATE_CLIENT] || q_ready[RATE_CLIENT]) && rate_tag >= 0) begin
         automatic int line = RATE_LINES - rate_left;
         automatic longint beat = cache_beat(BG_FRAME0 + (line / 64) % BG_FRAMES, line % 64, 0);
-        q_valid[RATE_CLIENT] <= 1'b1;
-        q_write[RATE_CLIENT] <= 1'b0;
-        q_addr[RATE_CLIENT]  <= DRAM_ADDR_W'(beat << 5);
-        q_len[RATE_CLIENT]   <= LINE_LEN;
-        q_tag[RATE_CLIENT]   <= TAG_W'(rate_tag);
-        bg_busy[RATE_CLIENT][rate_tag]  = 1;
-        bg_write[RATE_CLIENT][rate_tag] = 0;
-        bg_beat[RATE_CLIENT][rate_tag]  = beat;
-        bg_len[RATE_CLIENT][rate_tag]   = 2;
-        bg_got[RATE_CLIENT][rate_tag]   = 0;
+        start_request(RATE_CLIENT, rate_tag, 1'b0, beat, 2);
         mark(beat, 2, 1);
         rate_left = rate_left - 1;
       end
