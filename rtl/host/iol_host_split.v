@@ -291,8 +291,8 @@ module iol_host_split (
   wire buf_free = !hst_line_busy[alloc_q[BUF_IDX_W-1:0]];
 
   // Keep the lines of unfinished bursts one window short of a full ring, so that no line a window
-  // hands out is reserved by another burst. The base is the first line of the oldest unfinished burst, taken a
-  // cycle late, when it can only lie behind the true one.
+  // hands out is reserved by another burst. The base is the first line of the oldest unfinished
+  // burst, taken a cycle late, when it can only lie behind the true one.
   wire [BUF_IDX_W-1:0] span = alloc_q[BUF_IDX_W-1:0] - base_q;
   wire room = ({{(NLINES_W + 1 - BUF_IDX_W) {1'b0}}, span} + {1'b0, nlines}) <= AHEAD_ROOM;
   wire line_ready = ahead ? (window_valid_q && room) : (buf_free && !waiting);
