@@ -35,9 +35,7 @@ class Ctx {
 
   // Record the lines of a frame that a write touched
   void note(uint64_t lfn, const std::shared_ptr<HostTxn>& txn) {
-    int line = int((txn->burst.addr >> 6) & 63);
-    int last = std::min(63, line + (txn->burst.beats - 1) / 2);
-    for (int i = line; i <= last; ++i) written[lfn] |= 1ull << i;
+    note_written_lines(written, lfn, int((txn->burst.addr >> 5) & 127), txn->burst.beats);
   }
 
   std::shared_ptr<HostTxn> write_line(uint64_t lfn, int line, bool partial = false) {
@@ -102,19 +100,7 @@ class Ctx {
         beats += 2;
         continue;
       }
-      int line = 0;
-      while (line < 64) {
-        if (!((mask >> line) & 1)) {
-          ++line;
-          continue;
-        }
-        int run = 0;
-        while (line + run < 64 && ((mask >> (line + run)) & 1)) ++run;
-        room();
-        env.host.read(id(), addr(lfn, line), 2 * run);
-        beats += uint64_t(2 * run);
-        line += run;
-      }
+      beats += read_written_runs(env, *this, lfn, mask);
     }
     idle();
     uint64_t checked = env.ref.checked_beats - before;

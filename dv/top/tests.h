@@ -59,26 +59,39 @@ void read_back_sampled(Env& env, Reader& reader, const std::set<uint64_t>& lfns,
   reader.idle();
 }
 
-// Read back every written line, one burst for each run of written lines (a mask of
-// 64 lines per LFN), and return the beats that the reference model checked. The
-// reader gives room, id, addr and idle.
+// Mark the lines of a frame that a write of beats from first_beat touched
+inline void note_written_lines(std::map<uint64_t, uint64_t>& written, uint64_t lfn, int first_beat, int beats) {
+  uint64_t& mask = written[lfn];
+  for (int line = first_beat / 2; line <= (first_beat + beats - 1) / 2 && line < 64; ++line) mask |= 1ull << line;
+}
+
+// Read the written lines of one frame (a mask of 64 lines), one burst for each run
+// of written lines, and return the beats read. The reader gives room, id and addr.
+template <class Reader>
+uint64_t read_written_runs(Env& env, Reader& reader, uint64_t lfn, uint64_t mask) {
+  uint64_t beats = 0;
+  int line = 0;
+  while (line < 64) {
+    if (!((mask >> line) & 1)) {
+      ++line;
+      continue;
+    }
+    int run = 0;
+    while (line + run < 64 && ((mask >> (line + run)) & 1)) ++run;
+    reader.room();
+    env.host.read(reader.id(), reader.addr(lfn, line), 2 * run);
+    beats += uint64_t(2 * run);
+    line += run;
+  }
+  return beats;
+}
+
+// Read back every written line of every frame, and return the beats that the
+// reference model checked. The reader also gives idle.
 template <class Reader>
 uint64_t read_back_written_lines(Env& env, Reader& reader, const std::map<uint64_t, uint64_t>& written) {
   uint64_t before = env.ref.checked_beats;
-  for (const auto& [lfn, mask] : written) {
-    int line = 0;
-    while (line < 64) {
-      if (!((mask >> line) & 1)) {
-        ++line;
-        continue;
-      }
-      int run = 0;
-      while (line + run < 64 && ((mask >> (line + run)) & 1)) ++run;
-      reader.room();
-      env.host.read(reader.id(), reader.addr(lfn, line), 2 * run);
-      line += run;
-    }
-  }
+  for (const auto& [lfn, mask] : written) read_written_runs(env, reader, lfn, mask);
   reader.idle();
   return env.ref.checked_beats - before;
 }

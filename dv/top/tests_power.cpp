@@ -35,8 +35,7 @@ class Traffic {
 
   void note_lines(uint64_t lfn, int first_beat, int beats) {
     lfns.insert(lfn);
-    uint64_t& mask = written_lines[lfn];
-    for (int line = first_beat / 2; line <= (first_beat + beats - 1) / 2 && line < 64; ++line) mask |= 1ull << line;
+    note_written_lines(written_lines, lfn, first_beat, beats);
   }
   void write_line(uint64_t lfn, int line, bool partial = false) {
     room();

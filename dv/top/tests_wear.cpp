@@ -298,6 +298,8 @@ class WearRun {
     env.host.read(id(), addr(lfn) | (uint64_t(line) << 6), 2);
   }
 
+  Rng& rng() { return env.rng; }
+
   // Read back every logical frame, or with +whole_reads that many whole frames
   // spread over them and one random line of each of the others. Every frame was
   // written whole, so each line read holds data. The reference model checks each beat.
@@ -305,20 +307,12 @@ class WearRun {
     uint64_t frames = env.config.logical_frames;
     uint64_t whole = plusarg_number(env, "whole_reads", 0);
     uint64_t every = whole && frames > 2 * whole ? frames / whole : 1;
-    std::printf("cycle %llu: reading back all %llu logical frames, every %llu-th whole and one line of the others\n",
-                (unsigned long long)env.now(), (unsigned long long)frames, (unsigned long long)every);
+    uint64_t sampled = (frames + every - 1) / every;
+    uint64_t want = sampled * kBeatsPerFrame + (frames - sampled) * 2;
+    std::set<uint64_t> all;
+    for (uint64_t lfn = 0; lfn < frames; ++lfn) all.insert(all.end(), lfn);
     uint64_t checked = env.ref.checked_beats;
-    uint64_t want = 0;
-    for (uint64_t lfn = 0; lfn < frames; ++lfn) {
-      if (lfn % every == 0) {
-        read_frame(lfn);
-        want += kBeatsPerFrame;
-      } else {
-        read_line(lfn, int(env.rng.below(64)));
-        want += 2;
-      }
-    }
-    idle();
+    read_back_sampled(env, *this, all, "every logical frame");
     uint64_t beats = env.ref.checked_beats - checked;
     std::printf("cycle %llu: %llu beats read back and checked\n", (unsigned long long)env.now(),
                 (unsigned long long)beats);
