@@ -62,8 +62,12 @@ set_thread_count $threads
 link_design $top
 read_sdc syn/constraints.sdc
 
-# Build and report
-synthesize
+# Build and report, keeping the stages for the equivalence check when asked
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  synthesize -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 report_cell_usage
 report_estimate -path_count 4
 write_verilog $out/$top.v

@@ -47,3 +47,5 @@ synth:
 	SYNTH_RESET="$(SYNTH_RESET)" SYNTH_LIBS="$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)" SYNTH_DONT_USE="$(subst ',,$(ASAP7_DONT_USE))" \
 	  $(GATESYN) tools/synth.tcl $(SYNTH_TOP) $(SYNTH_LIST) $(SYNTH_DIR) $(SYNTH_THREADS) $(SYNTH_PARAMS) \
 	  2>&1 | tee $(SYNTH_DIR)/synth.log; exit $${PIPESTATUS[0]}
+
+include tools/pnr.mk
