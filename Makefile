@@ -125,9 +125,6 @@ model:
 	else echo "model: model/run.sh is missing"; exit 1; fi
 
 
-pnr:
-	@echo "pnr: not built yet"; exit 1
-
 # Run one CI step, print its wall and CPU time and keep its counts
 # The shell's times builtin gives the CPU time of the step's processes once they are reaped.
 ci-step:

@@ -16,5 +16,6 @@ set_input_delay -clock clk -min $input_delay_min $data_inputs
 set_output_delay -clock clk -max $output_delay_max [all_outputs]
 set_output_delay -clock clk -min $output_delay_min [all_outputs]
 
-# The reset is asynchronous and not timed before the reset tree is built
-set_false_path -from [get_ports rst_n]
+# The reset input is timed like the other inputs. A unit's reset comes from the reset
+# synchronizer and is checked for recovery and removal at every register once the layout has
+# built its tree. The top's reset reaches only the synchronizer.
