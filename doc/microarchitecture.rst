@@ -34,12 +34,21 @@ reserved room for it before it sent the request. Responses on one channel come
 back in request order. Every unit resets its control state with the common
 active-low reset and takes no request until its own initialization is done.
 
+Every unit is laid out on its own against the same constraints as the top, so
+each of its inputs arrives 1,000 ps after the clock edge and each output must
+be ready 1,000 ps before the next one. A path from an input straight to an
+output of a unit therefore has 500 ps, and units register what they send where
+that is too little.
+
 Common blocks
 -------------
 
 The RAMs sit behind wrappers in ``rtl/common``. An array of up to 4,096 bits
 is built from flops and a larger one is tiled from the PDK's macros, with the
-same port behaviour either way.
+same port behaviour either way. The two-port wrapper tiles the register files
+of 64 words by 64 bits and 32 words by 46 bits. The 128-word register file is
+not used, because its abstract puts the power straps 24 nm from the signal pins
+and the router leaves spacing violations at nearly every pin it reaches.
 
 ==================== ========================================================
 Block                Port behaviour
