@@ -452,6 +452,16 @@ beat in ten, in bursts of at most 16 beats, and an aging counter bounds every
 client's wait. A read waits while a write to its line is in flight, and a write
 waits while a read of its line is in flight.
 
+Every R beat with a host ID goes to the host on ``drm_hrd`` in the cycle it
+arrives, a read hit's poison map beat included. The port shows three tables by
+tag: ``drm_rline_map`` (the tag's next beat is its poison map beat),
+``drm_rline_beat`` (the index of its next line beat) and ``drm_rline_poison``
+(the poison of that beat). The host looks its beat up in them by tag on the
+way into its first register and drops map beats. A lookup by the R ID inside
+the port would not fit between the port's input and output delays.
+Background read data goes out on ``drm_*_dmr`` from a register, a cycle after
+its R beat, because its client and tag are looked up by ID.
+
 Each side keeps its own table of accesses in flight and checks the other
 side's candidates against it. The read side checks the write candidate against
 the reads in flight, and the write side checks every read candidate against
@@ -475,7 +485,8 @@ Module                 Job
 A background client issues a request on ``*_dmq`` (write, 32-byte aligned
 address, length minus one, tag). A write's data follows on ``*_dmw`` in request
 order, ``last`` on its last beat. Read data returns on ``drm_*_dmr`` with the
-tag and ``last``, and write completions on ``drm_*_dmb``. A client must have
+tag and ``last`` a cycle after the R beat, and write completions on
+``drm_*_dmb``. A client must have
 room for read data before it issues the read.
 
 Each background read burst holds a read ID from its AR until its last beat
@@ -484,10 +495,10 @@ mapping reads have 16 of their own. A stream of one-line reads needs a new ID
 every two cycles, so the 47 IDs keep R busy with such reads over a round trip
 of up to about 90 cycles. The unit testbench streams 256 one-line reads of one
 client through a DRAM with a 40-cycle latency and fails if they take more than
-2 x 256 + 40 + 16 cycles (``make test TESTS=dram_seed1``: 556 cycles).
+2 x 256 + 40 + 16 cycles (``make test TESTS=dram_seed1``: 557 cycles).
 
 For a way with ``POISON``, the port reads the frame's poison map entry,
-returns ``drm_hrd_poison`` per beat, drops partial writes into poisoned beats
+marks poisoned beats in ``drm_rline_poison``, drops partial writes into poisoned beats
 (``drm_hwr_err``), writes nothing for beats without strobes and clears the
 poison of full-beat writes. A read sends its map read in the cycle it is
 taken and its line read, split by the same rule as a plain hit, right after,

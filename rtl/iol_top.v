@@ -280,9 +280,10 @@ module iol_top (
   wire [TAG_W-1:0] dir_hst_rsp_tag;
   wire drm_hrd_valid;
   wire [RTAG_W-1:0] drm_hrd_tag;
-  wire drm_hrd_beat;
   wire [DATA_W-1:0] drm_hrd_data;
-  wire drm_hrd_poison;
+  wire [(1 << RTAG_W)-1:0] drm_rline_map;
+  wire [(1 << RTAG_W)-1:0] drm_rline_beat;
+  wire [(1 << RTAG_W)-1:0] drm_rline_poison;
   wire drm_hwr_valid;
   wire [WTAG_W-1:0] drm_hwr_tag;
   wire drm_hwr_err;
@@ -1057,9 +1058,10 @@ module iol_top (
       .dir_hst_rsp_tag(dir_hst_rsp_tag),
       .drm_hrd_valid(drm_hrd_valid),
       .drm_hrd_tag(drm_hrd_tag),
-      .drm_hrd_beat(drm_hrd_beat),
       .drm_hrd_data(drm_hrd_data),
-      .drm_hrd_poison(drm_hrd_poison),
+      .drm_rline_map(drm_rline_map),
+      .drm_rline_beat(drm_rline_beat),
+      .drm_rline_poison(drm_rline_poison),
       .drm_hwr_valid(drm_hwr_valid),
       .drm_hwr_tag(drm_hwr_tag),
       .drm_hwr_err(drm_hwr_err),
@@ -1343,9 +1345,10 @@ module iol_top (
       .dir_dwr_poison(dir_dwr_poison),
       .drm_hrd_valid(drm_hrd_valid),
       .drm_hrd_tag(drm_hrd_tag),
-      .drm_hrd_beat(drm_hrd_beat),
       .drm_hrd_data(drm_hrd_data),
-      .drm_hrd_poison(drm_hrd_poison),
+      .drm_rline_map(drm_rline_map),
+      .drm_rline_beat(drm_rline_beat),
+      .drm_rline_poison(drm_rline_poison),
       .drm_hwr_valid(drm_hwr_valid),
       .drm_hwr_tag(drm_hwr_tag),
       .drm_hwr_err(drm_hwr_err),

@@ -38,6 +38,8 @@ module tb_iol_dram;
   logic [RTAG_W-1:0] drd_tag;
   logic [WTAG_W-1:0] dwr_tag;
   logic hrd_valid, hrd_beat, hrd_poison, hwr_valid, hwr_err;
+  logic hrd_any;
+  logic [(1 << RTAG_W)-1:0] next_map, next_beat, next_poison;
   logic [RTAG_W-1:0] hrd_tag;
   logic [DATA_W-1:0] hrd_data;
   logic [WTAG_W-1:0] hwr_tag;
@@ -104,11 +106,12 @@ module tb_iol_dram;
       .dir_dwr_line(dwr_line),
       .dir_dwr_tag(dwr_tag),
       .dir_dwr_poison(dwr_poison),
-      .drm_hrd_valid(hrd_valid),
+      .drm_hrd_valid(hrd_any),
       .drm_hrd_tag(hrd_tag),
-      .drm_hrd_beat(hrd_beat),
       .drm_hrd_data(hrd_data),
-      .drm_hrd_poison(hrd_poison),
+      .drm_rline_map(next_map),
+      .drm_rline_beat(next_beat),
+      .drm_rline_poison(next_poison),
       .drm_hwr_valid(hwr_valid),
       .drm_hwr_tag(hwr_tag),
       .drm_hwr_err(hwr_err),
@@ -209,6 +212,11 @@ module tb_iol_dram;
       .drm_wr_err_valid(wr_err_valid),
       .drm_wr_err_info(wr_err_info)
   );
+
+  // Take a host beat as the host does, by the port's tables for its tag
+  assign hrd_valid = hrd_any && !next_map[hrd_tag];
+  assign hrd_beat = next_beat[hrd_tag];
+  assign hrd_poison = next_poison[hrd_tag];
 
   int errors = 0;
   int cycle = 0;

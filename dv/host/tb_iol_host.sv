@@ -84,6 +84,8 @@ module tb_iol_host;
   logic hrd_beat;
   logic [255:0] hrd_data;
   logic hrd_poison;
+  logic hrd_map;
+  int map_beats = 0;
   logic hwr_valid;
   logic [5:0] hwr_tag;
   logic hwr_err;
@@ -157,9 +159,10 @@ module tb_iol_host;
       .dir_hst_rsp_tag(rsp_tag),
       .drm_hrd_valid(hrd_valid),
       .drm_hrd_tag(hrd_tag),
-      .drm_hrd_beat(hrd_beat),
       .drm_hrd_data(hrd_data),
-      .drm_hrd_poison(hrd_poison),
+      .drm_rline_map({127'd0, hrd_map} << hrd_tag),
+      .drm_rline_beat({128{hrd_beat}}),
+      .drm_rline_poison({128{hrd_poison}}),
       .drm_hwr_valid(hwr_valid),
       .drm_hwr_tag(hwr_tag),
       .drm_hwr_err(hwr_err),
@@ -947,9 +950,11 @@ module tb_iol_host;
   always @(posedge clk) begin
     if (!rst_n) begin
       hrd_valid  <= 1'b0;
+      hrd_map    <= 1'b0;
       mhrd_valid <= 1'b0;
     end else begin
       hrd_valid <= 1'b0;
+      hrd_map   <= 1'b0;
       begin
         int ready[$];
         // Any due beat may go next, except a line's second beat before its first
@@ -984,6 +989,15 @@ module tb_iol_host;
             if (dut.u_rd.outq_count_q != 0) first_behind++;
           end
           drm_beats.delete(i);
+        end else if (!directed_mode && drm_beats.size() != 0 && $urandom_range(0, 99) < 10) begin
+          // Send a poison map beat on the tag of a line in flight, which the host must drop
+          hrd_valid <= 1'b1;
+          hrd_map <= 1'b1;
+          hrd_tag <= drm_beats[$urandom_range(0, drm_beats.size() - 1)].tag;
+          hrd_beat <= 1'($urandom);
+          hrd_data <= {8{$urandom}};
+          hrd_poison <= 1'($urandom);
+          map_beats++;
         end
       end
       if (mhrd_valid && mhrd_ready) begin
@@ -1682,6 +1696,7 @@ module tb_iol_host;
              first_checked, first_direct, first_waited, first_behind,
              "arrived with beats queued");
     $display("%0d late beats of finished reads against a reused burst slot", stale_cases);
+    $display("%0d poison map beats dropped", map_beats);
     $display("%0d latency events checked, %0d write events dropped", lat_events, lat_drops);
     $display("%0d retries checked oldest first, longest wait %0d and %0d cycles (bound %0d)",
              retries_checked, retry_worst[0], retry_worst[1], 2 * RETRY_GAP + 1);
@@ -1702,6 +1717,7 @@ module tb_iol_host;
         (NUM_IDS > 1 && (first_waited == 0 || first_behind == 0)))
       fail("too few first beats timed behind queued beats");
     if (stale_cases != 9) fail("a late-beat case did not run");
+    if (map_beats == 0) fail("no poison map beat was sent");
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS");
     $finish;

@@ -35,7 +35,8 @@ module iol_host_chk #(
     input logic [          7:0] dir_hst_rsp_tag,
     input logic                 drm_hrd_valid,
     input logic [          6:0] drm_hrd_tag,
-    input logic                 drm_hrd_beat,
+    input logic                 dram_beat_valid,
+    input logic                 dram_beat_index,
     input logic                 drm_hwr_valid,
     input logic [          5:0] drm_hwr_tag,
     input logic                 mis_hst_replay_valid,
@@ -158,7 +159,8 @@ module iol_host_chk #(
 
   // The DRAM port sends only beats that a line still wants
   a_hrd_wanted :
-  assert property (@(posedge clk) disable iff (!rst_n) drm_hrd_valid |-> rd_need_drm[drm_hrd_beat]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dram_beat_valid |-> rd_need_drm[dram_beat_index]);
 
   // A beat acts only on the burst that still holds its line
   a_rd_owner_live :
@@ -271,6 +273,8 @@ bind iol_host iol_host_chk #(
     .retry_flagged(u_table.take_retry_write ? u_table.w_refused_q[u_table.w_retry_sel] :
         u_table.r_refused_q[u_table.r_retry_sel]),
     .rptr_moved(u_table.r_ptr_step != 7'd0),
+    .dram_beat_valid(u_rd.dram_beat_valid),
+    .dram_beat_index(u_rd.dram_beat_index),
     .rd_need_drm(u_rd.l_need_q[drm_hrd_tag]),
     .rd_own(u_rd.s1_own_q),
     .rd_own_valid(u_rd.b_valid_q[u_rd.s1_owner_q]),

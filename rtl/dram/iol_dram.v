@@ -52,9 +52,10 @@ module iol_dram (
     // host data
     drm_hrd_valid,
     drm_hrd_tag,
-    drm_hrd_beat,
     drm_hrd_data,
-    drm_hrd_poison,
+    drm_rline_map,
+    drm_rline_beat,
+    drm_rline_poison,
     drm_hwr_valid,
     drm_hwr_tag,
     drm_hwr_err,
@@ -216,9 +217,10 @@ module iol_dram (
 
   output drm_hrd_valid;
   output [RTAG_W-1:0] drm_hrd_tag;
-  output drm_hrd_beat;
   output [DATA_W-1:0] drm_hrd_data;
-  output drm_hrd_poison;
+  output [(1 << RTAG_W)-1:0] drm_rline_map;
+  output [(1 << RTAG_W)-1:0] drm_rline_beat;
+  output [(1 << RTAG_W)-1:0] drm_rline_poison;
   output drm_hwr_valid;
   output [WTAG_W-1:0] drm_hwr_tag;
   output drm_hwr_err;
@@ -349,6 +351,17 @@ module iol_dram (
   assign m_axi_rready = live_q;
   assign m_axi_bready = live_q;
 
+  // Keep local copies of the region bases
+  // The bases are fixed from reset on and the port is idle for many cycles after reset, so a
+  // copy taken every cycle holds the same value wherever it is used.
+  reg [BASE_W-1:0] base_cache_q;
+  reg [BASE_W-1:0] base_poison_q;
+
+  always @(posedge clk) begin
+    base_cache_q  <= reg_base_cache;
+    base_poison_q <= reg_base_poison;
+  end
+
   // Address of a cache line
   function [DRAM_ADDR_W-1:0] cache_addr;
     input [BASE_W-1:0] base;
@@ -421,7 +434,7 @@ module iol_dram (
   wire hr_pop;
   wire [HOST_RD_W-1:0] hr_data;
   wire [HOST_COUNT_W-1:0] hr_count;
-  wire [DRAM_ADDR_W-1:0] drd_addr = cache_addr(reg_base_cache, dir_drd_frame, dir_drd_line);
+  wire [DRAM_ADDR_W-1:0] drd_addr = cache_addr(base_cache_q, dir_drd_frame, dir_drd_line);
 
   iol_fifo #(
       .WIDTH(HOST_RD_W),
@@ -451,7 +464,7 @@ module iol_dram (
   wire hw_in_ready;
   wire [HOST_WR_W-1:0] hw_data;
   wire [HOST_COUNT_W-1:0] hw_count;
-  wire [DRAM_ADDR_W-1:0] dwr_addr = cache_addr(reg_base_cache, dir_dwr_frame, dir_dwr_line);
+  wire [DRAM_ADDR_W-1:0] dwr_addr = cache_addr(base_cache_q, dir_dwr_frame, dir_dwr_line);
 
   iol_fifo #(
       .WIDTH(HOST_WR_W),
@@ -494,8 +507,10 @@ module iol_dram (
   wire pp_ar_host;
   wire [RTAG_W-1:0] pp_ar_tag;
   wire pp_r_map;
-  wire [DRAM_ADDR_W-6:0] pp_r_map_beat;
-  wire pp_hrd_poison;
+  wire [RTAG_W-1:0] rerr_tag;
+  wire [DRAM_ADDR_W-6:0] pp_err_map_beat;
+  wire [(1 << RTAG_W)-1:0] pp_rline_map;
+  wire [(1 << RTAG_W)-1:0] pp_rline_poison;
   wire pp_cand_hazard;
   wire [DATA_W-1:0] pmap_data;
   wire [STRB_W-1:0] pmap_strb;
@@ -512,8 +527,8 @@ module iol_dram (
   wire r_host;
   wire r_pmap;
   wire [RTAG_W-1:0] r_tag;
-  wire r_beat;
   wire r_line_end;
+  wire [(1 << RTAG_W)-1:0] line_next_beat;
   wire pp_hr_cached;
   wire pp_bypass_cached;
   wire [NUM_BG-1:0] r_to;
@@ -542,7 +557,7 @@ module iol_dram (
   iol_dram_poison u_poison (
       .clk(clk),
       .rst_n(rst_n),
-      .reg_base_poison(reg_base_poison),
+      .reg_base_poison(base_poison_q),
       .hr_valid(hr_valid),
       .hr_poison(hr_poison),
       .hr_tag(hr_tag),
@@ -589,13 +604,15 @@ module iol_dram (
       .r_host(r_host),
       .r_pmap(r_pmap),
       .r_tag(r_tag),
-      .r_beat(r_beat),
+      .line_next_beat(line_next_beat),
       .r_line_end(r_line_end),
       .r_resp(m_axi_rresp),
       .r_data(m_axi_rdata),
       .pp_r_map(pp_r_map),
-      .pp_r_map_beat(pp_r_map_beat),
-      .pp_hrd_poison(pp_hrd_poison),
+      .rerr_tag(rerr_tag),
+      .pp_err_map_beat(pp_err_map_beat),
+      .pp_rline_map(pp_rline_map),
+      .pp_rline_poison(pp_rline_poison),
       .pmap_data(pmap_data),
       .pmap_strb(pmap_strb),
       .wr_poison_done(wr_poison_done),
@@ -625,8 +642,8 @@ module iol_dram (
       .r_host(r_host),
       .r_pmap(r_pmap),
       .r_tag(r_tag),
-      .r_beat(r_beat),
       .r_line_end(r_line_end),
+      .line_next_beat(line_next_beat),
       .r_to(r_to),
       .r_client_tag(r_client_tag),
       .hr_valid(hr_valid),
@@ -654,7 +671,8 @@ module iol_dram (
       .pp_ar_host(pp_ar_host),
       .pp_ar_tag(pp_ar_tag),
       .pp_r_map(pp_r_map),
-      .pp_r_map_beat(pp_r_map_beat),
+      .rerr_tag(rerr_tag),
+      .pp_err_map_beat(pp_err_map_beat),
       .ar_take_pp(ar_take_pp),
       .ar_take_host(ar_take_host),
       .ar_take_bypass(ar_take_bypass),
@@ -751,33 +769,56 @@ module iol_dram (
   assign hw_pop = sel_host || pp_take_write;
   assign bh_pop = (bg_rd_grant & {NUM_BG{ar_take_bg}}) | (bg_wr_grant & {NUM_BG{sel_bg}});
 
-  // Read data goes on to its client in the cycle it arrives; every client
-  // registers it, and the host's read hit budget has no cycle to spare here.
-  // A host line comes as the beats the host wants, each with its beat index. A read hit's
-  // poison map beat shares the hit's ID and stays here.
-  assign drm_hrd_valid = r_host && !pp_r_map;
+  // Pass host beats on in the cycle they arrive, map beats included
+  // The read hit budget has no cycle to spare here. The host looks up by tag, on its way into
+  // its first register, whether a beat is a map beat, its index and its poison. A lookup by the
+  // R ID here would not fit between the port delays.
+  assign drm_hrd_valid = r_host;
   assign drm_hrd_tag = r_tag;
-  assign drm_hrd_beat = r_beat;
   assign drm_hrd_data = m_axi_rdata;
-  assign drm_hrd_poison = pp_hrd_poison;
+  assign drm_rline_map = pp_rline_map;
+  assign drm_rline_beat = line_next_beat;
+  assign drm_rline_poison = pp_rline_poison;
+
+  // Register background read data, whose client and tag are looked up by ID
+  reg [NUM_BG-1:0] dmr_valid_q;
+  reg [DATA_W-1:0] dmr_data_q;
+  reg dmr_last_q;
+  reg [TAG_W-1:0] dmr_tag_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dmr_valid_q <= {NUM_BG{1'b0}};
+    end else begin
+      dmr_valid_q <= r_to;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (|r_to) begin
+      dmr_data_q <= m_axi_rdata;
+      dmr_last_q <= m_axi_rlast;
+      dmr_tag_q  <= r_client_tag;
+    end
+  end
 
   assign {drm_pwr_dmr_valid, drm_gc_dmr_valid, drm_map_dmr_valid, drm_pgw_dmr_valid,
-      drm_mis_dmr_valid} = r_to;
-  assign drm_mis_dmr_data = m_axi_rdata;
-  assign drm_pgw_dmr_data = m_axi_rdata;
-  assign drm_map_dmr_data = m_axi_rdata;
-  assign drm_gc_dmr_data = m_axi_rdata;
-  assign drm_pwr_dmr_data = m_axi_rdata;
-  assign drm_mis_dmr_last = m_axi_rlast;
-  assign drm_pgw_dmr_last = m_axi_rlast;
-  assign drm_map_dmr_last = m_axi_rlast;
-  assign drm_gc_dmr_last = m_axi_rlast;
-  assign drm_pwr_dmr_last = m_axi_rlast;
-  assign drm_mis_dmr_tag = r_client_tag;
-  assign drm_pgw_dmr_tag = r_client_tag;
-  assign drm_map_dmr_tag = r_client_tag;
-  assign drm_gc_dmr_tag = r_client_tag;
-  assign drm_pwr_dmr_tag = r_client_tag;
+      drm_mis_dmr_valid} = dmr_valid_q;
+  assign drm_mis_dmr_data = dmr_data_q;
+  assign drm_pgw_dmr_data = dmr_data_q;
+  assign drm_map_dmr_data = dmr_data_q;
+  assign drm_gc_dmr_data = dmr_data_q;
+  assign drm_pwr_dmr_data = dmr_data_q;
+  assign drm_mis_dmr_last = dmr_last_q;
+  assign drm_pgw_dmr_last = dmr_last_q;
+  assign drm_map_dmr_last = dmr_last_q;
+  assign drm_gc_dmr_last = dmr_last_q;
+  assign drm_pwr_dmr_last = dmr_last_q;
+  assign drm_mis_dmr_tag = dmr_tag_q;
+  assign drm_pgw_dmr_tag = dmr_tag_q;
+  assign drm_map_dmr_tag = dmr_tag_q;
+  assign drm_gc_dmr_tag = dmr_tag_q;
+  assign drm_pwr_dmr_tag = dmr_tag_q;
 
   // Write data ready and write responses
   assign {drm_pwr_dmw_ready, drm_gc_dmw_ready, drm_map_dmw_ready, drm_pgw_dmw_ready,

@@ -54,13 +54,15 @@ module iol_dram_poison (
     r_host,
     r_pmap,
     r_tag,
-    r_beat,
+    line_next_beat,
     r_line_end,
     r_resp,
     r_data,
     pp_r_map,
-    pp_r_map_beat,
-    pp_hrd_poison,
+    rerr_tag,
+    pp_err_map_beat,
+    pp_rline_map,
+    pp_rline_poison,
     // write data and responses
     pmap_data,
     pmap_strb,
@@ -146,13 +148,15 @@ module iol_dram_poison (
   input r_host;
   input r_pmap;
   input [RTAG_W-1:0] r_tag;
-  input r_beat;
+  input [HOST_TAGS-1:0] line_next_beat;
   input r_line_end;
   input [1:0] r_resp;
   input [DATA_W-1:0] r_data;
   output pp_r_map;
-  output [DRAM_ADDR_W-6:0] pp_r_map_beat;
-  output pp_hrd_poison;
+  input [RTAG_W-1:0] rerr_tag;
+  output [DRAM_ADDR_W-6:0] pp_err_map_beat;
+  output [HOST_TAGS-1:0] pp_rline_map;
+  output [HOST_TAGS-1:0] pp_rline_poison;
 
   output [DATA_W-1:0] pmap_data;
   output [STRB_W-1:0] pmap_strb;
@@ -251,14 +255,16 @@ module iol_dram_poison (
   wire [DATA_W-1:0] pp_new_bits = {{(DATA_W - 2) {1'b0}}, wr_poison_bits} << pp_bit_index;
 
   // Read hits waiting for their map beat, by tag, with their frame and line
-  // Bursts of one ID return in order, so a tag's first beat back is its map. The frame also gives
-  // the map beat's address for an error entry.
+  // Bursts of one ID return in order, so a tag's first beat back is its map. Only the bits that
+  // pick the line's pair of the map beat are looked up by the R ID. The frame is looked up a cycle
+  // later by the registered tag, for the cache fill and for the map beat's address in an error
+  // entry. The tag's entry cannot change meanwhile, because the tag is still in flight.
   reg [HOST_TAGS-1:0] pp_map_wait_q;
   reg [SEL_W-1:0] pp_map_sel_q[0:HOST_TAGS-1];
   assign pp_r_map = r_host && pp_map_wait_q[r_tag];
-  wire [SEL_W-1:0] r_map_sel = pp_map_sel_q[r_tag];
-  wire [FRAME_ID_W-1:0] r_map_frame = r_map_sel[SEL_W-1:LINE_W];
-  assign pp_r_map_beat = map_beat(reg_base_poison, r_map_frame[FRAME_ID_W-1:1]);
+  wire [LINE_W:0] r_map_pair = pp_map_sel_q[r_tag][LINE_W:0];
+  wire [FRAME_ID_W-2:0] rerr_map_pair = pp_map_sel_q[rerr_tag][SEL_W-1:LINE_W+1];
+  assign pp_err_map_beat = map_beat(reg_base_poison, rerr_map_pair);
 
   // Poison map cache
   // Eight frames of 128 bits, tagged by frame index, hold the maps of the last frames whose map
@@ -272,7 +278,7 @@ module iol_dram_poison (
   reg [CACHE_IDX_W-1:0] cache_victim_q;
   reg [HOST_TAGS-1:0] cache_fill_ok_q;
   reg cache_fill_q;
-  reg [FRAME_ID_W-1:0] cache_fill_frame_q;
+  reg [RTAG_W-1:0] cache_fill_tag_q;
   reg [FRAME_BITS-1:0] cache_fill_bits_q;
   wire cache_flush;
 
@@ -360,10 +366,12 @@ module iol_dram_poison (
 
   always @(posedge clk) begin
     if (cache_fill) begin
-      cache_fill_frame_q <= r_map_frame;
-      cache_fill_bits_q  <= r_map_frame[0] ? r_data[DATA_W-1:FRAME_BITS] : r_data[FRAME_BITS-1:0];
+      cache_fill_tag_q <= r_tag;
+      cache_fill_bits_q <= r_map_pair[LINE_W] ? r_data[DATA_W-1:FRAME_BITS] : r_data[FRAME_BITS-1:0];
     end
   end
+
+  wire [FRAME_ID_W-1:0] cache_fill_frame = pp_map_sel_q[cache_fill_tag_q][SEL_W-1:LINE_W];
 
   // Write the victim entry and drop any older entry of the same frame
   always @(posedge clk or negedge rst_n) begin
@@ -376,7 +384,7 @@ module iol_dram_poison (
       for (entry = 0; entry < CACHE_ENTRIES; entry = entry + 1) begin
         if (cache_victim_q == entry[CACHE_IDX_W-1:0]) begin
           cache_valid_q[entry] <= 1'b1;
-        end else if (cache_frame_q[entry] == cache_fill_frame_q) begin
+        end else if (cache_frame_q[entry] == cache_fill_frame) begin
           cache_valid_q[entry] <= 1'b0;
         end
       end
@@ -386,7 +394,7 @@ module iol_dram_poison (
 
   always @(posedge clk) begin
     if (cache_fill_q) begin
-      cache_frame_q[cache_victim_q] <= cache_fill_frame_q;
+      cache_frame_q[cache_victim_q] <= cache_fill_frame;
       cache_bits_q[cache_victim_q]  <= cache_fill_bits_q;
     end
   end
@@ -394,8 +402,19 @@ module iol_dram_poison (
   // Poison bits of the host lines in flight, by tag, from the map beat or the cache to the
   // line's last read
   reg [2*HOST_TAGS-1:0] pp_line_bits_q;
-  wire [1:0] r_line_bits = pp_line_bits_q[2*r_tag+:2];
-  assign pp_hrd_poison = r_host && !pp_r_map && r_line_bits[r_beat];
+
+  // Poison of each tag's next line beat, for the host to look up by tag
+  reg [HOST_TAGS-1:0] next_poison;
+  integer tag;
+
+  always @(*) begin
+    for (tag = 0; tag < HOST_TAGS; tag = tag + 1) begin
+      next_poison[tag] = line_next_beat[tag] ? pp_line_bits_q[2*tag+1] : pp_line_bits_q[2*tag];
+    end
+  end
+
+  assign pp_rline_map = pp_map_wait_q;
+  assign pp_rline_poison = next_poison;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -404,7 +423,7 @@ module iol_dram_poison (
     end else begin
       if (pp_r_map) begin
         pp_map_wait_q[r_tag] <= 1'b0;
-        pp_line_bits_q[2*r_tag+:2] <= pp_map_pair[{r_map_frame[0], r_map_sel[LINE_W-1:0]}];
+        pp_line_bits_q[2*r_tag+:2] <= pp_map_pair[r_map_pair];
       end else if (r_line_end) begin
         pp_line_bits_q[2*r_tag+:2] <= 2'b00;
       end

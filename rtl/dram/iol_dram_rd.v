@@ -19,8 +19,8 @@ module iol_dram_rd (
     r_host,
     r_pmap,
     r_tag,
-    r_beat,
     r_line_end,
+    line_next_beat,
     r_to,
     r_client_tag,
     // host queue head and bypass
@@ -51,7 +51,8 @@ module iol_dram_rd (
     pp_ar_host,
     pp_ar_tag,
     pp_r_map,
-    pp_r_map_beat,
+    rerr_tag,
+    pp_err_map_beat,
     // grants
     ar_take_pp,
     ar_take_host,
@@ -106,8 +107,8 @@ module iol_dram_rd (
   output r_host;
   output r_pmap;
   output [RTAG_W-1:0] r_tag;
-  output r_beat;
   output r_line_end;
+  output [HOST_TAGS-1:0] line_next_beat;
   output [NUM_BG-1:0] r_to;
   output [TAG_W-1:0] r_client_tag;
 
@@ -138,7 +139,8 @@ module iol_dram_rd (
   input pp_ar_host;
   input [RTAG_W-1:0] pp_ar_tag;
   input pp_r_map;
-  input [DRAM_ADDR_W-6:0] pp_r_map_beat;
+  output [RTAG_W-1:0] rerr_tag;
+  input [DRAM_ADDR_W-6:0] pp_err_map_beat;
 
   output ar_take_pp;
   output ar_take_host;
@@ -183,7 +185,7 @@ module iol_dram_rd (
   reg [LINE_W-1:0] rcam_bg_first_q[0:BG_IDS-1];
   reg [LINE_W-1:0] rcam_bg_last_q[0:BG_IDS-1];
   reg [BG_IDS-1:0] rcam_bg_beat_q;
-  reg [SRC_W-1:0] bg_client_q[0:BG_IDS-1];
+  reg [NUM_BG-1:0] bg_route_q[0:BG_IDS-1];
   reg [TAG_W-1:0] bg_tag_q[0:BG_IDS-1];
 
   // Check the write candidate against reads in flight
@@ -355,21 +357,18 @@ module iol_dram_rd (
   reg [DLEN_W-1:0] bg_rd_len;
   reg [LINE_W-1:0] bg_rd_last;
   reg [TAG_W-1:0] bg_rd_tag;
-  reg [SRC_W-1:0] bg_rd_client;
 
   always @(*) begin
     bg_rd_addr = {DRAM_ADDR_W{1'b0}};
-    bg_rd_len = {DLEN_W{1'b0}};
+    bg_rd_len  = {DLEN_W{1'b0}};
     bg_rd_last = {LINE_W{1'b0}};
-    bg_rd_tag = {TAG_W{1'b0}};
-    bg_rd_client = {SRC_W{1'b0}};
+    bg_rd_tag  = {TAG_W{1'b0}};
     for (idx = 0; idx < NUM_BG; idx = idx + 1) begin
       if (bg_rd_grant[idx]) begin
         bg_rd_addr = bh_addr_of[idx];
-        bg_rd_len = bh_len_of[idx];
+        bg_rd_len  = bh_len_of[idx];
         bg_rd_last = bh_last_of[idx];
-        bg_rd_tag = bh_tag_of[idx];
-        bg_rd_client = idx[SRC_W-1:0];
+        bg_rd_tag  = bh_tag_of[idx];
       end
     end
   end
@@ -472,27 +471,27 @@ module iol_dram_rd (
   end
 
   // Route read data by ID
+  // Each background ID keeps its client as a one-hot mask, empty for the poison map.
   wire r_bg = r_valid && r_id[DRAM_ID_W-1];
   wire [BG_ID_W-1:0] r_bg_id = r_id[BG_ID_W-1:0];
-  wire [SRC_W-1:0] r_client = bg_client_q[r_bg_id];
 
   assign r_host = r_valid && !r_id[DRAM_ID_W-1];
   assign r_pmap = r_bg && (r_bg_id == PMAP_ID);
   assign r_tag = r_id[RTAG_W-1:0];
   assign r_client_tag = bg_tag_q[r_bg_id];
-  assign r_to = {NUM_BG{r_bg && !r_pmap}} & ({{(NUM_BG - 1) {1'b0}}, 1'b1} << r_client);
+  assign r_to = {NUM_BG{r_bg}} & bg_route_q[r_bg_id];
 
-  // Beat index of each host line read by tag
+  // Beat index of the next beat of each host line read, by tag
   // A line read as single beats returns the beat of its next read; a 2-beat read returns beat
   // 0 then beat 1. A read hit's poison map beat comes with the hit's ID ahead of the line and
-  // is left out.
+  // is left out. The index is kept ready in a register for the host, which looks it up by tag.
   reg [HOST_TAGS-1:0] line_single_q;
   reg [HOST_TAGS-1:0] line_beat_q;
   reg [HOST_TAGS-1:0] line_more_q;
   wire r_line = r_host && !pp_r_map;
   wire r_single = line_single_q[r_tag];
   wire r_more = r_single && line_more_q[r_tag];
-  assign r_beat = r_single ? line_beat_q[r_tag] : r_last;
+  assign line_next_beat = line_beat_q;
   assign r_line_end = r_line && r_last && !r_more;
   wire pp_line_open = ar_take_pp && pp_ar_host && !pp_ar_map && !pp_ar_held;
   wire pp_single = pp_ar_len == BEAT_LEN;
@@ -504,9 +503,12 @@ module iol_dram_rd (
       line_beat_q   <= {HOST_TAGS{1'b0}};
       line_more_q   <= {HOST_TAGS{1'b0}};
     end else begin
+      // Step to the other beat after each beat of a line
+      if (r_line) begin
+        line_beat_q[r_tag] <= !line_beat_q[r_tag];
+      end
       if (r_line && r_more) begin
         line_more_q[r_tag] <= 1'b0;
-        line_beat_q[r_tag] <= 1'b0;
       end
       if (ar_take_host) begin
         line_single_q[hr_tag] <= hr_single;
@@ -576,7 +578,7 @@ module iol_dram_rd (
       rcam_bg_first_q[PMAP_ID] <= pp_ar_addr[11:6];
       rcam_bg_last_q[PMAP_ID] <= pp_ar_addr[11:6];
       rcam_bg_beat_q[PMAP_ID] <= pp_ar_addr[5];
-      bg_client_q[PMAP_ID] <= SRC_PMAP;
+      bg_route_q[PMAP_ID] <= {NUM_BG{1'b0}};
       bg_tag_q[PMAP_ID] <= {TAG_W{1'b0}};
     end
     if (ar_take_bg) begin
@@ -584,7 +586,7 @@ module iol_dram_rd (
       rcam_bg_first_q[rd_bg_id] <= bg_rd_addr[11:6];
       rcam_bg_last_q[rd_bg_id] <= bg_rd_last;
       rcam_bg_beat_q[rd_bg_id] <= bg_rd_addr[5];
-      bg_client_q[rd_bg_id] <= bg_rd_client;
+      bg_route_q[rd_bg_id] <= bg_rd_grant;
       bg_tag_q[rd_bg_id] <= bg_rd_tag;
     end
   end
@@ -593,7 +595,8 @@ module iol_dram_rd (
   // Beats of different IDs interleave, so each ID keeps whether a beat of its burst failed. The
   // entry leaves two cycles after the last beat. The burst's table entry still holds its address
   // then, because a freed background ID is given out again one cycle after the last beat at the
-  // earliest and written a cycle later.
+  // earliest and written a cycle later. A map beat's address comes from the poison path by the
+  // registered tag.
   reg [HOST_TAGS-1:0] rerr_host_q;
   reg [BG_IDS-1:0] rerr_bg_q;
   reg rerr_end_q;
@@ -601,8 +604,9 @@ module iol_dram_rd (
   reg rerr_end_beat_q;
   reg [RTAG_W-1:0] rerr_end_id_q;
   reg rerr_end_map_q;
-  reg [DRAM_ADDR_W-6:0] rerr_end_map_beat_q;
   wire r_beat_err = r_valid && (r_resp != AXI_OKAY);
+
+  assign rerr_tag = rerr_end_id_q;
   wire r_burst_err = r_beat_err || (r_host ? rerr_host_q[r_tag] : rerr_bg_q[r_bg_id]);
 
   always @(posedge clk or negedge rst_n) begin
@@ -614,7 +618,6 @@ module iol_dram_rd (
       rerr_end_beat_q <= 1'b0;
       rerr_end_id_q <= {RTAG_W{1'b0}};
       rerr_end_map_q <= 1'b0;
-      rerr_end_map_beat_q <= {(DRAM_ADDR_W - 5) {1'b0}};
       drm_rd_err_valid <= 1'b0;
       drm_rd_err_info <= {ERR_INFO_W{1'b0}};
     end else begin
@@ -631,15 +634,14 @@ module iol_dram_rd (
       if (r_valid && r_last) begin
         rerr_end_host_q <= r_line;
         rerr_end_beat_q <= r_single && line_beat_q[r_tag];
-        rerr_end_id_q <= r_tag;
-        rerr_end_map_q <= pp_r_map;
-        rerr_end_map_beat_q <= pp_r_map_beat;
+        rerr_end_id_q   <= r_tag;
+        rerr_end_map_q  <= pp_r_map;
       end
 
       // Look up its address
       drm_rd_err_valid <= rerr_end_q;
       if (rerr_end_q) begin
-        drm_rd_err_info <= rerr_end_map_q ? {rerr_end_map_beat_q, 3'd0} : rerr_end_host_q ?
+        drm_rd_err_info <= rerr_end_map_q ? {pp_err_map_beat, 3'd0} : rerr_end_host_q ?
             {rcam_host_line_q[rerr_end_id_q], rerr_end_beat_q, 3'd0} : {
           rcam_bg_page_q[rerr_end_id_q[BG_ID_W-1:0]],
           rcam_bg_first_q[rerr_end_id_q[BG_ID_W-1:0]],

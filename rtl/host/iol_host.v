@@ -49,9 +49,10 @@ module iol_host (
     // DRAM port data
     drm_hrd_valid,
     drm_hrd_tag,
-    drm_hrd_beat,
     drm_hrd_data,
-    drm_hrd_poison,
+    drm_rline_map,
+    drm_rline_beat,
+    drm_rline_poison,
     drm_hwr_valid,
     drm_hwr_tag,
     drm_hwr_err,
@@ -135,9 +136,10 @@ module iol_host (
 
   input drm_hrd_valid;
   input [RTAG_W-1:0] drm_hrd_tag;
-  input drm_hrd_beat;
   input [DATA_W-1:0] drm_hrd_data;
-  input drm_hrd_poison;
+  input [(1 << RTAG_W)-1:0] drm_rline_map;
+  input [(1 << RTAG_W)-1:0] drm_rline_beat;
+  input [(1 << RTAG_W)-1:0] drm_rline_poison;
   input drm_hwr_valid;
   input [WTAG_W-1:0] drm_hwr_tag;
   input drm_hwr_err;
@@ -453,9 +455,10 @@ module iol_host (
       .mis_hst_replay_tag  (mis_hst_replay_tag),
       .drm_hrd_valid       (drm_hrd_valid),
       .drm_hrd_tag         (drm_hrd_tag),
-      .drm_hrd_beat        (drm_hrd_beat),
       .drm_hrd_data        (drm_hrd_data),
-      .drm_hrd_poison      (drm_hrd_poison),
+      .drm_rline_map       (drm_rline_map),
+      .drm_rline_beat      (drm_rline_beat),
+      .drm_rline_poison    (drm_rline_poison),
       .mis_hrd_valid       (mis_hrd_valid),
       .mis_hrd_ready       (mis_hrd_ready),
       .mis_hrd_tag         (mis_hrd_tag),

@@ -32,9 +32,10 @@ module iol_host_rd (
     mis_hst_replay_tag,
     drm_hrd_valid,
     drm_hrd_tag,
-    drm_hrd_beat,
     drm_hrd_data,
-    drm_hrd_poison,
+    drm_rline_map,
+    drm_rline_beat,
+    drm_rline_poison,
     mis_hrd_valid,
     mis_hrd_ready,
     mis_hrd_tag,
@@ -109,9 +110,10 @@ module iol_host_rd (
   input [RTAG_W-1:0] mis_hst_replay_tag;
   input drm_hrd_valid;
   input [RTAG_W-1:0] drm_hrd_tag;
-  input drm_hrd_beat;
   input [DATA_W-1:0] drm_hrd_data;
-  input drm_hrd_poison;
+  input [RLINES-1:0] drm_rline_map;
+  input [RLINES-1:0] drm_rline_beat;
+  input [RLINES-1:0] drm_rline_poison;
   input mis_hrd_valid;
   output mis_hrd_ready;
   input [RTAG_W-1:0] mis_hrd_tag;
@@ -173,6 +175,12 @@ module iol_host_rd (
   assign hst_rline_beat = l_first_beat_q;
   assign hst_rline_one  = l_one_q;
 
+  // Look up the DRAM beat in the port's tables by tag on the way in
+  // A read hit's poison map beat comes with the hit's tag and carries no line data.
+  wire dram_beat_valid = drm_hrd_valid && !drm_rline_map[drm_hrd_tag];
+  wire dram_beat_index = drm_rline_beat[drm_hrd_tag];
+  wire dram_beat_poison = drm_rline_poison[drm_hrd_tag];
+
   // Incoming beats, DRAM first, miss handler behind a skid buffer
   wire skid_valid;
   wire [HRD_W-1:0] skid_data;
@@ -186,7 +194,7 @@ module iol_host_rd (
       .in_ready (mis_hrd_ready),
       .in_data  ({mis_hrd_tag, mis_hrd_beat, mis_hrd_data, mis_hrd_err}),
       .out_valid(skid_valid),
-      .out_ready(!drm_hrd_valid),
+      .out_ready(!dram_beat_valid),
       .out_data (skid_data)
   );
 
@@ -349,13 +357,13 @@ module iol_host_rd (
       s1_mis_q   <= 1'b0;
       s1_owner_q <= {BURST_IDX_W{1'b0}};
     end else begin
-      s1_valid_q <= drm_hrd_valid || skid_valid;
-      s1_mis_q   <= !drm_hrd_valid;
-      if (drm_hrd_valid) begin
+      s1_valid_q <= dram_beat_valid || skid_valid;
+      s1_mis_q   <= !dram_beat_valid;
+      if (dram_beat_valid) begin
         s1_own_q   <= drm_line_held;
         s1_tag_q   <= drm_hrd_tag;
-        s1_beat_q  <= drm_hrd_beat;
-        s1_err_q   <= drm_hrd_poison;
+        s1_beat_q  <= dram_beat_index;
+        s1_err_q   <= dram_beat_poison;
         s1_owner_q <= l_owner_q[drm_hrd_tag];
       end else begin
         s1_own_q   <= skid_valid && skid_line_held;
@@ -368,7 +376,7 @@ module iol_host_rd (
   end
 
   always @(posedge clk) begin
-    s1_data_q <= drm_hrd_valid ? drm_hrd_data : skid_data[DATA_W:1];
+    s1_data_q <= dram_beat_valid ? drm_hrd_data : skid_data[DATA_W:1];
   end
 
   // Current line of the owner burst completing now
