@@ -773,7 +773,10 @@ module iol_dram (
   // The read hit budget has no cycle to spare here. The host looks up by tag, on its way into
   // its first register, whether a beat is a map beat, its index and its poison. A lookup by the
   // R ID here would not fit between the port delays.
-  assign drm_hrd_valid = r_host;
+  // Leave ready out of the host's valid, to keep it off the tag tables' load on the port's own
+  // valid. Ready rises a cycle after reset, before the first read can be sent, so no beat comes
+  // while it is low.
+  assign drm_hrd_valid = m_axi_rvalid && !m_axi_rid[DRAM_ID_W-1];
   assign drm_hrd_tag = r_tag;
   assign drm_hrd_data = m_axi_rdata;
   assign drm_rline_map = pp_rline_map;

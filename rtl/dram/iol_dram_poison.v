@@ -255,16 +255,39 @@ module iol_dram_poison (
   wire [DATA_W-1:0] pp_new_bits = {{(DATA_W - 2) {1'b0}}, wr_poison_bits} << pp_bit_index;
 
   // Read hits waiting for their map beat, by tag, with their frame and line
-  // Bursts of one ID return in order, so a tag's first beat back is its map. Only the bits that
-  // pick the line's pair of the map beat are looked up by the R ID. The frame is looked up a cycle
-  // later by the registered tag, for the cache fill and for the map beat's address in an error
-  // entry. The tag's entry cannot change meanwhile, because the tag is still in flight.
+  // Bursts of one ID return in order, so a tag's first beat back is its map. The map beat's half
+  // for the frame is registered with its tag, and the line's bits, the cache fill and the map
+  // beat's address in an error entry are taken from there a cycle later. The tag's frame and line
+  // cannot change meanwhile, because the tag is still in flight.
   reg [HOST_TAGS-1:0] pp_map_wait_q;
   reg [SEL_W-1:0] pp_map_sel_q[0:HOST_TAGS-1];
   assign pp_r_map = r_host && pp_map_wait_q[r_tag];
   wire [LINE_W:0] r_map_pair = pp_map_sel_q[r_tag][LINE_W:0];
   wire [FRAME_ID_W-2:0] rerr_map_pair = pp_map_sel_q[rerr_tag][SEL_W-1:LINE_W+1];
   assign pp_err_map_beat = map_beat(reg_base_poison, rerr_map_pair);
+
+  reg map_beat_q;
+  reg [RTAG_W-1:0] map_tag_q;
+  reg [LINE_W-1:0] map_line_q;
+  reg [FRAME_BITS-1:0] map_half_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_beat_q <= 1'b0;
+    end else begin
+      map_beat_q <= pp_r_map;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pp_r_map) begin
+      map_tag_q  <= r_tag;
+      map_line_q <= r_map_pair[LINE_W-1:0];
+      map_half_q <= r_map_pair[LINE_W] ? r_data[DATA_W-1:FRAME_BITS] : r_data[FRAME_BITS-1:0];
+    end
+  end
+
+  wire [1:0] map_line_bits = map_half_q[2*map_line_q+:2];
 
   // Poison map cache
   // Eight frames of 128 bits, tagged by frame index, hold the maps of the last frames whose map
@@ -278,8 +301,6 @@ module iol_dram_poison (
   reg [CACHE_IDX_W-1:0] cache_victim_q;
   reg [HOST_TAGS-1:0] cache_fill_ok_q;
   reg cache_fill_q;
-  reg [RTAG_W-1:0] cache_fill_tag_q;
-  reg [FRAME_BITS-1:0] cache_fill_bits_q;
   wire cache_flush;
 
   // Look up the queue head and the bypass by frame index
@@ -364,14 +385,7 @@ module iol_dram_poison (
     end
   end
 
-  always @(posedge clk) begin
-    if (cache_fill) begin
-      cache_fill_tag_q <= r_tag;
-      cache_fill_bits_q <= r_map_pair[LINE_W] ? r_data[DATA_W-1:FRAME_BITS] : r_data[FRAME_BITS-1:0];
-    end
-  end
-
-  wire [FRAME_ID_W-1:0] cache_fill_frame = pp_map_sel_q[cache_fill_tag_q][SEL_W-1:LINE_W];
+  wire [FRAME_ID_W-1:0] cache_fill_frame = pp_map_sel_q[map_tag_q][SEL_W-1:LINE_W];
 
   // Write the victim entry and drop any older entry of the same frame
   always @(posedge clk or negedge rst_n) begin
@@ -395,7 +409,7 @@ module iol_dram_poison (
   always @(posedge clk) begin
     if (cache_fill_q) begin
       cache_frame_q[cache_victim_q] <= cache_fill_frame;
-      cache_bits_q[cache_victim_q]  <= cache_fill_bits_q;
+      cache_bits_q[cache_victim_q]  <= map_half_q;
     end
   end
 
@@ -404,12 +418,16 @@ module iol_dram_poison (
   reg [2*HOST_TAGS-1:0] pp_line_bits_q;
 
   // Poison of each tag's next line beat, for the host to look up by tag
+  // The bits of a map beat that came in the last cycle are not in the table yet.
   reg [HOST_TAGS-1:0] next_poison;
+  reg [1:0] next_bits;
   integer tag;
 
   always @(*) begin
     for (tag = 0; tag < HOST_TAGS; tag = tag + 1) begin
-      next_poison[tag] = line_next_beat[tag] ? pp_line_bits_q[2*tag+1] : pp_line_bits_q[2*tag];
+      next_bits = (map_beat_q && (map_tag_q == tag[RTAG_W-1:0])) ? map_line_bits :
+          pp_line_bits_q[2*tag+:2];
+      next_poison[tag] = line_next_beat[tag] ? next_bits[1] : next_bits[0];
     end
   end
 
@@ -423,8 +441,11 @@ module iol_dram_poison (
     end else begin
       if (pp_r_map) begin
         pp_map_wait_q[r_tag] <= 1'b0;
-        pp_line_bits_q[2*r_tag+:2] <= pp_map_pair[r_map_pair];
-      end else if (r_line_end) begin
+      end
+      if (map_beat_q) begin
+        pp_line_bits_q[2*map_tag_q+:2] <= map_line_bits;
+      end
+      if (r_line_end) begin
         pp_line_bits_q[2*r_tag+:2] <= 2'b00;
       end
       if (cache_use_q) begin
