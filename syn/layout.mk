@@ -20,3 +20,7 @@ export MACRO_PLACE_HALO = 2 2
 
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
+
+# Repair hold with room to spare, in picoseconds, because the routed clock tree reaches the
+# register-file macros later than the estimate after placement
+export HOLD_SLACK_MARGIN = 30
