@@ -45,6 +45,9 @@ pnr-unit-%:
 	@$(call PNR_FLOW,$*) run RUN_SCRIPT=$(CURDIR)/tools/layout_check.tcl \
 	  LAYOUT_CHECK_FILE=$(CURDIR)/$(PNR_ROOT)/$*/layout_check.txt \
 	  > $(PNR_ROOT)/$*/check.log 2>&1 || { echo "pnr: $*: layout checks failed to run"; exit 1; }
+# Keep only the final layout, because every stage's database is as large as the design
+	@rm -f $(call PNR_RESULTS,$*)/[1-5]_*.odb $(call PNR_RESULTS,$*)/6_1_*.odb \
+	  $(call PNR_RESULTS,$*)/6_1_merged.gds
 	@$(MAKE) --no-print-directory pnr-equivalence-$* > $(PNR_ROOT)/$*/equivalence.log 2>&1 \
 	  || { echo "pnr: $*: equivalence check failed"; exit 1; }
 	@echo "pnr: $*: done"
