@@ -49,5 +49,4 @@ pnr-unit-%:
 	  || { echo "pnr: $*: equivalence check failed"; exit 1; }
 	@echo "pnr: $*: done"
 
-pnr-equivalence-%:
-	@echo "pnr: $*: equivalence check is not built yet"; exit 1
+include tools/equivalence.mk
