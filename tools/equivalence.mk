@@ -9,6 +9,9 @@ EQUIVALENCE_LIBS = $(subst $(EQUIVALENCE_SPACE),$(EQUIVALENCE_COMMA)$(EQUIVALENC
 	$(foreach lib,$(realpath $(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)),'$(lib)')))
 PHYSICAL_CELLS = TAPCELL|FILLER|DECAP
 
+# Units whose RTL reads past the end of an array, where the reference holds x
+EQUIVALENCE_OPEN_X_UNITS := iol_block iol_page_writer iol_power iol_map
+
 # One unit; the result file holds exactly "equivalent" only after a pass
 pnr-equivalence-%:
 	@rm -rf $(call EQUIVALENCE_DIR,$*) $(PNR_ROOT)/$*/equivalence.result
@@ -42,6 +45,7 @@ pnr-equivalence-%:
 	@sed -e 's|@TOP@|$*|g' -e "s|@LIBS@|$(EQUIVALENCE_LIBS)|" \
 	  -e 's|@RESET@|$(or $(PNR_RESET_$*),rst_n)|' -e 's|@THREADS@|$(PNR_CORES)|' \
 	  -e 's|@BUDGET@|$(EQUIVALENCE_BUDGET)|' \
+	  -e 's|@GOLDEN_X@|$(if $(filter $*,$(EQUIVALENCE_OPEN_X_UNITS)),dont_care,free)|' \
 	  -e 's|@MEMORY@|$(EQUIVALENCE_MEMORY)|' tools/equivalence.yaml > $(call EQUIVALENCE_DIR,$*)/job.yaml
 
 # Run the check in the resolved folder, because the checker refuses a path through a link
