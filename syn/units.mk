@@ -17,5 +17,8 @@ PNR_UTILIZATION_iol_dir := 30
 PNR_UTILIZATION_iol_map := 30
 PNR_UTILIZATION_iol_power := 35
 
+# The reset synchronizer's two registers need a core wide enough for the power straps
+PNR_UTILIZATION_iol_rst_sync := 2
+
 # Reset input of each unit whose reset port has another name
 PNR_RESET_iol_rst_sync := rst_n_in
