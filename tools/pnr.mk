@@ -4,7 +4,7 @@
 LAYPNR ?= laypnr
 EQCHECK ?= eqcheck
 PNR_ROOT ?= build/pnr
-PNR_JOBS ?= 2
+PNR_JOBS ?= 3
 PNR_CORES ?= $(shell echo $$(( ($$(nproc) + $(PNR_JOBS) - 1) / $(PNR_JOBS) )))
 
 include syn/units.mk
@@ -20,14 +20,14 @@ PNR_FLOW = MAKEFLAGS= $(MAKE) --no-print-directory -j 1 -f $(FLOW_HOME)/Makefile
 
 PNR_RESULTS = $(PNR_ROOT)/$(1)/flow/results/asap7/$(1)/base
 
-# Lay out every unit, then judge the results of all of them
+# Lay out every unit and run the gate-level checks beside them, then judge all results
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: set FLOW_HOME to the OpenROAD flow folder"; exit 1; }
 	@command -v $(LAYPNR) > /dev/null || { echo "pnr: $(LAYPNR) is not installed"; exit 1; }
 	@command -v $(EQCHECK) > /dev/null || { echo "pnr: $(EQCHECK) is not installed"; exit 1; }
 	@mkdir -p $(PNR_ROOT)
-	@$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-unit-,$(PNR_UNITS)) || true
-	@$(PYTHON) scripts/pnr_report.py --root $(PNR_ROOT) $(PNR_UNITS)
+	@$(MAKE) --no-print-directory -k -j $(PNR_JOBS) pnr-gate $(addprefix pnr-unit-,$(PNR_UNITS)) || true
+	@$(PYTHON) scripts/pnr_report.py --root $(PNR_ROOT) --gate $(PNR_ROOT)/gate $(PNR_UNITS)
 
 # One unit, from a clean folder; each step logs to its own file and the result file is written last
 pnr-unit-%:
@@ -53,3 +53,4 @@ pnr-unit-%:
 	@echo "pnr: $*: done"
 
 include tools/equivalence.mk
+include tools/gate.mk
