@@ -67,6 +67,7 @@ def judge(root, unit):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--root", required=True)
+    parser.add_argument("--gate", help="folder of the gate-level results")
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
     root = pathlib.Path(args.root)
@@ -84,6 +85,15 @@ def main():
         else:
             passed += 1
             print(f"PASS {line}")
+    if args.gate:
+        for check in ("test", "reset"):
+            result = pathlib.Path(args.gate) / f"{check}.result"
+            if result.exists() and result.read_text().strip() == "passed":
+                passed += 1
+                print(f"PASS gate-level {check}")
+            else:
+                failed += 1
+                print(f"FAIL gate-level {check}: no passed result in {result}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

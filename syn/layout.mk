@@ -24,3 +24,7 @@ export PLACE_DENSITY ?= 0.60
 # Repair hold with room to spare, in picoseconds, because the routed clock tree reaches the
 # register-file macros later than the estimate after placement
 export HOLD_SLACK_MARGIN = 30
+
+# Repair setup with room to spare as well, because extraction after routing differs from the
+# estimate that repair works with
+export SETUP_SLACK_MARGIN = 20
