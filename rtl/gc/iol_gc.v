@@ -376,7 +376,7 @@ module iol_gc (
   // DRAM reads of P2L beats
   wire [PAIRS-1:0] dmq_pick;
   reg dmq_valid_q;
-  reg [PFA_W-1:FRAME_IDX_W] dmq_pair_pfa_q;
+  reg [DRAM_ADDR_W-1:0] dmq_addr_q;
   reg [PAIR_W-1:0] dmq_pair_q;
   wire dmq_load = (|pair_dmq_req) && (!dmq_valid_q || drm_gc_dmq_ready);
   wire [PAIRS-1:0] pair_dmq_grant = dmq_pick & {PAIRS{dmq_load}};
@@ -409,25 +409,27 @@ module iol_gc (
     end
   end
 
+  // Add the P2L base as the request is loaded. The base is fixed from reset on, so taking
+  // it a cycle early changes no address.
   always @(posedge clk) begin
     if (dmq_load) begin
-      dmq_pair_pfa_q <= pair_pfa[dmq_pair][PFA_W-1:FRAME_IDX_W];
+      dmq_addr_q <= {reg_base_p2l, 12'd0} +
+          {{(DRAM_ADDR_W - PFA_W - 2) {1'b0}}, pair_pfa[dmq_pair][PFA_W-1:FRAME_IDX_W], 5'd0};
       dmq_pair_q <= dmq_pair;
     end
   end
 
   assign gc_dmq_valid = dmq_valid_q;
   assign gc_dmq_write = 1'b0;
-  assign gc_dmq_addr = {reg_base_p2l, 12'd0} +
-      {{(DRAM_ADDR_W - PFA_W - 2) {1'b0}}, dmq_pair_pfa_q, 5'd0};
-  assign gc_dmq_len = {DLEN_W{1'b0}};
-  assign gc_dmq_tag = {{(TAG_W - PAIR_W) {1'b0}}, dmq_pair_q};
+  assign gc_dmq_addr  = dmq_addr_q;
+  assign gc_dmq_len   = {DLEN_W{1'b0}};
+  assign gc_dmq_tag   = {{(TAG_W - PAIR_W) {1'b0}}, dmq_pair_q};
 
   // The collector only reads DRAM
   assign gc_dmw_valid = 1'b0;
-  assign gc_dmw_data = {DATA_W{1'b0}};
-  assign gc_dmw_strb = {STRB_W{1'b0}};
-  assign gc_dmw_last = 1'b0;
+  assign gc_dmw_data  = {DATA_W{1'b0}};
+  assign gc_dmw_strb  = {STRB_W{1'b0}};
+  assign gc_dmw_last  = 1'b0;
 
   // Mapping port, pairs first in the tag space, then frames
   wire [MAP_CLIENTS-1:0] map_request = {frame_map_req, pair_map_req};

@@ -789,6 +789,7 @@ module iol_page_writer (
   reg [NUM_DESC-1:0] prog_ready;
   reg [NUM_DESC-1:0] prog_blocked;
   reg [NUM_DESC-1:0] die_busy;
+  reg [NUM_DESC-1:0] next_free;
   reg [NUM_DESC-1:0] next_ready;
   reg [NUM_DESC-1:0] offer_set;
   reg stream_busy;
@@ -801,6 +802,7 @@ module iol_page_writer (
   reg [NUM_DESC-1:0] prime_ready;
   reg [NUM_DESC-1:0] prime_oldest;
   reg prog_any;
+  reg [DESC_W-1:0] prog_pick;
   reg [DESC_W-1:0] prog_desc;
   reg prog_hold_q;
   reg [DESC_W-1:0] prog_hold_desc_q;
@@ -842,9 +844,9 @@ module iol_page_writer (
           die_busy[d] = 1'b1;
         end
       end
-      next_ready[d] = (dstate_q[d] == D_PROG_Q) && !dmove_q[d] && !prog_blocked[d] && !die_busy[d] &&
-          !pwr_stop;
-      prog_ready[d] = next_ready[d] && !stream_busy;
+      next_free[d]  = (dstate_q[d] == D_PROG_Q) && !dmove_q[d] && !prog_blocked[d] && !die_busy[d];
+      next_ready[d] = next_free[d] && !pwr_stop;
+      prog_ready[d] = next_free[d] && !stream_busy;
     end
   end
 
@@ -876,13 +878,13 @@ module iol_page_writer (
         end
       end
     end
-    prog_any   = prog_hold_q || (|prog_ready);
-    prog_desc  = prog_hold_desc_q;
+    prog_any   = prog_hold_q || (!pwr_stop && (|prog_ready));
+    prog_pick  = prog_hold_desc_q;
     prime_any  = |prime_ready;
     prime_pick = {DESC_W{1'b0}};
     for (d = NUM_DESC - 1; d >= 0; d = d - 1) begin
       if (!prog_hold_q && offer_oldest[d]) begin
-        prog_desc = d[DESC_W-1:0];
+        prog_pick = d[DESC_W-1:0];
       end
       if (prime_oldest[d]) begin
         prime_pick = d[DESC_W-1:0];
@@ -890,8 +892,14 @@ module iol_page_writer (
     end
   end
 
+  // Apply pwr_stop after the pick, so that it only chooses between two page addresses on its
+  // way to the port. Under pwr_stop only a held offer stays.
+  always @(*) begin
+    prog_desc = pwr_stop ? prog_hold_desc_q : prog_pick;
+  end
+
   assign pgw_prg_valid = prog_any;
-  assign pgw_prg_pfa   = dpfa_q[prog_desc];
+  assign pgw_prg_pfa   = pwr_stop ? dpfa_q[prog_hold_desc_q] : dpfa_q[prog_pick];
   assign pgw_prg_tag   = {NCLIENT_PROGRAM, {(NTAG_W - NCLIENT_W - DESC_W) {1'b0}}, prog_desc};
   wire prog_issue = prog_any && sch_pgw_prg_ready;
 

@@ -391,7 +391,8 @@ module iol_pgw_frame (
   reg [CRC_W-1:0] pkt_crc_q;
   reg [POISON_W-1:0] pkt_src_poison_q;
   reg [CRC_W-1:0] pkt_crc_field_q;
-  wire [CTX_W-1:0] pkt_ctx = sch_pgw_rd_user[NRD_TAG_LSB+:CTX_W];
+  reg [CTX_W-1:0] pkt_ctx_q;
+  wire [CTX_W-1:0] pkt_first_ctx = sch_pgw_rd_user[NRD_TAG_LSB+:CTX_W];
   wire pkt_first = pkt_beat_q == {PKT_IDX_W{1'b0}};
   wire pkt_data = pkt_beat_q >= 2;
   wire [6:0] pkt_data_beat = pkt_beat_q[6:0] - 7'd2;
@@ -404,13 +405,13 @@ module iol_pgw_frame (
   // is lost, so reading it again would loop without end.
   wire pkt_stale_now = pkt_first ?
       (!sch_pgw_rd_user[NRD_UNCORR_BIT] &&
-      ((pkt_lfn != {{(SP0_LFN_W - LFN_W) {1'b0}}, lfn_q[pkt_ctx]}) || pkt_type != PTYPE_DATA)) :
+      ((pkt_lfn != {{(SP0_LFN_W - LFN_W) {1'b0}}, lfn_q[pkt_first_ctx]}) || pkt_type != PTYPE_DATA)) :
       pkt_stale_q;
-  wire pkt_hole_line = !vmask_q[pkt_ctx][pkt_line];
+  wire pkt_hole_line = !vmask_q[pkt_ctx_q][pkt_line];
 
   // Find the run of hole lines that starts at this line, within its group of eight
   wire [LINE_W-1:0] group_first = {pkt_line[LINE_W-1:RUN_W], {RUN_W{1'b0}}};
-  wire [RUN_LINES-1:0] group_holes = ~vmask_q[pkt_ctx][group_first+:RUN_LINES];
+  wire [RUN_LINES-1:0] group_holes = ~vmask_q[pkt_ctx_q][group_first+:RUN_LINES];
   wire [RUN_W-1:0] group_line = pkt_line[RUN_W-1:0];
   wire pkt_run_head = (group_line == {RUN_W{1'b0}}) || !group_holes[group_line-1'b1];
   reg [RUN_W-1:0] pkt_run_last;
@@ -431,7 +432,9 @@ module iol_pgw_frame (
     end
   end
 
-  wire pkt_keep = pkt_data && pkt_hole_line && !pkt_stale_now && !pkt_uncorr_now;
+  // Data beats use the context and flags taken at the first beat, because the user field is
+  // the same on every beat of a packet. The ready then depends on registers only.
+  wire pkt_keep = pkt_data && pkt_hole_line && !pkt_stale_q && !pkt_uncorr_q;
   wire pkt_needs_push = pkt_keep && pkt_data_beat[0];
 
   // Hold the hole stream while the queue is full
@@ -443,9 +446,9 @@ module iol_pgw_frame (
 
   always @(*) begin
     wq_in_data = {
-      staging_addr(reg_base_staging, desc_q[pkt_ctx], slot_q[pkt_ctx], pkt_line),
+      staging_addr(reg_base_staging, desc_q[pkt_ctx_q], slot_q[pkt_ctx_q], pkt_line),
       pkt_run_last,
-      pkt_ctx,
+      pkt_ctx_q,
       sch_pgw_rd_data,
       hole_beat_q
     };
@@ -474,6 +477,7 @@ module iol_pgw_frame (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pkt_beat_q <= {PKT_IDX_W{1'b0}};
+      pkt_ctx_q <= {CTX_W{1'b0}};
       pkt_stale_q <= 1'b0;
       pkt_uncorr_q <= 1'b0;
       pkt_crc_q <= CRC_INIT;
@@ -481,6 +485,9 @@ module iol_pgw_frame (
       pkt_src_poison_q <= {POISON_W{1'b0}};
     end else if (pkt_take) begin
       pkt_beat_q <= sch_pgw_rd_last ? {PKT_IDX_W{1'b0}} : pkt_beat_q + 1'b1;
+      if (pkt_first) begin
+        pkt_ctx_q <= pkt_first_ctx;
+      end
       pkt_stale_q <= pkt_stale_now;
       pkt_uncorr_q <= pkt_uncorr_now;
       pkt_crc_q <= crc_next;
@@ -534,7 +541,7 @@ module iol_pgw_frame (
   wire crc_error = pkt_end && !pkt_stale_q && !pkt_uncorr_q && pkt_crc_bad;
   assign fr_err_valid = lost_confirm || crc_error;
   assign fr_err_code  = lost_confirm ? ERR_UNCORRECTABLE : ERR_CRC;
-  assign fr_err_info  = {{(ERR_INFO_W - LFN_W) {1'b0}}, lfn_q[lost_confirm?rsp_ctx : pkt_ctx]};
+  assign fr_err_info  = {{(ERR_INFO_W - LFN_W) {1'b0}}, lfn_q[lost_confirm?rsp_ctx : pkt_ctx_q]};
 
   // Context state machines
   always @(posedge clk or negedge rst_n) begin
@@ -593,7 +600,7 @@ module iol_pgw_frame (
             end
           end
           C_HOLE: begin
-            if (pkt_end && pkt_ctx == c[CTX_W-1:0]) begin
+            if (pkt_end && pkt_ctx_q == c[CTX_W-1:0]) begin
               state_q[c] <= C_RELEASE;
               retry_q[c] <= pkt_stale_q || pkt_uncorr_q;
               lost_q[c] <= pkt_uncorr_q;
@@ -633,7 +640,7 @@ module iol_pgw_frame (
           poison_q[c] <= {POISON_W{1'b0}};
         end
       end
-      if (state_q[c] == C_HOLE && pkt_end && pkt_ctx == c[CTX_W-1:0] && !pkt_stale_q) begin
+      if (state_q[c] == C_HOLE && pkt_end && pkt_ctx_q == c[CTX_W-1:0] && !pkt_stale_q) begin
         // Carry the source's poison and poison every hole beat of a lost frame
         poison_q[c] <= (pkt_src_poison_q & ~beat_mask(
             vmask_q[c]
