@@ -598,9 +598,15 @@ module iol_map (
 
   wire [MLINE_W-1:0] s2_line_data = s2_fwd_w_q ? w_data_q : s2_data_q;
   wire s2_line_dirty = s2_fwd_w_q ? w_dirty_q : s2_dirty_q;
-  wire [ENTRY_W-1:0] s2_entry = s2_line_data[s2_slot*ENTRY_W+:ENTRY_W];
-  wire s2_old_mapped = s2_entry[L2P_MAPPED_BIT];
-  wire [PFA_W-1:0] s2_old_pfa = s2_entry[PFA_W-1:0];
+  wire [PFA_W-1:0] s2_old_pfa = s2_line_data[s2_slot*ENTRY_W+:PFA_W];
+
+  // Judge the entry of each source and pick the result, so that the forward select, which
+  // drives the whole line, stays off the path to the count handshake
+  wire s2_w_mapped = w_data_q[s2_slot*ENTRY_W+L2P_MAPPED_BIT];
+  wire s2_r_mapped = s2_data_q[s2_slot*ENTRY_W+L2P_MAPPED_BIT];
+  wire s2_w_cas_ok = s2_w_mapped && (w_data_q[s2_slot*ENTRY_W+:PFA_W] == s2_old);
+  wire s2_r_cas_ok = s2_r_mapped && (s2_data_q[s2_slot*ENTRY_W+:PFA_W] == s2_old);
+  wire s2_old_mapped = s2_fwd_w_q ? s2_w_mapped : s2_r_mapped;
 
   wire s2_client_op = s2_valid_q && (s2_kind_q == KIND_CLIENT) && !s2_kill_q;
   wire s2_new = s2_client_op && !s2_replay_q;
@@ -617,7 +623,7 @@ module iol_map (
   assign s2_resolve = s2_new;
   assign s2_resolve_bg = s2_new && !s2_fg;
 
-  wire s2_cas_ok = s2_old_mapped && (s2_old_pfa == s2_old);
+  wire s2_cas_ok = s2_fwd_w_q ? s2_w_cas_ok : s2_r_cas_ok;
   wire s2_write = s2_do && ((s2_code == MOP_UPDATE) || ((s2_code == MOP_CAS) && s2_cas_ok));
   wire [ENTRY_W-1:0] s2_new_word = {
     s2_mapped, {(ENTRY_W - PFA_W - 1) {1'b0}}, s2_mapped ? s2_pfa : {PFA_W{1'b0}}

@@ -146,10 +146,22 @@ module iol_map_dram (
   wire head_mapped = head_word[L2P_MAPPED_BIT];
   wire [PFA_W-1:0] head_pfa = head_word[PFA_W-1:0];
 
+  // Copy the region bases into local registers. The bases are fixed from reset on, and every
+  // clock edge in reset loads them, so the copies are equal to the inputs whenever they are read.
+  reg [BASE_W-1:0] base_l2p_q;
+  reg [BASE_W-1:0] base_p2l_q;
+  reg [BASE_W-1:0] base_journal_q;
+
+  always @(posedge clk) begin
+    base_l2p_q <= reg_base_l2p;
+    base_p2l_q <= reg_base_p2l;
+    base_journal_q <= reg_base_journal;
+  end
+
   // Region addresses
-  wire [DRAM_ADDR_W-1:0] l2p_base = {reg_base_l2p, 12'd0};
-  wire [DRAM_ADDR_W-1:0] p2l_base = {reg_base_p2l, 12'd0};
-  wire [DRAM_ADDR_W-1:0] journal_base = {reg_base_journal, 12'd0};
+  wire [DRAM_ADDR_W-1:0] l2p_base = {base_l2p_q, 12'd0};
+  wire [DRAM_ADDR_W-1:0] p2l_base = {base_p2l_q, 12'd0};
+  wire [DRAM_ADDR_W-1:0] journal_base = {base_journal_q, 12'd0};
 
   reg [JOURNAL_PTR_W-1:0] journal_ptr_q;
   reg append_p2l_phase_q;
@@ -211,8 +223,10 @@ module iol_map_dram (
   wire sel_append = pick[2];
   wire sel_format = pick[3];
 
-  wire [LINE_ADDR_W-1:0] req_line = sel_wb ? fill_wb_line : fill_line;
-  wire [DRAM_ADDR_W-1:0] line_addr = l2p_base + {{(DRAM_ADDR_W - LINE_ADDR_W - 6) {1'b0}}, req_line, 6'd0};
+  // Add the base to each line before the choice, so that the late select only drives a multiplexer
+  wire [DRAM_ADDR_W-1:0] rd_line_addr = l2p_base + {{(DRAM_ADDR_W - LINE_ADDR_W - 6) {1'b0}}, fill_line, 6'd0};
+  wire [DRAM_ADDR_W-1:0] wb_line_addr = l2p_base + {{(DRAM_ADDR_W - LINE_ADDR_W - 6) {1'b0}}, fill_wb_line, 6'd0};
+  wire [DRAM_ADDR_W-1:0] line_addr = sel_wb ? wb_line_addr : rd_line_addr;
 
   reg dmq_write;
   reg [DRAM_ADDR_W-1:0] dmq_addr;
@@ -395,6 +409,6 @@ module iol_map_dram (
   assign map_dmw_last  = beat_last;
   assign fill_wb_sent  = desc_pop && (out_kind == KIND_LINE);
 
-  assign fill_wb_done = drm_map_dmb_valid && (drm_map_dmb_tag == TAG_LINE);
+  assign fill_wb_done  = drm_map_dmb_valid && (drm_map_dmb_tag == TAG_LINE);
 
 endmodule

@@ -179,12 +179,24 @@ module iol_power_apply (
   wire [SEQ_W-1:0] wr_seq = seq_q[wr_slot_q];
   wire [ENTRY_W-1:0] wr_old = old_word_q[wr_slot_q];
 
+  // Copy the table bases into local registers. The bases are fixed from reset on, and every
+  // clock edge in reset loads them, so the copies are equal to the inputs whenever they are read.
+  reg [BASE_W-1:0] base_l2p_q;
+  reg [BASE_W-1:0] base_p2l_q;
+  reg [BASE_W-1:0] base_seq_q;
+
+  always @(posedge clk) begin
+    base_l2p_q <= reg_base_l2p;
+    base_p2l_q <= reg_base_p2l;
+    base_seq_q <= reg_base_seq;
+  end
+
   // Beat addresses of the three tables
-  wire [BEAT_ADDR_W-1:0] l2p_beat_rd = {reg_base_l2p, 7'd0} + {{(BEAT_ADDR_W - LFN_W + 3) {1'b0}}, rd_lfn[LFN_W-1:3]};
-  wire [BEAT_ADDR_W-1:0] seq_beat_rd = {reg_base_seq, 7'd0} + {{(BEAT_ADDR_W - LFN_W + 2) {1'b0}}, rd_lfn[LFN_W-1:2]};
-  wire [BEAT_ADDR_W-1:0] l2p_beat_wr = {reg_base_l2p, 7'd0} + {{(BEAT_ADDR_W - LFN_W + 3) {1'b0}}, wr_lfn[LFN_W-1:3]};
-  wire [BEAT_ADDR_W-1:0] seq_beat_wr = {reg_base_seq, 7'd0} + {{(BEAT_ADDR_W - LFN_W + 2) {1'b0}}, wr_lfn[LFN_W-1:2]};
-  wire [BEAT_ADDR_W-1:0] p2l_beat_wr = {reg_base_p2l, 7'd0} + {{(BEAT_ADDR_W - PFA_W + 3) {1'b0}}, wr_pfa[PFA_W-1:3]};
+  wire [BEAT_ADDR_W-1:0] l2p_beat_rd = {base_l2p_q, 7'd0} + {{(BEAT_ADDR_W - LFN_W + 3) {1'b0}}, rd_lfn[LFN_W-1:3]};
+  wire [BEAT_ADDR_W-1:0] seq_beat_rd = {base_seq_q, 7'd0} + {{(BEAT_ADDR_W - LFN_W + 2) {1'b0}}, rd_lfn[LFN_W-1:2]};
+  wire [BEAT_ADDR_W-1:0] l2p_beat_wr = {base_l2p_q, 7'd0} + {{(BEAT_ADDR_W - LFN_W + 3) {1'b0}}, wr_lfn[LFN_W-1:3]};
+  wire [BEAT_ADDR_W-1:0] seq_beat_wr = {base_seq_q, 7'd0} + {{(BEAT_ADDR_W - LFN_W + 2) {1'b0}}, wr_lfn[LFN_W-1:2]};
+  wire [BEAT_ADDR_W-1:0] p2l_beat_wr = {base_p2l_q, 7'd0} + {{(BEAT_ADDR_W - PFA_W + 3) {1'b0}}, wr_pfa[PFA_W-1:3]};
 
   reg [BEAT_ADDR_W-1:0] wr_beat;
   reg [DATA_W-1:0] wr_data;
