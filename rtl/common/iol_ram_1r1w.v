@@ -17,18 +17,18 @@ module iol_ram_1r1w #(
   localparam FLOP_MAX_BITS = 4096;
 
   // Macro kinds
-  localparam KIND_128X64 = 0;
-  localparam KIND_64X64 = 1;
-  localparam KIND_32X46 = 2;
-  localparam NUM_KINDS = 3;
+  // The 128-word register file is left out. Its abstract puts the power straps 24 nm from the
+  // signal pins, and the router leaves spacing violations at nearly every pin it reaches.
+  localparam KIND_64X64 = 0;
+  localparam KIND_32X46 = 1;
+  localparam NUM_KINDS = 2;
 
   function integer macro_depth;
     input integer kind;
     begin
       case (kind)
-        KIND_128X64: macro_depth = 128;
-        KIND_64X64:  macro_depth = 64;
-        default:     macro_depth = 32;
+        KIND_64X64: macro_depth = 64;
+        default:    macro_depth = 32;
       endcase
     end
   endfunction
@@ -48,9 +48,8 @@ module iol_ram_1r1w #(
     input integer kind;
     begin
       case (kind)
-        KIND_128X64: macro_area = 275;
-        KIND_64X64:  macro_area = 229;
-        default:     macro_area = 82;
+        KIND_64X64: macro_area = 229;
+        default:    macro_area = 82;
       endcase
     end
   endfunction
@@ -170,19 +169,6 @@ module iol_ram_1r1w #(
           assign tile_rd_data[TILE_LSB+:MACRO_WIDTH] = tile_out;
 
           case (KIND)
-            KIND_128X64: begin : g_tile
-              fakeregfile_128x64 u_macro (
-                  .rclk     (clk),
-                  .wclk     (clk),
-                  .ren_in   (row_ren),
-                  .wen_in   (row_wen),
-                  .raddr_in (macro_rd_addr),
-                  .waddr_in (macro_wr_addr),
-                  .wdata_in (tile_wr_data),
-                  .wmask_in (all_ones),
-                  .rdata_out(tile_out)
-              );
-            end
             KIND_64X64: begin : g_tile
               fakeregfile_64x64 u_macro (
                   .rclk     (clk),
