@@ -28,8 +28,15 @@ foreach corner $::env(CORNERS) {
     with_output_to_variable text {
       report_checks -path_delay $delay -scenes $corner -format slack_only -digits 1
     }
-    if {![regexp {(-?[0-9]+\.[0-9]+)} $text -> slack]} {
-      set slack unparsed
+
+    # Take the worst group, or leave the figure unparsed if no group was reported
+    set slack unparsed
+    foreach line [split $text "\n"] {
+      if {[regexp {^\S+\s+(-?[0-9]+\.[0-9]+)$} [string trim $line] -> group_slack]} {
+        if {$slack eq "unparsed" || $group_slack < $slack} {
+          set slack $group_slack
+        }
+      }
     }
     puts $out "${kind}_$corner $slack"
   }

@@ -9,7 +9,8 @@ PNR_CORES ?= $(shell echo $$(( ($$(nproc) + $(PNR_JOBS) - 1) / $(PNR_JOBS) )))
 
 include syn/units.mk
 
-PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# The flow's make runs one step at a time, with none of the parallel or keep-going flags of make pnr
+PNR_FLOW = MAKEFLAGS= $(MAKE) --no-print-directory -j 1 -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/layout.mk LAYOUT_PROJECT=$(CURDIR) \
 	WORK_HOME=$(CURDIR)/$(PNR_ROOT)/$(1)/flow DESIGN_NAME=$(1) \
 	SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_ROOT)/$(1)/synth/$(1).v \
