@@ -30,8 +30,29 @@ module iol_page_writer_chk (
     input logic [3:0] prog_desc,
     input logic [15:0] dmove_q,
     input logic [15:0] fail_match,
-    input logic al_stale
+    input logic al_stale,
+    input logic sch_pgw_rd_valid,
+    input logic pgw_rd_ready,
+    input logic sch_pgw_rd_last,
+    input logic [11:0] sch_pgw_rd_user
 );
+
+  // Track the user field of each hole packet's first beat
+  logic rd_in_packet_q;
+  logic [11:0] rd_first_user_q;
+  wire rd_take = sch_pgw_rd_valid && pgw_rd_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_in_packet_q  <= 1'b0;
+      rd_first_user_q <= '0;
+    end else if (rd_take) begin
+      rd_in_packet_q <= !sch_pgw_rd_last;
+      if (!rd_in_packet_q) begin
+        rd_first_user_q <= sch_pgw_rd_user;
+      end
+    end
+  end
 
   // Requests hold until accepted
   a_alloc_hold :
@@ -72,6 +93,11 @@ module iol_page_writer_chk (
   // A page pair on a block whose program failed is never offered
   a_no_offer_moved :
   assert property (@(posedge clk) disable iff (!rst_n) pgw_prg_valid |-> !dmove_q[prog_desc]);
+
+  // Later beats of a hole packet repeat the first beat's user field, which the writer keeps
+  a_rd_user_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_take && rd_in_packet_q |-> sch_pgw_rd_user == rd_first_user_q);
 
   c_pair_moved :
   cover property (@(posedge clk) disable iff (!rst_n) fail_match != '0);
