@@ -472,7 +472,24 @@ module iol_pgw_frame (
   );
 
   wire pkt_end = pkt_take && sch_pgw_rd_last;
-  wire pkt_crc_bad = ~crc_next != pkt_crc_field_q;
+
+  // Judge the CRC in the cycle after the last beat, when the packet's CRC, flags and context
+  // still sit in their registers, to keep the CRC tree of the input beat off the error and
+  // poison registers
+  reg  pkt_done_q;
+  reg  pkt_done_hole_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pkt_done_q <= 1'b0;
+      pkt_done_hole_q <= 1'b0;
+    end else begin
+      pkt_done_q <= pkt_end;
+      pkt_done_hole_q <= pkt_end && (state_q[pkt_ctx_q] == C_HOLE) && !pkt_stale_q;
+    end
+  end
+
+  wire pkt_crc_bad = ~pkt_crc_q != pkt_crc_field_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -538,7 +555,7 @@ module iol_pgw_frame (
       (fm_rsp_pfa == pfa_q[rsp_ctx]);
 
   // Log hole data that is lost. A CRC error in the same cycle as a confirmed loss is dropped.
-  wire crc_error = pkt_end && !pkt_stale_q && !pkt_uncorr_q && pkt_crc_bad;
+  wire crc_error = pkt_done_q && !pkt_stale_q && !pkt_uncorr_q && pkt_crc_bad;
   assign fr_err_valid = lost_confirm || crc_error;
   assign fr_err_code  = lost_confirm ? ERR_UNCORRECTABLE : ERR_CRC;
   assign fr_err_info  = {{(ERR_INFO_W - LFN_W) {1'b0}}, lfn_q[lost_confirm?rsp_ctx : pkt_ctx_q]};
@@ -640,7 +657,7 @@ module iol_pgw_frame (
           poison_q[c] <= {POISON_W{1'b0}};
         end
       end
-      if (state_q[c] == C_HOLE && pkt_end && pkt_ctx_q == c[CTX_W-1:0] && !pkt_stale_q) begin
+      if (pkt_done_hole_q && pkt_ctx_q == c[CTX_W-1:0]) begin
         // Carry the source's poison and poison every hole beat of a lost frame
         poison_q[c] <= (pkt_src_poison_q & ~beat_mask(
             vmask_q[c]
