@@ -230,6 +230,7 @@ bind iol_map iol_map_chk #(
     .reg_free_now(u_miss.free_now),
     .reg_bg_used(u_miss.bg_used_q),
     .reg_line(u_miss.line_q),
+    .fill_rd_line(u_miss.line_q[u_miss.fill_reg_c]),
     .reg_state(u_miss.state_q),
     .wb_valid_q(u_wb.valid_q),
     .wb_line_q(u_wb.line_q),

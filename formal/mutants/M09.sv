@@ -9,7 +9,7 @@ module iol_map_dram_miter (
     fill_rd_valid,
     fill_rd_tag,
     fill_wb_valid,
-    fill_line,
+    fill_rd_addr,
     fill_wb_line,
     fill_wb_data,
     append_valid,
@@ -37,7 +37,7 @@ module iol_map_dram_miter (
   input logic fill_rd_valid;
   input logic [TAG_W-1:0] fill_rd_tag;
   input logic fill_wb_valid;
-  input logic [LINE_ADDR_W-1:0] fill_line;
+  input logic [DRAM_ADDR_W-1:0] fill_rd_addr;
   input logic [LINE_ADDR_W-1:0] fill_wb_line;
   input logic [2*DATA_W-1:0] fill_wb_data;
   input logic append_valid;
@@ -104,7 +104,7 @@ module iol_map_dram_miter (
       .fill_rd_tag(fill_rd_tag),
       .fill_wb_valid(fill_wb_valid),
       .fill_wb_ready(gold_control.fill_wb_ready),
-      .fill_line(fill_line),
+      .fill_rd_addr(fill_rd_addr),
       .fill_wb_line(fill_wb_line),
       .fill_wb_data(fill_wb_data),
       .fill_wb_sent(gold_control.fill_wb_sent),
@@ -143,7 +143,7 @@ module iol_map_dram_miter (
       .fill_rd_tag(fill_rd_tag),
       .fill_wb_valid(fill_wb_valid),
       .fill_wb_ready(gate_control.fill_wb_ready),
-      .fill_line(fill_line),
+      .fill_rd_addr(fill_rd_addr),
       .fill_wb_line(fill_wb_line),
       .fill_wb_data(fill_wb_data),
       .fill_wb_sent(gate_control.fill_wb_sent),

@@ -690,7 +690,7 @@ module iol_map (
   wire [WB_ID_W-1:0] wb_free_id;
   wire fill_rd_valid;
   wire fill_rd_ready;
-  wire [LINE_ADDR_W-1:0] fill_rd_line;
+  wire [DRAM_ADDR_W-1:0] fill_rd_addr;
   wire [TAG_W-1:0] fill_rd_tag;
 
   iol_map_miss #(
@@ -702,6 +702,7 @@ module iol_map (
   ) u_miss (
       .clk(clk),
       .rst_n(rst_n),
+      .reg_base_l2p(reg_base_l2p),
       .look_index(s1_index),
       .look_hit(look_hit),
       .look_reg(look_reg),
@@ -743,7 +744,7 @@ module iol_map (
       .bg_regs_free(bg_regs_free),
       .fill_rd_valid(fill_rd_valid),
       .fill_rd_ready(fill_rd_ready),
-      .fill_rd_line(fill_rd_line),
+      .fill_rd_addr(fill_rd_addr),
       .fill_rd_tag(fill_rd_tag),
       .fill_beat_valid(drm_map_dmr_valid),
       .fill_beat_last(drm_map_dmr_last),
@@ -898,7 +899,7 @@ module iol_map (
       .fill_rd_tag(fill_rd_tag),
       .fill_wb_valid(wb_valid),
       .fill_wb_ready(wb_ready),
-      .fill_line(fill_rd_line),
+      .fill_rd_addr(fill_rd_addr),
       .fill_wb_line(wb_line),
       .fill_wb_data(wb_data),
       .fill_wb_sent(wb_sent),

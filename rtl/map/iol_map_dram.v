@@ -16,7 +16,7 @@ module iol_map_dram (
     fill_rd_tag,
     fill_wb_valid,
     fill_wb_ready,
-    fill_line,
+    fill_rd_addr,
     fill_wb_line,
     fill_wb_data,
     fill_wb_sent,
@@ -93,7 +93,7 @@ module iol_map_dram (
   input [TAG_W-1:0] fill_rd_tag;
   input fill_wb_valid;
   output fill_wb_ready;
-  input [LINE_ADDR_W-1:0] fill_line;
+  input [DRAM_ADDR_W-1:0] fill_rd_addr;
   input [LINE_ADDR_W-1:0] fill_wb_line;
   input [MLINE_W-1:0] fill_wb_data;
   output fill_wb_sent;
@@ -223,10 +223,9 @@ module iol_map_dram (
   wire sel_append = pick[2];
   wire sel_format = pick[3];
 
-  // Add the base to each line before the choice, so that the late select only drives a multiplexer
-  wire [DRAM_ADDR_W-1:0] rd_line_addr = l2p_base + {{(DRAM_ADDR_W - LINE_ADDR_W - 6) {1'b0}}, fill_line, 6'd0};
+  // Line reads come with their address, which the miss unit sums when it takes the line
   wire [DRAM_ADDR_W-1:0] wb_line_addr = l2p_base + {{(DRAM_ADDR_W - LINE_ADDR_W - 6) {1'b0}}, fill_wb_line, 6'd0};
-  wire [DRAM_ADDR_W-1:0] line_addr = sel_wb ? wb_line_addr : rd_line_addr;
+  wire [DRAM_ADDR_W-1:0] line_addr = sel_wb ? wb_line_addr : fill_rd_addr;
 
   reg dmq_write;
   reg [DRAM_ADDR_W-1:0] dmq_addr;

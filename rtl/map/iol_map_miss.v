@@ -3,6 +3,7 @@
 module iol_map_miss (
     clk,
     rst_n,
+    reg_base_l2p,
     // register lookup in stage 1
     look_index,
     look_hit,
@@ -51,7 +52,7 @@ module iol_map_miss (
     // line reads
     fill_rd_valid,
     fill_rd_ready,
-    fill_rd_line,
+    fill_rd_addr,
     fill_rd_tag,
     fill_beat_valid,
     fill_beat_last,
@@ -71,6 +72,8 @@ module iol_map_miss (
   `include "iol_defs.vh"
 
   localparam LINE_ADDR_W = LFN_W - 4;
+  localparam BASE_W = DRAM_ADDR_W - 12;
+  localparam LINE_DRAM_W = DRAM_ADDR_W - 6;
   localparam INDEX_W = $clog2(MAP_LINES);
   localparam MLINE_W = 2 * DATA_W;
   localparam REG_W = 5;
@@ -96,6 +99,7 @@ module iol_map_miss (
 
   input clk;
   input rst_n;
+  input [BASE_W-1:0] reg_base_l2p;
 
   input [INDEX_W-1:0] look_index;
   output look_hit;
@@ -144,7 +148,7 @@ module iol_map_miss (
 
   output fill_rd_valid;
   input fill_rd_ready;
-  output [LINE_ADDR_W-1:0] fill_rd_line;
+  output [DRAM_ADDR_W-1:0] fill_rd_addr;
   output [TAG_W-1:0] fill_rd_tag;
   input fill_beat_valid;
   input fill_beat_last;
@@ -161,6 +165,7 @@ module iol_map_miss (
   reg [REGS-1:0] valid_q;
   reg [ST_W-1:0] state_q[0:REGS-1];
   reg [LINE_ADDR_W-1:0] line_q[0:REGS-1];
+  reg [LINE_DRAM_W-1:0] line_dram_q[0:REGS-1];
   reg [REGS-1:0] fg_q;
   reg [REGS-1:0] bg_owned_q;
   reg [REGS-1:0] wb_wait_q;
@@ -325,7 +330,7 @@ module iol_map_miss (
   end
 
   assign fill_rd_valid = fill_valid_c;
-  assign fill_rd_line = line_q[fill_reg_c];
+  assign fill_rd_addr = {line_dram_q[fill_reg_c], 6'd0};
   assign fill_rd_tag = {
     fill_hold_q ? fill_hold_fg_q : fg_q[fill_reg_c], {(TAG_W - 1 - REG_W) {1'b0}}, fill_reg_c
   };
@@ -384,13 +389,26 @@ module iol_map_miss (
     end
   end
 
+  // Keep the DRAM address of each line beside it, so that a line read needs no adder behind
+  // its pick. The L2P base is fixed from reset on, so adding it when the line is set gives the
+  // address that adding it at the read would.
+  function [LINE_DRAM_W-1:0] line_dram;
+    input [BASE_W-1:0] base;
+    input [LINE_ADDR_W-1:0] line;
+    begin
+      line_dram = {base, 6'd0} + {{(LINE_DRAM_W - LINE_ADDR_W) {1'b0}}, line};
+    end
+  endfunction
+
   always @(posedge clk) begin
     for (r = 0; r < REGS; r = r + 1) begin
       if (alloc_valid && (free_reg == r[REG_W-1:0])) begin
         line_q[r] <= alloc_line;
+        line_dram_q[r] <= line_dram(reg_base_l2p, alloc_line);
       end
       if (retarget_valid && (retarget_reg == r[REG_W-1:0])) begin
         line_q[r] <= retarget_line;
+        line_dram_q[r] <= line_dram(reg_base_l2p, retarget_line);
       end
       if (evict_done_valid && (evict_done_reg == r[REG_W-1:0])) begin
         wb_id_q[r] <= evict_wb_id;
@@ -463,7 +481,7 @@ module iol_map_miss (
 
   // Resource counts
   wire free_any = |free_now;
-  reg free_bg;
+  reg  free_bg;
 
   always @(*) begin
     free_bg = 1'b0;
