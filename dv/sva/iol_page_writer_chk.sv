@@ -29,6 +29,7 @@ module iol_page_writer_chk (
     input logic [15:0] pulled_q,
     input logic [3:0] prog_desc,
     input logic [15:0] dmove_q,
+    input logic [15:0] offer_oldest,
     input logic [15:0] fail_match,
     input logic al_stale,
     input logic sch_pgw_rd_valid,
@@ -89,6 +90,10 @@ module iol_page_writer_chk (
   a_open_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
       host_open_q && gc_open_q |-> host_desc_q != gc_desc_q);
+
+  // At most one offered page pair is the oldest, which the offer's address select relies on
+  a_oldest_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(offer_oldest));
 
   // A page pair on a block whose program failed is never offered
   a_no_offer_moved :

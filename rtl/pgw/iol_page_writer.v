@@ -898,8 +898,21 @@ module iol_page_writer (
     prog_desc = pwr_stop ? prog_hold_desc_q : prog_pick;
   end
 
+  // Select the offered page address straight from the one-hot oldest offer, without encoding
+  // and decoding its index. Grants order every pair of granted descriptors, so at most one
+  // offer is the oldest.
+  reg [PFA_W-1:0] offer_pfa;
+  always @(*) begin
+    offer_pfa = {PFA_W{1'b0}};
+    for (d = 0; d < NUM_DESC; d = d + 1) begin
+      offer_pfa = offer_pfa | (dpfa_q[d] & {PFA_W{offer_oldest[d]}});
+    end
+  end
+
+  wire offer_held = pwr_stop || prog_hold_q || (offer_set == {NUM_DESC{1'b0}});
+
   assign pgw_prg_valid = prog_any;
-  assign pgw_prg_pfa   = pwr_stop ? dpfa_q[prog_hold_desc_q] : dpfa_q[prog_pick];
+  assign pgw_prg_pfa   = offer_held ? dpfa_q[prog_hold_desc_q] : offer_pfa;
   assign pgw_prg_tag   = {NCLIENT_PROGRAM, {(NTAG_W - NCLIENT_W - DESC_W) {1'b0}}, prog_desc};
   wire prog_issue = prog_any && sch_pgw_prg_ready;
 
