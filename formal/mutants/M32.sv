@@ -372,6 +372,8 @@ module iol_power_image_reload_miter (
     assert (u_gold.unit_src_line_q == u_gate.unit_src_line_q);
     assert (u_gold.unit_poison_q == u_gate.unit_poison_q);
     assert (u_gold.write_left_q == u_gate.write_left_q);
+    assert (u_gold.write_line_q == u_gate.write_line_q);
+    assert (u_gold.lines_left_q == u_gate.lines_left_q);
     assert (u_gold.dec_valid_q == u_gate.dec_valid_q);
     assert (u_gold.dec_lfn_q == u_gate.dec_lfn_q);
     assert (u_gold.dec_install_q == u_gate.dec_install_q);

@@ -494,6 +494,8 @@ module iol_power_image_reload (
   reg [LINE_W-1:0] unit_src_line_q;
   reg [POISON_W-1:0] unit_poison_q;
   reg [LINE_MASK_W-1:0] write_left_q;
+  reg [LINE_W-1:0] write_line_q;
+  reg lines_left_q;
   reg dec_valid_q;
   reg [LFN_W-1:0] dec_lfn_q;
   reg dec_install_q;
@@ -513,7 +515,9 @@ module iol_power_image_reload (
       {{(DRAM_ADDR_W - CACHE_IDX_W - 12) {1'b0}}, unit_frame, 12'd0};
   wire [DRAM_ADDR_W-1:0] unit_pmap_addr = {reg_base_poison, 12'd0} +
       {{(DRAM_ADDR_W - CACHE_IDX_W - 4) {1'b0}}, unit_frame[CACHE_IDX_W-1:1], 5'd0};
-  wire [LINE_W-1:0] write_line = lowest_line(write_left_q);
+  // The lowest line left and whether any is left are registered with the mask, because the line
+  // goes straight to the DRAM request address
+  wire [LINE_W-1:0] write_line = write_line_q;
   wire [LINE_W-1:0] write_src = cur_packed ? unit_src_line_q : write_line;
   wire unit_has_poison = (unit_poison_q != {POISON_W{1'b0}});
   wire [DRAM_ADDR_W-1:0] unit_seq_addr = {reg_base_seq, 12'd0} +
@@ -595,7 +599,7 @@ module iol_power_image_reload (
   assign dop_mask2 = old_dmask_q | unit_lines_q;
   assign dop_flags = (old_poison_q || unit_has_poison) ? (4'd1 << DFLAG_POISON) : {DFLAG_W{1'b0}};
 
-  wire lines_left = (write_left_q != {LINE_MASK_W{1'b0}});
+  wire lines_left = lines_left_q;
   wire dmq_state = (st_q == ST_HOME_REQ) || (st_q == ST_PMAP_READ) || (st_q == ST_PMAP_WRITE) ||
       ((st_q == ST_LINE_REQ) && lines_left);
   assign dmq_valid = dmq_state && (!abort_q || dmq_held_q);
@@ -670,6 +674,8 @@ module iol_power_image_reload (
       unit_src_line_q <= {LINE_W{1'b0}};
       unit_poison_q <= {POISON_W{1'b0}};
       write_left_q <= {LINE_MASK_W{1'b0}};
+      write_line_q <= {LINE_W{1'b0}};
+      lines_left_q <= 1'b0;
       dec_valid_q <= 1'b0;
       dec_lfn_q <= {LFN_W{1'b0}};
       dec_install_q <= 1'b0;
@@ -781,6 +787,8 @@ module iol_power_image_reload (
                 unit_lfn_q <= fr_lfn_q[frame_q][LFN_W-1:0];
                 unit_lines_q <= cur_lmask;
                 write_left_q <= cur_lmask;
+                write_line_q <= lowest_line(cur_lmask);
+                lines_left_q <= (cur_lmask != {LINE_MASK_W{1'b0}});
                 unit_poison_q <= fr_poison_q[frame_q] & beat_mask(cur_lmask);
                 st_q <= ST_LOOKUP;
               end
@@ -793,6 +801,8 @@ module iol_power_image_reload (
             unit_lfn_q <= header[LFN_W-1:0];
             unit_lines_q <= 64'd1 << header[32+:LINE_W];
             write_left_q <= 64'd1 << header[32+:LINE_W];
+            write_line_q <= header[32+:LINE_W];
+            lines_left_q <= 1'b1;
             unit_src_line_q <= pos_q[LINE_W-1:0];
             unit_poison_q <= {{(POISON_W - 2) {1'b0}}, fr_poison_q[frame_q][{pos_q[LINE_W-1:0], 1'b0}+:2]} <<
                 {header[32+:LINE_W], 1'b0};
@@ -913,7 +923,7 @@ module iol_power_image_reload (
 
           // Write the lines into the cache frame
           ST_LINE_REQ: begin
-            if (write_left_q == {LINE_MASK_W{1'b0}}) begin
+            if (!lines_left_q) begin
               st_q <= ST_UNIT_END;
             end else if (dmq_fire) begin
               line_second_q <= 1'b0;
@@ -932,6 +942,8 @@ module iol_power_image_reload (
               if (line_second_q) begin
                 line_second_q <= 1'b0;
                 write_left_q <= write_left_q & ~(64'd1 << write_line);
+                write_line_q <= lowest_line(write_left_q & ~(64'd1 << write_line));
+                lines_left_q <= ((write_left_q & ~(64'd1 << write_line)) != {LINE_MASK_W{1'b0}});
                 st_q <= ST_LINE_REQ;
               end else begin
                 line_second_q <= 1'b1;
