@@ -16,6 +16,7 @@ PNR_FLOW = MAKEFLAGS= $(MAKE) --no-print-directory -j 1 -f $(FLOW_HOME)/Makefile
 	SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_ROOT)/$(1)/synth/$(1).v \
 	LAYOUT_MACROS="$$(cat $(PNR_ROOT)/$(1)/synth/macros.txt)" \
 	CORE_UTILIZATION=$(or $(PNR_UTILIZATION_$(1)),$(PNR_UTILIZATION_DEFAULT)) \
+	HOLD_SLACK_MARGIN=$(or $(PNR_HOLD_MARGIN_$(1)),$(PNR_HOLD_MARGIN_DEFAULT)) \
 	OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES)
 
 PNR_RESULTS = $(PNR_ROOT)/$(1)/flow/results/asap7/$(1)/base
