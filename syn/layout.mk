@@ -22,8 +22,8 @@ export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
 
 # Repair hold with room to spare, in picoseconds, because the routed clock tree reaches the
-# register-file macros later than the estimate after placement
-export HOLD_SLACK_MARGIN = 30
+# register-file macros later than the estimate after placement; the unit table sets the margin
+export HOLD_SLACK_MARGIN ?= 30
 
 # Repair setup with room to spare as well, because extraction after routing differs from the
 # estimate that repair works with
