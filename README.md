@@ -91,6 +91,29 @@ the full acceptance runs (`top_accept_power_full`, `top_miss_gc_full`,
 coverage measurement on its own. `make synth` synthesizes the
 product size. Which tool runs each step is listed in `tools/README.rst`.
 
+`make pnr` runs outside CI and lays the design out unit by unit, because the
+top has about a million cells, far past the 40,000 cells up to which a block
+is laid out whole. Each unit of `syn/units.mk` is synthesized, placed and
+routed by the OpenROAD flow scripts with one configuration (`syn/layout.mk`)
+and the constraints of the top (`syn/constraints.sdc`), so every port of a
+unit has the top's minimum and maximum delays, and timed at the slow and fast
+corners. A unit passes when every net is routed, the router reports no DRC
+violation, no setup or hold slack is negative at either corner, and its routed
+netlist is proved equal to its RTL. Beside the layouts, the top is synthesized
+at the small test geometry, runs the top-level test
+`top_dr17_partial_valid_short` as a netlist, and is checked to leave reset
+with every control output known when it starts from unknown values. The
+target prints a line for each unit and check, ends with `N passed, N failed`
+and fails if any check failed. It needs `FLOW_HOME` (the flow scripts),
+runs three jobs at a time (`PNR_JOBS`) and leaves its results in `build/pnr/`.
+
+Every unit is laid out at the product size except three, whose tables would
+map to hundreds or thousands of register-file macros at that size: the
+directory is laid out with 64 sets, and the mapping and the block manager at
+the small test geometry of 8 dies of 16 blocks of 8 pages. The top's own
+logic, the power-stop register and the gate that stops host operations at the
+directory, is not laid out on its own.
+
 ## Measured results
 
 Figures measured at the test geometry (16 dies, 32 blocks of 32 pages, 64 sets)
