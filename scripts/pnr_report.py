@@ -37,7 +37,8 @@ def judge(root, unit):
     elif figures["drc"] != 0:
         faults.append(f"{figures['drc']} router DRC violations")
     final = json.loads((logs / "6_report.json").read_text())
-    figures["cells"] = final.get("finish__design__instance__count")
+    figures["cells"] = final.get("finish__design__instance__count__stdcell")
+    figures["macros"] = final.get("finish__design__instance__count__macros")
     check = folder / "layout_check.txt"
     if not check.exists():
         faults.append("layout checks did not run")
@@ -78,7 +79,8 @@ def main():
         except (OSError, ValueError) as error:
             faults, figures = [f"unreadable result: {error}"], {}
         slacks = " ".join(f"{name} {figures.get(name, '-')}" for name in SLACKS)
-        line = f"{unit}: cells {figures.get('cells', '-')}, {slacks} ps"
+        line = (f"{unit}: cells {figures.get('cells', '-')}, macros {figures.get('macros', '-')}, "
+                f"{slacks} ps")
         if faults:
             failed += 1
             print(f"FAIL {line}: {'; '.join(faults)}")
