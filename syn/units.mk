@@ -23,9 +23,8 @@ PNR_UTILIZATION_iol_rst_sync := 2
 # Reset input of each unit whose reset port has another name
 PNR_RESET_iol_rst_sync := rst_n_in
 
-# Margin of hold repair in picoseconds. The inputs of the mapping and power-loss units need long
-# hold buffer chains behind their deep clock trees, and the default margin pushed setup paths
-# that share those chains over the clock.
+# Margin of hold repair in picoseconds. The inputs of the power-loss unit need long hold buffer
+# chains behind its deep clock tree, and the default margin pushed setup paths that share those
+# chains over the clock.
 PNR_HOLD_MARGIN_DEFAULT := 30
-PNR_HOLD_MARGIN_iol_map := 10
 PNR_HOLD_MARGIN_iol_power := 0
