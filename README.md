@@ -118,8 +118,10 @@ directory, is not laid out on its own.
 
 Figures measured at the test geometry (16 dies, 32 blocks of 32 pages, 64 sets)
 with the fast NAND timings of the harness (tR 200, tPROG 1,200) unless the row
-says otherwise. Rows measured with `make test` come from the last CI run of
-this version. Rows measured with `make test-long` were run while the RTL of
+says otherwise. Rows measured with `make test` come from the CI run of the
+previous version. This version changed the unit-level timing of the DRAM port,
+page writer, collector, mapping and power-loss units, and its CI run passed the
+same rows, but their figures were not copied from it. Rows measured with `make test-long` were run while the RTL of
 this version was being finished, and the row says so where later changes to
 other units followed.
 
@@ -162,7 +164,7 @@ other units followed.
 | Recovery of a blank NAND | none given | 96,046 cycles (fast timings) | `make test` (`top_flush`) |
 | Recovery after a flush of 1,140 frames | none given | 303,836 cycles | `make test` (`top_flush`) |
 | Erase count spread with wear leveling, 8 dies of 16 blocks of 8 pages | the rule of the specification | CI version (WEAR_DELTA 1, 32 passes): peak spread 2 on every die during the hot traffic; the full run (WEAR_DELTA 2, 100 passes) passes its checks at rest, with a peak spread of 6 during the hot traffic (missed, Known issues) | `make test` (`top_wear_level`), `make test-long` (`top_wear_level_full`) |
-| Synthesis at the product size, slow corner | 2.5 ns | met by the estimate before placement with 98 ps to spare; 991,461 cells, 208,289 flops | `make synth` |
+| Synthesis at the product size, slow corner | 2.5 ns | met by the estimate before placement with 24 ps to spare; 1,128,424 cells, 208,636 flops | `make synth` |
 | Proofs | every proof passes | block manager to depth 34 (106 CPU s), miss replay unbounded (158 CPU s), die scheduler read bound unbounded (63 CPU s), beside the tests, each under a limit of 900 CPU s a process and 2,400 s of wall time |  `make ci` (`formal`), `make formal` |
 | Protocol models | no error | 19 of 20 configurations as expected in the last run, which was not repeated for this version because no model changed, on a machine at a load of about 28: the host line and mapping cache models and every counterexample passed (mapping cache 409,075 states in 45 s), and `dir_pipe` ran into the 300-second limit (80 s on an idle machine in the previous version; its model did not change) | `make model` |
 | Top-level simulation speed | none given | 3,548 to 5,236 cycles per CPU second with coverage over the 87 top-level rows of the last CI run (median 4,069), with the runs of planted faults and proofs sharing the 8 cores | the binaries of `make test COVERAGE=1` (summary line of each run) |
@@ -178,14 +180,53 @@ The coverage of the last CI run leaves out the data of the seven tests that
 failed in it as listed known issues.
 
 The synthesis figure is an estimate before placement, run on the RTL of this
-version. The paths closest to the limit start at the host read path's
-straight-through beat and end at RVALID (98 ps) and RLAST (121 ps), beside
-paths from the DRAM port's read ID into the drain's frame buffers (132 ps) and
-from the host read acceptance into the read splitter's conflict vector
-(144 ps). The estimate moves for paths whose logic did not change: the RVALID
-path gave between 10 and 98 ps on intermediate versions, because the
-estimated clock arrival at its first register changed. Place and route, the equivalence check of the routed netlist and the
-gate-level test (`make pnr`) are not built.
+version before the last change to the image reload (which registers the line
+it writes next). The paths closest to the limit run from the host's burst type
+input into the read splitter's conflict vector (24 ps), from the block
+manager's table RAM row select into the write enables of its list RAMs (about
+30 ps) and from the host read path's straight-through beat to RVALID (32 ps).
+The estimate moves for paths whose logic did not change: the RVALID path gave
+between 10 and 98 ps on earlier versions, because the estimated clock arrival
+at its first register changed.
+
+Layouts (`make pnr`), in picoseconds of worst slack at the slow (WC) and fast
+(BC) corners against the 2.5 ns clock and the port delays of the top. Every
+row had every net routed, no router DRC violation and no wiring fault, and its
+routed netlist was proved equal to its RTL, unless the row says otherwise.
+Cells are standard cells without fill and tap cells.
+
+| Unit | Size laid out | Cells | Macros | Setup WC | Hold WC | Setup BC | Hold BC |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `iol_host` | product | 348,091 | 26 | 12.8 | 53.1 | 319.4 | 27.2 |
+| `iol_dir` | 64 sets | 66,495 | 128 | 82.9 | 39.8 | 310.2 | 29.6 |
+| `iol_miss` | product | 115,571 | 48 | 395.4 | 65.4 | 1,006.3 | 26.9 |
+| `iol_dram` | product | 108,401 | 0 | 54.9 | 60.8 | 300.0 | 33.4 |
+| `iol_evict` | product | 4,047 | 0 | 806.7 | 45.6 | 1,164.5 | 40.2 |
+| `iol_page_writer` | product | 97,006 | 64 | 32.8 | 40.6 | 278.4 | 27.4 |
+| `iol_map` | 8 dies, 16 blocks of 8 pages | 138,830 | 176 | **-72.8** (missed) | 43.2 | 706.7 | 28.1 |
+| `iol_block` | 8 dies, 16 blocks of 8 pages | 74,324 | 0 | 100.3 | 62.5 | 306.5 | 29.1 |
+| `iol_gc` | product | 61,356 | 0 | 460.6 | 55.9 | 1,008.7 | 32.9 |
+| `iol_sched` | product | 103,897 | 0 | 336.5 | 71.5 | 966.7 | 31.2 |
+| `iol_power` | product | 304,490 | 104 | **-168.5** (missed) | 3.5 | 274.9 | 21.8 |
+| `iol_regs` | product | 31,188 | 0 | 345.4 | 52.3 | 433.2 | 30.0 |
+| `iol_rst_sync` | product | 58 | 0 | 1,355.4 | 66.7 | 1,433.8 | 31.0 |
+| `iol_sync` | 2 bits | 28 | 0 | 1,343.3 | 59.0 | 1,428.4 | 31.7 |
+
+The rows come from several runs of `make pnr` with `PNR_UNITS` on this
+version, not from one run of the whole target: the power-loss unit, the
+mapping, the page writer and the collector were laid out after their last RTL
+change, and the other units after theirs, with the same settings. The power-loss
+unit was laid out with no hold margin (`syn/units.mk`); with the default 30 ps
+margin, on the RTL before the image reload registered its next line, it missed
+by 366.1 ps.
+
+The gate-level checks did not run on this version's final RTL. The reset check
+passed on the top synthesized before the image reload's last change (all 37
+control outputs known after reset from unknown values). The netlist test
+`top_dr17_partial_valid_short` passed on the RTL before this version's timing
+repairs of the DRAM port and the page writer and before the two-port RAM
+wrapper dropped the 128-word register file (548,393 cycles, 22 minutes); a run
+on the final RTL was still going when this version landed.
 
 ## Known issues
 
@@ -214,6 +255,9 @@ In short:
 | Count events of one block | the count queue has back-pressure, but the block manager takes about one count event per 4 cycles for a block that changes bins on every event, so such a burst stalls the mapping pipeline |
 | Relocated frames are read twice from NAND | the collector reads every valid frame's spare beats before its probe and the page writer reads the holes again; for merged and fully dirty frames the first read is not needed |
 | Sequence limit | the page writer has the input that holds fresh sequence numbers below the journal's durable limit, tied to all ones until the journal writer exists |
-| Area | the directory's and mapping's two-port RAMs and the wear-leveling shadow table map to 2,774 small register-file macros at the product size |
-| Place and route | `make pnr` is not built, so no routed timing, equivalence check of the routed netlist or gate-level test exists |
-| CI time | The last `.ci/run`, on a fresh clone with an empty HOME on 8 cores, took 49 minutes against the half hour aimed at, with a synthesis run beside it at the lowest priority on two threads, and ended with 248 passed and 1 failed: lint 26 in 44 s; test 151 passed in 2,885 s (17,750 CPU s, 14,430 of them in runs), with the seven listed known issues that failed failing as listed; planted faults 29 in 962 s beside the other steps (2,898 CPU s; of the 30 real faults 27 killed by their tests, M09 and M32 proved equivalent from reset, M07 survives under its waiver; the four rows that plant nothing are not run); proofs 3 in 1,408 s beside the tests (895 CPU s); coverage report 38 passed and 1 failed, because an excluded line (the evictor's default state arm) ran in a test; elab 1 in 3 s. The exclusion was then removed, since the arm can run from a random power-up state before reset takes effect, and the coverage step was not run again. The run took 21,597 CPU s, so 2 cores need at least about 179 minutes, over CI's 120-minute limit: the requirement is not met. The longest step was the run of `top_accept_power_spare`, 907 s |
+| Area | the two-port RAMs map to 11,746 small register-file macros at the product size (11,416 of 32 words by 46 bits and 330 of 64 by 64), because the wrapper no longer uses the 128-word register file, whose pins the router cannot reach cleanly |
+| Layout coverage | the directory, the mapping and the block manager are laid out at reduced sizes, so their timing at the product size rests on the synthesis estimate (`layout_reduced_units`); the top's own logic belongs to no unit and is not laid out (`layout_top_logic`); four units are proved equal to their RTL with an x of the reference taken as any value, because their RTL reads past the end of arrays whose length is no power of 2 (`equivalence_open_x`) |
+| Power-loss unit layout | misses setup at the slow corner by 168.5 ps on the path from the scheduler's read data through the frame CRC into the recovery scan's frame FIFO, which shares the input's hold buffer chains, so `make pnr` fails (`layout_power_setup`) |
+| Mapping unit layout | misses setup at the slow corner by 72.8 ps on the path from the page writer's request valid through hold buffer chains into the input arbiter, so `make pnr` fails (`layout_map_setup`) |
+| Hold chains on unit inputs | a unit's clock tree reaches its registers some 500 ps after the clock port while its inputs may change 100 ps after the edge, so hold repair puts long buffer chains on input paths, which lengthen the setup paths that share them; the power-loss unit is laid out with no hold margin for that reason (`layout_input_hold_chains`) |
+| CI time | The last `.ci/run`, on a fresh clone with an empty HOME on 8 cores, took 45 minutes against the half hour aimed at, with two layouts and a gate-level run beside it at the lowest priority, and ended with 248 passed and 0 failed: lint 26 in 88 s; test 151 passed in 2,561 s (15,432 CPU s), with the seven listed known issues that failed failing as listed; planted faults 29 in 771 s beside the other steps (2,359 CPU s); proofs 3 in 1,292 s beside the tests (821 CPU s); coverage report 38 in 16 s (98.7 % of lines, 97.9 % of branches, 36 of 36 cover points); elab 1 in 7 s. The run took 18,716 CPU s, so 2 cores need at least about 155 minutes, over CI's 120-minute limit: the requirement is not met |
